@@ -1,0 +1,35 @@
+// Modes and status between the register block and the other units.
+interface lhn_csr_if;
+  import lhn_pkg::*;
+
+  lhn_mode_t              mode;
+  logic                   init_done;  // filter sweep finished
+  logic         [TRK_W:0] trk_busy;  // allocated trackers
+
+  // ERROR EVENTS, ONE PORT A UNIT
+  lhn_err_evt_t           err_ingress;
+  lhn_err_evt_t           err_filter;
+  lhn_err_evt_t           err_tracker;
+  lhn_err_evt_t           err_snoop;
+  lhn_err_evt_t           err_databuf;
+  lhn_err_evt_t           err_memport;
+
+  modport regs(
+      output mode,
+      input init_done,
+      input trk_busy,
+      input err_ingress,
+      input err_filter,
+      input err_tracker,
+      input err_snoop,
+      input err_databuf,
+      input err_memport
+  );
+
+  modport ingress(input mode, input init_done, output err_ingress);
+  modport filter(input mode, output init_done, output err_filter);
+  modport tracker(input mode, input init_done, output trk_busy, output err_tracker);
+  modport snoop(input mode, output err_snoop);
+  modport databuf(output err_databuf);
+  modport memport(output err_memport);
+endinterface

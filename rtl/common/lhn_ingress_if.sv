@@ -1,0 +1,35 @@
+// Candidate request from ingress to the coherence pipeline's P1.
+interface lhn_ingress_if;
+  import lhn_pkg::*;
+
+  // CANDIDATE
+  logic                                        cand_valid;
+  lhn_ingress_req_t                            cand;
+  logic                                        cand_take;  // P1 takes the candidate this cycle
+
+  // P1 CONSTRAINTS FOR THIS CYCLE
+  logic             [BANKS-1:0]                blk_bank;  // bank written by P6
+  logic             [      4:0]                blk_set_valid;  // passes in P2 to P6
+  logic             [      4:0][SET_W_MAX-1:0] blk_set;
+  logic                                        admit;  // a general tracker is free
+
+  modport ingress(
+      output cand_valid,
+      output cand,
+      input cand_take,
+      input blk_bank,
+      input blk_set_valid,
+      input blk_set,
+      input admit
+  );
+
+  modport tracker(
+      input cand_valid,
+      input cand,
+      output cand_take,
+      output blk_bank,
+      output blk_set_valid,
+      output blk_set,
+      output admit
+  );
+endinterface
