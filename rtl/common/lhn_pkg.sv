@@ -221,6 +221,8 @@ package lhn_pkg;
 
   // FUNCTIONS
 
+  // Helpers below take whole fields and use part of them.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [LINE_W-1:0] addr_to_line(input logic [PA_W-1:0] addr);
     return addr[PA_W-1:LINE_OFS_W];
   endfunction
@@ -241,6 +243,7 @@ package lhn_pkg;
   function automatic logic [BANK_W-1:0] set_bank(input logic [SET_W_MAX-1:0] set);
     return set[BANK_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rebuild a line address from its set and the stored tag (line >> set_w).
   function automatic logic [LINE_W-1:0] tag_to_line(

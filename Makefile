@@ -1,0 +1,47 @@
+BUILD       ?= build
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+JOBS        ?= $(shell nproc)
+LAYOUT_SETS ?= 256
+
+RTL_F  := rtl/lhn.f
+CHK_F  := rtl/lhn_chk.f
+SV_SRC := $(shell find rtl dv -name '*.sv' | sort)
+
+.PHONY: all lint test elab model synth pnr clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module lhn_top -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module lhn_top -GFILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --assert --timing --top-module lhn_top -f $(RTL_F) -f $(CHK_F)
+
+lint-slang:
+	$(SLANG) --quiet --top lhn_top -f $(RTL_F)
+	$(SLANG) --quiet --top lhn_top -G FILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(SLANG) --quiet --top lhn_top -f $(RTL_F) -f $(CHK_F)
+
+lint-format:
+	verible-verilog-format --verify $(SV_SRC)
+
+# TEST
+test:
+	bash dv/run_tests.sh $(BUILD)/test
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	LHN_FILTER_SETS=4096 TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	LHN_FILTER_SETS=$(LAYOUT_SETS) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
+
+# PROTOCOL MODELS (outside CI)
+model:
+	bash dv/protocol/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
