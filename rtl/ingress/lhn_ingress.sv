@@ -1,0 +1,293 @@
+// Request ingress: credits, per-agent request buffers and the P1 candidate.
+module lhn_ingress
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS  = 32,
+    parameter int unsigned FILTER_SETS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                        req_valid,
+    input  lhn_req_flit_t               req_flit,
+    output logic                        req_crd_valid,
+    output logic          [AGENT_W-1:0] req_crd_agent,
+
+    lhn_ingress_if.ingress p1,
+    lhn_csr_if.ingress     csr
+);
+
+  localparam int unsigned SET_W = $clog2(FILTER_SETS);
+  localparam int unsigned BLK_STAGES = 5;  // P2 to P6
+  localparam int unsigned LATER_W = BLK_STAGES - 1;  // P3 to P6
+  localparam int unsigned SLOTS = REQ_CREDITS;
+  localparam int unsigned CNT_W = $clog2(REQ_CREDITS + 1);
+
+  typedef logic [NUM_AGENTS-1:0] agent_vec_t;
+
+  // Bit i is set when some bit below i is set (log-depth prefix OR).
+  function automatic agent_vec_t lower_any(input agent_vec_t vec);
+    agent_vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < int'(NUM_AGENTS); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic agent_vec_t lowest_one(input agent_vec_t vec);
+    return vec & ~lower_any(vec);
+  endfunction
+
+  function automatic agent_vec_t rr_pick(input agent_vec_t vec, input agent_vec_t mask);
+    agent_vec_t upper;
+    upper = vec & mask;
+    return (|upper) ? lowest_one(upper) : lowest_one(vec);
+  endfunction
+
+  function automatic logic [AGENT_W-1:0] encode(input agent_vec_t onehot);
+    logic [AGENT_W-1:0] idx;
+    idx = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      if (onehot[a]) idx = idx | AGENT_W'(a);
+    end
+    return idx;
+  endfunction
+
+  // INPUT REGISTER (cycle 0)
+  logic             in_valid_q;
+  lhn_ingress_req_t in_req_q;
+  agent_vec_t       in_agent_q;  // one-hot source, empty for an unknown agent
+  lhn_ingress_req_t in_req_d;
+  agent_vec_t       in_agent_d;
+
+  always_comb begin
+    in_req_d      = '0;
+    in_req_d.flit = req_flit;
+    in_req_d.set  = set_index(addr_to_line(req_flit.addr), SET_W);
+    in_req_d.bank = set_bank(in_req_d.set);
+    in_agent_d    = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      in_agent_d[a] = req_valid && (req_flit.src == AGENT_W'(a));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_agent_q <= '0;
+    end else begin
+      in_valid_q <= req_valid;
+      in_agent_q <= in_agent_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid) in_req_q <= in_req_d;
+  end
+
+  // AGENT STATE
+  lhn_ingress_req_t slot_q[NUM_AGENTS][SLOTS];
+  logic [LATER_W-1:0] slot_later_q[NUM_AGENTS][SLOTS];  // set equals P3..P6
+  logic [CNT_W-1:0] count_q[NUM_AGENTS];
+  logic [CNT_W-1:0] held_q[NUM_AGENTS];  // credits the agent holds
+  logic [CNT_W-1:0] owed_q[NUM_AGENTS];  // credits waiting for return
+  agent_vec_t rr_mask_q;
+  agent_vec_t crd_mask_q;
+  logic credits_given_q;
+
+  // FLIT CHECKS
+  agent_vec_t has_credit;
+  agent_vec_t buf_empty;
+  logic in_opcode_ok;
+  logic in_credit;
+  agent_vec_t in_consume;  // flit takes the agent's credit
+  agent_vec_t in_accept;  // flit goes to the agent's queue
+
+  always_comb begin
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      has_credit[a] = held_q[a] != '0;
+      buf_empty[a]  = count_q[a] == '0;
+    end
+    in_opcode_ok = !(in_req_q.flit.opcode[2] && in_req_q.flit.opcode[1]);
+    in_credit    = |(in_agent_q & has_credit);
+    in_consume   = in_agent_q & has_credit;
+    in_accept    = in_opcode_ok ? in_consume : '0;
+  end
+
+  // ELIGIBILITY
+  // Stored requests keep their set compares against P3..P6 from the cycle
+  // before, because the passes in P2..P5 move one stage on every cycle. Only
+  // the compare against P2 is made live, which keeps blk_set[4:1] off the path.
+  // Set upper bits are zero at every filter size and drop out in synthesis.
+  logic       [BLK_STAGES-1:0] in_hit;
+  logic                        in_eligible;
+  logic                        slot_p2_hit   [NUM_AGENTS][SLOTS];
+  agent_vec_t                  head_eligible;
+  agent_vec_t                  head_req;
+
+  always_comb begin
+    for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
+      in_hit[stage] = in_req_q.set == p1.blk_set[stage];
+    end
+    in_eligible = !(|(in_hit & p1.blk_set_valid)) && !p1.blk_bank[in_req_q.bank];
+
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        slot_p2_hit[a][s] = slot_q[a][s].set == p1.blk_set[0];
+      end
+      head_eligible[a] = !(slot_p2_hit[a][0] && p1.blk_set_valid[0])
+          && !(|(slot_later_q[a][0] & p1.blk_set_valid[BLK_STAGES-1:1]))
+          && !p1.blk_bank[slot_q[a][0].bank];
+    end
+
+    head_req = (~buf_empty & head_eligible) | (buf_empty & in_accept & {NUM_AGENTS{in_eligible}});
+  end
+
+  // CANDIDATE
+  agent_vec_t       grant;
+  agent_vec_t       taken;
+  logic             grant_bypass;
+  lhn_ingress_req_t head_sel;
+
+  always_comb begin
+    grant        = rr_pick(head_req, rr_mask_q);
+    grant_bypass = |(grant & buf_empty);
+    head_sel     = '0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (grant[a]) head_sel = head_sel | slot_q[a][0];
+    end
+    taken = p1.cand_take ? grant : '0;
+  end
+
+  assign p1.cand_valid = (|head_req) && p1.admit;
+  assign p1.cand       = grant_bypass ? in_req_q : head_sel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_mask_q <= '0;
+    end else if (p1.cand_take) begin
+      rr_mask_q <= lower_any(grant);
+    end
+  end
+
+  // BUFFERS
+  logic [LATER_W-1:0] in_later_next;
+
+  assign in_later_next = in_hit[LATER_W-1:0];
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_agent
+    logic pop;
+    logic push;
+    logic [CNT_W-1:0] kept;  // entries left after the pop
+
+    always_comb begin
+      pop  = taken[a] && !buf_empty[a];
+      push = in_accept[a] && !(taken[a] && buf_empty[a]);
+      kept = count_q[a] - CNT_W'(pop);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_q[a] <= '0;
+      end else begin
+        count_q[a] <= kept + CNT_W'(push);
+      end
+    end
+
+    for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot
+      localparam int unsigned SLOT = s;
+      localparam int unsigned ABOVE = (SLOT + 1 < SLOTS) ? SLOT + 1 : SLOT;
+
+      logic move_up;
+      logic write_in;
+
+      assign move_up  = pop && (SLOT + 1 < SLOTS);
+      assign write_in = push && (kept == CNT_W'(SLOT));
+
+      always_ff @(posedge clk) begin
+        if (write_in) begin
+          slot_q[a][SLOT]       <= in_req_q;
+          slot_later_q[a][SLOT] <= in_later_next;
+        end else if (move_up) begin
+          slot_q[a][SLOT]       <= slot_q[a][ABOVE];
+          slot_later_q[a][SLOT] <= {slot_later_q[a][ABOVE][LATER_W-2:0], slot_p2_hit[a][ABOVE]};
+        end else begin
+          slot_later_q[a][SLOT] <= {slot_later_q[a][SLOT][LATER_W-2:0], slot_p2_hit[a][SLOT]};
+        end
+      end
+    end
+  end
+
+  // CREDITS
+  // Credits go back one a cycle, round-robin over the agents owed one. The
+  // agent's count moves at the same edge, so a flit sent on the returned
+  // credit always finds it.
+  agent_vec_t owed_any;
+  agent_vec_t crd_grant;
+  logic       init_rise;
+
+  always_comb begin
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      owed_any[a] = owed_q[a] != '0;
+    end
+    crd_grant = rr_pick(owed_any, crd_mask_q);
+    init_rise = csr.init_done && !credits_given_q;
+  end
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_credit
+    logic [CNT_W-1:0] owed_add;
+
+    assign owed_add = CNT_W'(taken[a]) + CNT_W'(in_consume[a] && !in_opcode_ok);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q[a] <= '0;
+        owed_q[a] <= '0;
+      end else begin
+        held_q[a] <= held_q[a] - CNT_W'(in_consume[a]) + CNT_W'(crd_grant[a]);
+        if (init_rise) begin
+          owed_q[a] <= CNT_W'(REQ_CREDITS);
+        end else begin
+          owed_q[a] <= owed_q[a] + owed_add - CNT_W'(crd_grant[a]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_given_q <= 1'b0;
+      crd_mask_q      <= '0;
+      req_crd_valid   <= 1'b0;
+      req_crd_agent   <= '0;
+    end else begin
+      credits_given_q <= credits_given_q || csr.init_done;
+      req_crd_valid   <= |owed_any;
+      req_crd_agent   <= encode(crd_grant);
+      if (|owed_any) crd_mask_q <= lower_any(crd_grant);
+    end
+  end
+
+  // ERROR EVENTS
+  // A source outside NUM_AGENTS never holds a credit and logs as a flit
+  // without one.
+  lhn_err_evt_t err_d;
+
+  always_comb begin
+    err_d       = '0;
+    err_d.valid = in_valid_q && (!in_credit || !in_opcode_ok);
+    err_d.code  = in_credit ? ERR_BAD_OPCODE : ERR_NO_CREDIT;
+    err_d.agent = in_req_q.flit.src;
+    err_d.line  = addr_to_line(in_req_q.flit.addr);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.err_ingress <= '0;
+    end else begin
+      csr.err_ingress <= err_d;
+    end
+  end
+
+endmodule
