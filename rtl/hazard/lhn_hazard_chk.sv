@@ -1,0 +1,123 @@
+// Assertions on the hazard unit's wait lists and its request rules.
+module lhn_hazard_chk
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned IDX_W        = 7
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                ins_valid,
+    input logic [       TRK_W-1:0]             ins_trk,
+    input logic                                ins_rsp_valid,
+    input logic [       TRK_W-1:0]             ins_rsp_trk,
+    input logic                                ins_rsp_active,
+    input logic [       TRK_W-1:0]             ins_rsp_pred,
+    input logic                                rel_valid,
+    input logic [       TRK_W-1:0]             rel_trk,
+    input logic                                unl_valid,
+    input logic [       TRK_W-1:0]             unl_trk,
+    input logic                                wake_valid,
+    input logic [       TRK_W-1:0]             wake_trk,
+    input logic [NUM_TRACKERS-1:0]             valid_q,
+    input logic [NUM_TRACKERS-1:0]             active_q,
+    input logic [NUM_TRACKERS-1:0]             tail_q,
+    input logic [NUM_TRACKERS-1:0][ IDX_W-1:0] next_q,
+    input logic [NUM_TRACKERS-1:0][ IDX_W-1:0] prev_q,
+    input logic [NUM_TRACKERS-1:0][LINE_W-1:0] line_q
+);
+
+  // Tracker numbers are range-checked below, so only their low bits index.
+  logic [IDX_W-1:0] ins_idx;
+  logic [IDX_W-1:0] rsp_idx;
+  logic [IDX_W-1:0] pred_idx;
+  logic [IDX_W-1:0] rel_idx;
+  logic [IDX_W-1:0] unl_idx;
+  logic [IDX_W-1:0] wake_idx;
+
+  assign ins_idx  = ins_trk[IDX_W-1:0];
+  assign rsp_idx  = ins_rsp_trk[IDX_W-1:0];
+  assign pred_idx = ins_rsp_pred[IDX_W-1:0];
+  assign rel_idx  = rel_trk[IDX_W-1:0];
+  assign unl_idx  = unl_trk[IDX_W-1:0];
+  assign wake_idx = wake_trk[IDX_W-1:0];
+
+  // ONE ACTIVE TRACKER PER LINE
+  logic two_active;
+
+  always_comb begin
+    two_active = 1'b0;
+    for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
+      for (int j = i + 1; j < int'(NUM_TRACKERS); j++) begin
+        if (valid_q[i] && active_q[i] && valid_q[j] && active_q[j] && (line_q[i] == line_q[j])) begin
+          two_active = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_active);
+
+  // LIST INTEGRITY
+  for (genvar t = 0; t < int'(NUM_TRACKERS); t++) begin : g_entry
+    localparam logic [IDX_W-1:0] SELF = IDX_W'(t);
+
+    a_next_on_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[t] && !tail_q[t]
+        |-> valid_q[next_q[t]] && !active_q[next_q[t]]
+            && (line_q[next_q[t]] == line_q[t]) && (prev_q[next_q[t]] == SELF));
+
+    a_waiting_has_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[t] && !active_q[t]
+        |-> valid_q[prev_q[t]] && !tail_q[prev_q[t]]
+            && (next_q[prev_q[t]] == SELF));
+  end
+
+  // REQUEST RULES
+  a_ins_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> 32'(ins_trk) < NUM_TRACKERS);
+
+  a_rel_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> 32'(rel_trk) < NUM_TRACKERS);
+
+  a_unl_range :
+  assert property (@(posedge clk) disable iff (!rst_n) unl_valid |-> 32'(unl_trk) < NUM_TRACKERS);
+
+  // A tracker may be inserted again in the cycle that releases it.
+  a_ins_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_valid
+      |-> !valid_q[ins_idx] || (rel_valid && (rel_trk == ins_trk))
+          || (unl_valid && (unl_trk == ins_trk)));
+
+  a_rel_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> valid_q[rel_idx] && active_q[rel_idx]);
+
+  a_unl_of_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unl_valid |-> valid_q[unl_idx] && !active_q[unl_idx]);
+
+  a_rel_unl_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && unl_valid |-> line_q[rel_idx] != line_q[unl_idx]);
+
+  // RESULTS
+  a_wake_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_valid |-> (32'(wake_trk) < NUM_TRACKERS) && valid_q[wake_idx] && active_q[wake_idx]);
+
+  a_ins_rsp_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_rsp_valid |-> (32'(ins_rsp_trk) < NUM_TRACKERS) && valid_q[rsp_idx] && (active_q[rsp_idx] == ins_rsp_active));
+
+  a_ins_rsp_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_rsp_valid && !ins_rsp_active
+      |-> (32'(ins_rsp_pred) < NUM_TRACKERS) && (prev_q[rsp_idx] == pred_idx)
+          && (next_q[pred_idx] == rsp_idx));
+
+endmodule
