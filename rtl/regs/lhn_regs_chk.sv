@@ -1,0 +1,77 @@
+// Assertions on the APB protocol and the error log.
+module lhn_regs_chk
+  import lhn_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic          [       11:0] paddr,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pwrite,
+    input logic          [       31:0] pwdata,
+    input logic          [        3:0] pstrb,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        irq,
+    input logic                        irq_en_q,
+    input logic                        err_valid_q,
+    input logic                        clear_valid,
+    input logic                        capture,
+    input lhn_err_code_e               err_code_q,
+    input logic          [AGENT_W-1:0] err_agent_q,
+    input logic          [  TRK_W-1:0] err_trk_q,
+    input logic          [ LINE_W-1:0] err_line_q,
+    input logic          [       15:0] err_count_q
+);
+
+  // APB PROTOCOL
+  a_enable_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel && !penable));
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pready);
+
+  a_slverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+
+  // ERROR LOG
+  a_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid_q && !clear_valid
+      |=> err_valid_q && $stable(
+      err_code_q
+  ) && $stable(
+      err_agent_q
+  ) && $stable(
+      err_trk_q
+  ) && $stable(
+      err_line_q
+  ));
+
+  a_capture_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !err_valid_q || clear_valid);
+
+  a_count_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> err_count_q >= $past(err_count_q));
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (err_valid_q && irq_en_q));
+
+endmodule
