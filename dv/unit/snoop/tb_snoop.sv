@@ -1,0 +1,448 @@
+// Unit testbench of the snoop unit: first-flit timing, multicast order, link credits and answer counting.
+module tb_snoop;
+  import lhn_pkg::*;
+
+  localparam int unsigned NUM_TRACKERS = 128;
+  localparam int unsigned JOB_TRACKERS = 120;  // 120..127 never get a job
+  localparam int unsigned NUM_JOBS = 4000;
+  localparam int unsigned WATCHDOG = 400000;
+
+  logic           clk;
+  logic           rst_n;
+  logic           snp_valid;
+  lhn_snp_flit_t  snp_flit;
+  logic           snp_lcrd;
+  logic           rsp_in_valid;
+  lhn_rspi_flit_t rsp_in_flit;
+  logic           dat_in_valid;
+  lhn_dat_flit_t  dat_in_flit;
+
+  lhn_snoop_if snp ();
+  lhn_csr_if csr ();
+
+  lhn_snoop #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .snp         (snp.snoop),
+      .snp_valid   (snp_valid),
+      .snp_flit    (snp_flit),
+      .snp_lcrd    (snp_lcrd),
+      .rsp_in_valid(rsp_in_valid),
+      .rsp_in_flit (rsp_in_flit),
+      .dat_in_valid(dat_in_valid),
+      .dat_in_flit (dat_in_flit),
+      .csr         (csr.snoop)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // REFERENCE MODEL
+  typedef struct {
+    logic                  busy;
+    logic [2:0]            op;
+    logic [LINE_W-1:0]     line;
+    logic                  keep_dirty;
+    logic [AGENT_W-1:0]    fwd_agent;
+    logic [TXN_W-1:0]      fwd_txn;
+    logic [MAX_AGENTS-1:0] targets;
+    logic [MAX_AGENTS-1:0] unsent;
+    logic [MAX_AGENTS-1:0] unanswered;    // answer not yet driven
+    logic                  all_answered;
+    logic                  owner_given;   // one answer O at most
+    logic [MAX_AGENTS-1:0] keep;
+    logic                  owner_valid;
+    logic [AGENT_W-1:0]    owner;
+    logic                  data;
+    logic                  dirty;
+    logic                  fwded;
+    logic                  fwd_dirty;
+  } job_model_t;
+
+  typedef struct {
+    int unsigned    due;
+    logic           on_dat;
+    lhn_rspi_flit_t rsp;
+    lhn_dat_flit_t  dat;
+  } answer_t;
+
+  job_model_t jobs[NUM_TRACKERS];
+  answer_t answers[$];
+  answer_t dat_second[$];  // idx 1 flits waiting their turn
+  int unsigned credit_due[$];
+  lhn_err_evt_t err_expected[$];
+  int dut_credits;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned jobs_started;
+  int unsigned jobs_done;
+  int unsigned flits_seen;
+  int unsigned first_checked;
+  int unsigned unexpected_sent;
+  int unsigned last_unexpected;
+  logic lcrd_driven;
+  logic expect_first;
+  logic [AGENT_W-1:0] expect_tgt;
+  logic [TRK_W-1:0] expect_trk;
+  int unsigned credit_limit;
+  int unsigned credits_out;  // given to the DUT and not returned by a flit
+
+  function automatic logic [AGENT_W-1:0] lowest(input logic [MAX_AGENTS-1:0] vec);
+    for (int i = 0; i < MAX_AGENTS; i++) if (vec[i]) return AGENT_W'(i);
+    return '0;
+  endfunction
+
+  task automatic fail(input string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+  endtask
+
+  // Random target vector: mostly one or a few agents, sometimes all of them.
+  function automatic logic [MAX_AGENTS-1:0] random_targets();
+    logic [MAX_AGENTS-1:0] vec;
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 5) vec = MAX_AGENTS'(1) << $urandom_range(0, MAX_AGENTS - 1);
+    else if (pick < 9) vec = $urandom() & $urandom() & $urandom();
+    else vec = '1;
+    if (vec == '0) vec = MAX_AGENTS'(1) << $urandom_range(0, MAX_AGENTS - 1);
+    return vec;
+  endfunction
+
+  // Answer of one agent to one snoop, folded into the model when driven.
+  function automatic answer_t random_answer(input logic [TRK_W-1:0] trk,
+                                            input logic [AGENT_W-1:0] agent, input logic may_own);
+    answer_t ans;
+    int unsigned kind;
+    lhn_state_e state;
+    kind = $urandom_range(0, 2);
+    case ($urandom_range(
+        0, 2
+    ))
+      0: state = ST_I;
+      1: state = ST_S;
+      default: state = may_own ? ST_O : ST_S;
+    endcase
+    ans = '{default: '0};
+    ans.due = cycle + $urandom_range(1, 24);
+    ans.on_dat = kind == 2;
+    ans.rsp.opcode = kind == 1 ? RSPI_SNP_RESP_FWDED : RSPI_SNP_RESP;
+    ans.rsp.src = agent;
+    ans.rsp.htrk = trk;
+    ans.rsp.state = state;
+    ans.rsp.fwd_dirty = kind == 1 && $urandom_range(0, 1) == 1;
+    ans.dat.opcode = DAT_SNP_RESP_DATA;
+    ans.dat.agent = agent;
+    ans.dat.htrk = trk;
+    ans.dat.state = state;
+    ans.dat.dirty = $urandom_range(0, 1) == 1;
+    ans.dat.fwded = $urandom_range(0, 3) == 0;
+    ans.dat.idx = 1'b0;
+    ans.dat.data = {8{$urandom()}};
+    return ans;
+  endfunction
+
+  task automatic fold_answer(input answer_t ans);
+    logic [TRK_W-1:0] trk;
+    logic [AGENT_W-1:0] agent;
+    lhn_state_e state;
+    trk = ans.on_dat ? ans.dat.htrk : ans.rsp.htrk;
+    agent = ans.on_dat ? ans.dat.agent : ans.rsp.src;
+    state = ans.on_dat ? ans.dat.state : ans.rsp.state;
+    jobs[trk].unanswered[agent] = 1'b0;
+    if (state != ST_I) jobs[trk].keep[agent] = 1'b1;
+    if (state == ST_O) begin
+      jobs[trk].owner_valid = 1'b1;
+      jobs[trk].owner = agent;
+    end
+    if (ans.on_dat) begin
+      jobs[trk].data = 1'b1;
+      if (ans.dat.dirty) jobs[trk].dirty = 1'b1;
+      if (ans.dat.fwded) jobs[trk].fwded = 1'b1;
+    end else if (ans.rsp.opcode == RSPI_SNP_RESP_FWDED) begin
+      jobs[trk].fwded = 1'b1;
+      if (ans.rsp.fwd_dirty) jobs[trk].fwd_dirty = 1'b1;
+    end
+    if (jobs[trk].unanswered == '0) jobs[trk].all_answered = 1'b1;
+  endtask
+
+  // CHECKS OF THE DUT OUTPUTS
+  task automatic check_outputs();
+    dut_credits = dut_credits + int'(lcrd_driven) - int'(snp_valid);
+    if (dut_credits < 0) fail("snoop flit sent without a link credit");
+
+    if (expect_first) begin
+      first_checked++;
+      if (!snp_valid)
+        fail($sformatf("first snoop of tracker %0d not sent in the next cycle", expect_trk));
+      else if (snp_flit.htrk != expect_trk || snp_flit.tgt != expect_tgt)
+        fail($sformatf(
+             "first snoop went to %0d/%0d, expected %0d/%0d",
+             snp_flit.htrk,
+             snp_flit.tgt,
+             expect_trk,
+             expect_tgt
+             ));
+    end
+
+    if (snp_valid) begin
+      logic [TRK_W-1:0] trk;
+      trk = snp_flit.htrk;
+      flits_seen++;
+      credit_due.push_back(cycle + $urandom_range(1, 12));
+      if (!jobs[trk].busy || !jobs[trk].unsent[snp_flit.tgt]) begin
+        fail($sformatf("snoop to %0d for tracker %0d not expected", snp_flit.tgt, trk));
+      end else begin
+        if (snp_flit.tgt != lowest(jobs[trk].unsent))
+          fail($sformatf(
+               "tracker %0d sent agent %0d before %0d", trk, snp_flit.tgt, lowest(jobs[trk].unsent)
+               ));
+        if (snp_flit.opcode != jobs[trk].op || snp_flit.line != jobs[trk].line ||
+            snp_flit.keep_dirty != jobs[trk].keep_dirty ||
+            snp_flit.fwd_agent != jobs[trk].fwd_agent || snp_flit.fwd_txn != jobs[trk].fwd_txn)
+          fail($sformatf("snoop fields of tracker %0d differ", trk));
+        jobs[trk].unsent[snp_flit.tgt] = 1'b0;
+        answers.push_back(random_answer(trk, snp_flit.tgt, !jobs[trk].owner_given));
+        if (answers[$].rsp.state == ST_O) jobs[trk].owner_given = 1'b1;
+      end
+    end
+
+    if (snp.done_valid) begin
+      logic [TRK_W-1:0] trk;
+      trk = snp.done_trk;
+      if (!jobs[trk].busy || !jobs[trk].all_answered) begin
+        fail($sformatf("done for tracker %0d before its last answer", trk));
+      end else begin
+        if (snp.done_keep != jobs[trk].keep) fail($sformatf("done_keep of tracker %0d", trk));
+        if (snp.done_owner_valid != jobs[trk].owner_valid ||
+            (jobs[trk].owner_valid && snp.done_owner != jobs[trk].owner))
+          fail($sformatf("done_owner of tracker %0d", trk));
+        if (snp.done_data != jobs[trk].data || snp.done_dirty != jobs[trk].dirty ||
+            snp.done_fwded != jobs[trk].fwded || snp.done_fwd_dirty != jobs[trk].fwd_dirty)
+          fail($sformatf("done flags of tracker %0d", trk));
+        jobs[trk].busy = 1'b0;
+        jobs_done++;
+      end
+    end
+
+    if (csr.err_snoop.valid) begin
+      if (err_expected.size() == 0) begin
+        fail("error event without an unexpected answer");
+      end else begin
+        lhn_err_evt_t exp;
+        exp = err_expected.pop_front();
+        if (csr.err_snoop.code != ERR_UNEXPECTED || csr.err_snoop.trk != exp.trk ||
+            csr.err_snoop.agent != exp.agent)
+          fail("error event fields differ");
+      end
+    end
+  endtask
+
+  // STIMULUS FOR THE NEXT CYCLE
+  task automatic drive_inputs(input logic allow_jobs);
+    // link credits, one pulse a cycle
+    lcrd_driven = 1'b0;
+    if (credits_out < credit_limit) begin
+      lcrd_driven = 1'b1;
+      credits_out++;
+    end else if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+      void'(credit_due.pop_front());
+      lcrd_driven = 1'b1;
+    end
+    snp_lcrd = lcrd_driven;
+
+    // new job
+    snp.job_valid = 1'b0;
+    expect_first = 1'b0;
+    if (allow_jobs && jobs_started < NUM_JOBS && $urandom_range(0, 3) != 0) begin
+      int unsigned trk;
+      trk = $urandom_range(0, JOB_TRACKERS - 1);
+      if (!jobs[trk].busy) begin
+        jobs[trk] = '{default: '0};
+        jobs[trk].busy = 1'b1;
+        jobs[trk].op = 3'($urandom_range(0, 5));
+        jobs[trk].line = LINE_W'({$urandom(), $urandom()});
+        jobs[trk].keep_dirty = $urandom_range(0, 1) == 1;
+        jobs[trk].fwd_agent = AGENT_W'($urandom());
+        jobs[trk].fwd_txn = TXN_W'($urandom());
+        jobs[trk].targets = random_targets();
+        jobs[trk].unsent = jobs[trk].targets;
+        jobs[trk].unanswered = jobs[trk].targets;
+        snp.job_valid = 1'b1;
+        snp.job_trk = TRK_W'(trk);
+        snp.job_op = lhn_snp_op_e'(jobs[trk].op);
+        snp.job_targets = jobs[trk].targets;
+        snp.job_line = jobs[trk].line;
+        snp.job_keep_dirty = jobs[trk].keep_dirty;
+        snp.job_fwd_agent = jobs[trk].fwd_agent;
+        snp.job_fwd_txn = jobs[trk].fwd_txn;
+        expect_first = dut_credits > 0;
+        expect_trk = TRK_W'(trk);
+        expect_tgt = lowest(jobs[trk].targets);
+        jobs_started++;
+      end
+    end
+
+    // answers, one RSP and one DAT flit a cycle
+    rsp_in_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    if (dat_second.size() != 0 && $urandom_range(0, 1) == 1) begin
+      answer_t ans;
+      ans = dat_second.pop_front();
+      dat_in_valid = 1'b1;
+      dat_in_flit = ans.dat;
+      fold_answer(ans);
+    end
+    for (int i = 0; i < answers.size(); i++) begin
+      if (answers[i].due <= cycle && answers[i].on_dat && !dat_in_valid) begin
+        answer_t ans;
+        ans = answers[i];
+        dat_in_valid = 1'b1;
+        dat_in_flit = ans.dat;
+        ans.dat.idx = 1'b1;
+        ans.dat.data = ~ans.dat.data;
+        dat_second.push_back(ans);
+        answers.delete(i);
+        break;
+      end
+    end
+    for (int i = 0; i < answers.size(); i++) begin
+      if (answers[i].due <= cycle && !answers[i].on_dat) begin
+        rsp_in_valid = 1'b1;
+        rsp_in_flit  = answers[i].rsp;
+        fold_answer(answers[i]);
+        answers.delete(i);
+        break;
+      end
+    end
+
+    // an answer nobody waits for, now and then
+    if (!rsp_in_valid && cycle > last_unexpected + 6 && $urandom_range(0, 99) == 0) begin
+      lhn_err_evt_t exp;
+      int unsigned trk;
+      logic [AGENT_W-1:0] agent;
+      trk   = $urandom_range(0, NUM_TRACKERS - 1);
+      agent = AGENT_W'($urandom());
+      if (trk < JOB_TRACKERS && (!jobs[trk].busy || jobs[trk].targets[agent])) begin
+        trk = JOB_TRACKERS + trk % (NUM_TRACKERS - JOB_TRACKERS);
+      end
+      rsp_in_valid = 1'b1;
+      rsp_in_flit = '0;
+      rsp_in_flit.opcode = RSPI_SNP_RESP;
+      rsp_in_flit.src = agent;
+      rsp_in_flit.htrk = TRK_W'(trk);
+      rsp_in_flit.state = ST_S;
+      exp = '0;
+      exp.trk = TRK_W'(trk);
+      exp.agent = agent;
+      err_expected.push_back(exp);
+      unexpected_sent++;
+      last_unexpected = cycle;
+
+      // a second one on DAT in the same cycle goes through the hold register
+      if (!dat_in_valid && $urandom_range(0, 1) == 1) begin
+        trk = JOB_TRACKERS + $urandom_range(0, NUM_TRACKERS - JOB_TRACKERS - 1);
+        agent = AGENT_W'($urandom());
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+        dat_in_flit.agent = agent;
+        dat_in_flit.htrk = TRK_W'(trk);
+        dat_in_flit.idx = 1'b1;
+        exp.trk = TRK_W'(trk);
+        exp.agent = agent;
+        err_expected.push_back(exp);
+        unexpected_sent++;
+      end
+    end
+
+    // CompAck and WriteData are for other units and must be ignored
+    if (!rsp_in_valid && $urandom_range(0, 19) == 0) begin
+      rsp_in_valid = 1'b1;
+      rsp_in_flit = '0;
+      rsp_in_flit.opcode = RSPI_COMP_ACK;
+      rsp_in_flit.htrk = TRK_W'($urandom());
+    end
+    if (!dat_in_valid && $urandom_range(0, 19) == 0) begin
+      dat_in_valid = 1'b1;
+      dat_in_flit = '0;
+      dat_in_flit.opcode = DAT_WRITE_DATA;
+      dat_in_flit.htrk = TRK_W'($urandom());
+      dat_in_flit.idx = 1'b1;
+    end
+  endtask
+
+  task automatic run_phase(input int unsigned limit, input int unsigned target_jobs);
+    credit_limit = limit;
+    while (jobs_started < target_jobs) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b1);
+      if (cycle > WATCHDOG) begin
+        fail("watchdog");
+        return;
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    dut_credits = 0;
+    credits_out = 0;
+    lcrd_driven = 1'b0;
+    expect_first = 1'b0;
+    last_unexpected = 0;
+    for (int t = 0; t < NUM_TRACKERS; t++) jobs[t] = '{default: '0};
+    rst_n = 1'b0;
+    snp_lcrd = 1'b0;
+    rsp_in_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    rsp_in_flit = '0;
+    dat_in_flit = '0;
+    snp.job_valid = 1'b0;
+    snp.job_trk = '0;
+    snp.job_op = SNP_SHARED;
+    snp.job_targets = '0;
+    snp.job_line = '0;
+    snp.job_keep_dirty = 1'b0;
+    snp.job_fwd_agent = '0;
+    snp.job_fwd_txn = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // few credits: most flits wait in the queue
+    run_phase(2, NUM_JOBS / 2);
+    // full credits: the first flit goes at once
+    run_phase(31, NUM_JOBS);
+
+    // drain
+    while ((jobs_done < jobs_started || err_expected.size() != 0) && cycle < WATCHDOG) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b0);
+    end
+    if (jobs_done != jobs_started) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs_started));
+    if (err_expected.size() != 0) fail($sformatf("%0d error events missing", err_expected.size()));
+    if (first_checked < NUM_JOBS / 4) fail("too few first-flit timing checks");
+
+    $display(
+        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d, cycles %0d",
+        jobs_started, flits_seen, first_checked, unexpected_sent, cycle);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,427 @@
+// Snoop multicast to the agents and collection of their answers.
+module lhn_snoop
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    lhn_snoop_if.snoop snp,
+
+    // SNP OUT
+    output logic          snp_valid,
+    output lhn_snp_flit_t snp_flit,
+    input  logic          snp_lcrd,
+
+    // ANSWERS
+    input logic           rsp_in_valid,
+    input lhn_rspi_flit_t rsp_in_flit,
+    input logic           dat_in_valid,
+    // The data buffer takes the payload, only the header is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lhn_dat_flit_t  dat_in_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lhn_csr_if.snoop csr
+);
+
+  localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
+  localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
+
+  // Job fields kept for the flits that cannot go in the P6 cycle.
+  typedef struct packed {
+    lhn_snp_op_e        opcode;
+    logic [LINE_W-1:0]  line;
+    logic               keep_dirty;
+    logic [AGENT_W-1:0] fwd_agent;
+    logic [TXN_W-1:0]   fwd_txn;
+  } job_head_t;
+
+  typedef struct packed {
+    job_head_t             head;
+    logic [MAX_AGENTS-1:0] targets;  // not sent yet
+  } job_t;
+
+  localparam int unsigned JOB_W = $bits(job_t);
+
+  function automatic lhn_snp_flit_t make_flit(input job_head_t job, input logic [AGENT_W-1:0] tgt,
+                                              input logic [TRK_W-1:0] trk);
+    lhn_snp_flit_t flit;
+    flit.opcode     = job.opcode;
+    flit.tgt        = tgt;
+    flit.htrk       = trk;
+    flit.line       = job.line;
+    flit.keep_dirty = job.keep_dirty;
+    flit.fwd_agent  = job.fwd_agent;
+    flit.fwd_txn    = job.fwd_txn;
+    return flit;
+  endfunction
+
+  // LINK CREDITS
+  logic [LINK_CRD_W-1:0] credits;
+  logic                  credit_ok;
+  logic                  send;
+
+  assign credit_ok = credits != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= '0;
+    end else if (snp_lcrd && !send) begin
+      if (credits != CREDIT_MAX) credits <= credits + 1'b1;
+    end else if (!snp_lcrd && send) begin
+      credits <= credits - 1'b1;
+    end
+  end
+
+  // FIRST FLIT IN THE P6 CYCLE
+  job_t                              new_job;
+  logic [               AGENT_W-1:0] new_tgt;
+  logic                              new_send;
+  logic [            MAX_AGENTS-1:0] new_rest;
+  logic                              queue_push;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              queue_push_ready;
+  logic [$clog2(NUM_TRACKERS+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    new_job.head.opcode     = snp.job_op;
+    new_job.head.line       = snp.job_line;
+    new_job.head.keep_dirty = snp.job_keep_dirty;
+    new_job.head.fwd_agent  = snp.job_fwd_agent;
+    new_job.head.fwd_txn    = snp.job_fwd_txn;
+    new_job.targets         = snp.job_targets;
+  end
+
+  assign new_tgt = lowest_agent(snp.job_targets);
+  assign new_send = snp.job_valid && credit_ok;
+  assign new_rest = new_send ? (snp.job_targets & ~(MAX_AGENTS'(1) << new_tgt)) : snp.job_targets;
+  assign queue_push = snp.job_valid && (new_rest != '0);
+
+  // JOB TABLE AND SEND QUEUE
+  job_t             job_wdata;
+  job_t             job_rdata;
+  logic [TRK_W-1:0] queue_head;
+  logic             queue_head_valid;
+  logic             fetch;
+  logic             fetched;
+  logic [TRK_W-1:0] fetched_trk;
+
+  always_comb begin
+    job_wdata         = new_job;
+    job_wdata.targets = new_rest;
+  end
+
+  lhn_ram_1r1w #(
+      .DEPTH(NUM_TRACKERS),
+      .WIDTH(JOB_W)
+  ) u_job_ram (
+      .clk  (clk),
+      .wen  (queue_push),
+      .waddr(snp.job_trk[TRK_IDX_W-1:0]),
+      .wdata(job_wdata),
+      .ren  (fetch),
+      .raddr(queue_head[TRK_IDX_W-1:0]),
+      .rdata(job_rdata)
+  );
+
+  // Holds at most one entry per tracker, so it never fills.
+  lhn_fifo #(
+      .WIDTH(TRK_W),
+      .DEPTH(NUM_TRACKERS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_push_ready),
+      .push_data (snp.job_trk),
+      .pop_valid (queue_head_valid),
+      .pop_ready (fetch),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  // QUEUED FLITS
+  // The job read from the table is sent straight from the RAM output when the
+  // work register is empty, so back-to-back jobs keep one flit a cycle.
+  logic                  work_valid;
+  job_t                  work_job;
+  logic [     TRK_W-1:0] work_trk;
+  logic                  cand_valid;
+  job_t                  cand_job;
+  logic [     TRK_W-1:0] cand_trk;
+  logic [   AGENT_W-1:0] cand_tgt;
+  logic                  cand_send;
+  logic [MAX_AGENTS-1:0] cand_rest;
+  logic                  work_next_valid;
+
+  assign cand_valid = work_valid || fetched;
+  assign cand_job = work_valid ? work_job : job_rdata;
+  assign cand_trk = work_valid ? work_trk : fetched_trk;
+  assign cand_tgt = lowest_agent(cand_job.targets);
+  assign cand_send = cand_valid && credit_ok && !snp.job_valid;
+  assign cand_rest = cand_send ? (cand_job.targets & ~(MAX_AGENTS'(1) << cand_tgt)) :
+      cand_job.targets;
+  assign work_next_valid = cand_valid && (cand_rest != '0);
+  assign fetch = queue_head_valid && !work_next_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_valid <= 1'b0;
+      fetched    <= 1'b0;
+    end else begin
+      work_valid <= work_next_valid;
+      fetched    <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid) begin
+      work_job         <= cand_job;
+      work_job.targets <= cand_rest;
+      work_trk         <= cand_trk;
+    end
+    if (fetch) fetched_trk <= queue_head;
+  end
+
+  // SNP OUTPUT REGISTER
+  assign send = new_send || cand_send;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_valid <= 1'b0;
+    end else begin
+      snp_valid <= send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_send) begin
+      snp_flit <= make_flit(new_job.head, new_tgt, snp.job_trk);
+    end else if (cand_send) begin
+      snp_flit <= make_flit(cand_job.head, cand_tgt, cand_trk);
+    end
+  end
+
+  // ANSWER REGISTERS
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic [TRK_W-1:0]   htrk;
+    lhn_state_e         state;
+    logic               dirty;
+    logic               fwded;
+  } snp_data_t;
+
+  logic           rsp_valid;
+  lhn_rspi_flit_t rsp;
+  logic           dat_valid;
+  snp_data_t      dat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+      dat_valid <= 1'b0;
+    end else begin
+      rsp_valid <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
+                                    rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
+      dat_valid <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_in_valid) rsp <= rsp_in_flit;
+    if (dat_in_valid) begin
+      dat.agent <= dat_in_flit.agent;
+      dat.htrk  <= dat_in_flit.htrk;
+      dat.state <= dat_in_flit.state;
+      dat.dirty <= dat_in_flit.dirty;
+      dat.fwded <= dat_in_flit.fwded;
+    end
+  end
+
+  // ANSWER CHECK
+  logic [MAX_AGENTS-1:0] waiting        [NUM_TRACKERS];  // answers still expected
+  logic [ TRK_IDX_W-1:0] rsp_trk;
+  logic [ TRK_IDX_W-1:0] dat_trk;
+  logic [MAX_AGENTS-1:0] rsp_agent;
+  logic [MAX_AGENTS-1:0] dat_agent;
+  logic                  rsp_hit;
+  logic                  dat_hit;
+  logic                  rsp_unexpected;
+  logic                  dat_unexpected;
+  logic                  dat_twice;
+
+  assign rsp_trk = rsp.htrk[TRK_IDX_W-1:0];
+  assign dat_trk = dat.htrk[TRK_IDX_W-1:0];
+  assign rsp_agent = MAX_AGENTS'(1) << rsp.src;
+  assign dat_agent = MAX_AGENTS'(1) << dat.agent;
+
+  // An agent that answers on both channels at once counts only on RSP.
+  assign dat_twice = rsp_valid && rsp.htrk == dat.htrk && rsp.src == dat.agent;
+
+  assign rsp_hit = rsp_valid && waiting[rsp_trk][rsp.src];
+  assign dat_hit = dat_valid && waiting[dat_trk][dat.agent] && !dat_twice;
+  assign rsp_unexpected = rsp_valid && !rsp_hit;
+  assign dat_unexpected = dat_valid && !dat_hit;
+
+  // PER-TRACKER COLLECTION
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TRACKERS-1:0] active;  // a job not yet reported, read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_TRACKERS-1:0] finish;
+  logic [NUM_TRACKERS-1:0] done_pending;
+  logic [NUM_TRACKERS-1:0] report;
+  logic [MAX_AGENTS-1:0] keep[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] owner_valid;
+  logic [AGENT_W-1:0] owner[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] got_data;
+  logic [NUM_TRACKERS-1:0] got_dirty;
+  logic [NUM_TRACKERS-1:0] fwded;
+  logic [NUM_TRACKERS-1:0] fwd_dirty;
+
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_trk
+    logic                  start;
+    logic                  rsp_here;
+    logic                  dat_here;
+    logic [MAX_AGENTS-1:0] answered;
+    logic [MAX_AGENTS-1:0] kept;
+    logic [MAX_AGENTS-1:0] waiting_next;
+
+    assign start = snp.job_valid && snp.job_trk[TRK_IDX_W-1:0] == TRK_IDX_W'(t);
+    assign rsp_here = rsp_hit && rsp_trk == TRK_IDX_W'(t);
+    assign dat_here = dat_hit && dat_trk == TRK_IDX_W'(t);
+    assign answered = (rsp_here ? rsp_agent : '0) | (dat_here ? dat_agent : '0);
+    assign kept = (rsp_here && rsp.state != ST_I ? rsp_agent : '0) |
+        (dat_here && dat.state != ST_I ? dat_agent : '0);
+    assign waiting_next = waiting[t] & ~answered;
+    assign finish[t] = (rsp_here || dat_here) && waiting_next == '0;
+    assign active[t] = waiting[t] != '0 || done_pending[t];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting[t]      <= '0;
+        done_pending[t] <= 1'b0;
+      end else begin
+        waiting[t]      <= start ? snp.job_targets : waiting_next;
+        done_pending[t] <= (done_pending[t] || finish[t]) && !report[t];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start) begin
+        keep[t]        <= '0;
+        owner_valid[t] <= 1'b0;
+        got_data[t]    <= 1'b0;
+        got_dirty[t]   <= 1'b0;
+        fwded[t]       <= 1'b0;
+        fwd_dirty[t]   <= 1'b0;
+      end else begin
+        keep[t] <= keep[t] | kept;
+        if (rsp_here && rsp.state == ST_O) begin
+          owner_valid[t] <= 1'b1;
+          owner[t]       <= rsp.src;
+        end else if (dat_here && dat.state == ST_O) begin
+          owner_valid[t] <= 1'b1;
+          owner[t]       <= dat.agent;
+        end
+        if (dat_here) begin
+          got_data[t] <= 1'b1;
+          if (dat.dirty) got_dirty[t] <= 1'b1;
+          if (dat.fwded) fwded[t] <= 1'b1;
+        end
+        if (rsp_here && rsp.opcode == RSPI_SNP_RESP_FWDED) begin
+          fwded[t] <= 1'b1;
+          if (rsp.fwd_dirty) fwd_dirty[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // DONE REPORT
+  logic [TRK_IDX_W-1:0] report_idx;
+  logic                 report_valid;
+
+  lhn_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_pending),
+      .advance    (report_valid),
+      .grant      (report),
+      .grant_idx  (report_idx),
+      .grant_valid(report_valid)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp.done_valid <= 1'b0;
+    end else begin
+      snp.done_valid <= report_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      snp.done_trk         <= TRK_W'(report_idx);
+      snp.done_keep        <= keep[report_idx];
+      snp.done_owner_valid <= owner_valid[report_idx];
+      snp.done_owner       <= owner[report_idx];
+      snp.done_data        <= got_data[report_idx];
+      snp.done_dirty       <= got_dirty[report_idx];
+      snp.done_fwded       <= fwded[report_idx];
+      snp.done_fwd_dirty   <= fwd_dirty[report_idx];
+    end
+  end
+
+  // UNEXPECTED ANSWERS
+  // One event leaves a cycle. A second one in the same cycle waits in a hold
+  // register, and a third is dropped because regs only keep the first anyway.
+  logic         hold_valid;
+  lhn_err_evt_t hold_evt;
+  lhn_err_evt_t rsp_evt;
+  lhn_err_evt_t dat_evt;
+
+  always_comb begin
+    rsp_evt       = '0;
+    rsp_evt.valid = rsp_unexpected;
+    rsp_evt.code  = ERR_UNEXPECTED;
+    rsp_evt.agent = rsp.src;
+    rsp_evt.trk   = rsp.htrk;
+    dat_evt       = '0;
+    dat_evt.valid = dat_unexpected;
+    dat_evt.code  = ERR_UNEXPECTED;
+    dat_evt.agent = dat.agent;
+    dat_evt.trk   = dat.htrk;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.err_snoop <= '0;
+      hold_valid    <= 1'b0;
+    end else begin
+      if (hold_valid) begin
+        csr.err_snoop <= hold_evt;
+        hold_valid    <= rsp_unexpected || dat_unexpected;
+      end else if (rsp_unexpected) begin
+        csr.err_snoop <= rsp_evt;
+        hold_valid    <= dat_unexpected;
+      end else begin
+        csr.err_snoop <= dat_evt;
+        hold_valid    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid) begin
+      hold_evt <= rsp_unexpected ? rsp_evt : dat_evt;
+    end else begin
+      hold_evt <= dat_evt;
+    end
+  end
+
+endmodule

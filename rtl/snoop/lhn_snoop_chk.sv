@@ -1,0 +1,54 @@
+// Assertions for the snoop unit.
+module lhn_snoop_chk
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    job_valid,
+    input logic [       TRK_W-1:0] job_trk,
+    input logic [  MAX_AGENTS-1:0] job_targets,
+    input logic [NUM_TRACKERS-1:0] active,
+    input logic [  LINK_CRD_W-1:0] credits,
+    input logic                    snp_lcrd,
+    input logic                    send,
+    input logic                    queue_push,
+    input logic                    queue_push_ready,
+    input logic                    cand_valid,
+    input logic [  MAX_AGENTS-1:0] cand_targets,
+    input logic                    done_valid,
+    input logic [       TRK_W-1:0] done_trk
+);
+
+  localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
+
+  // JOBS
+  a_one_job_per_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !active[job_trk]);
+
+  a_job_has_targets :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_targets != '0);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready);
+
+  a_queued_job_has_targets :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> cand_targets != '0);
+
+  // LINK CREDITS
+  a_send_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> credits != '0);
+
+  a_credit_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_lcrd && credits == CREDIT_MAX |-> send);
+
+  // DONE REPORTS
+  logic [NUM_TRACKERS-1:0] active_q;
+
+  always_ff @(posedge clk) active_q <= active;
+
+  a_done_was_active :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> active_q[done_trk]);
+
+endmodule
