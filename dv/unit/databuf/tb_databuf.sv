@@ -1,0 +1,557 @@
+// Unit testbench of the data buffer: write and read ordering, line events, ECC and poison.
+module tb_databuf;
+  import lhn_pkg::*;
+
+  localparam int unsigned NUM_TRACKERS = 128;
+  localparam int unsigned NUM_MESSAGES = 6000;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned CELL_W = 1 + secded_chk_w(WORD_W) + WORD_W;
+
+  logic          clk;
+  logic          rst_n;
+  logic          dat_in_valid;
+  lhn_dat_flit_t dat_in_flit;
+  logic          dat_out_valid;
+  lhn_dat_flit_t dat_out_flit;
+  logic          dat_out_lcrd;
+
+  lhn_dataout_if dout ();
+  lhn_buf_wr_if mem_rdata ();
+  lhn_buf_rd_if mem_wdata ();
+  lhn_csr_if csr ();
+
+  lhn_databuf #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dout         (dout.buffer),
+      .mem_rdata    (mem_rdata.buffer),
+      .mem_wdata    (mem_wdata.buffer),
+      .dat_in_valid (dat_in_valid),
+      .dat_in_flit  (dat_in_flit),
+      .dat_out_valid(dat_out_valid),
+      .dat_out_flit (dat_out_flit),
+      .dat_out_lcrd (dat_out_lcrd),
+      .csr          (csr.databuf)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // REFERENCE MODEL
+  typedef enum int {
+    T_IDLE,
+    T_DAT_IN,  // message flits being sent on DAT in
+    T_MEM,  // memory beats being sent
+    T_EVENT,  // waiting for the line event
+    T_READ  // reads outstanding
+  } trk_state_e;
+
+  typedef struct {
+    lhn_buf_evt_e              kind;
+    logic                      cancel;
+    logic                      next_idx;
+    logic [FLIT_DATA_W-1:0]    data[2];
+    logic [WORDS_PER_FLIT-1:0] poison[2];
+  } message_t;
+
+  typedef struct {
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          txn;
+    lhn_state_e                state;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+    logic [WORDS_PER_FLIT-1:0] ue;      // data of these words is not checked
+  } read_t;
+
+  typedef struct {
+    lhn_err_code_e    code;
+    logic [TRK_W-1:0] trk;
+  } err_t;
+
+  trk_state_e state[NUM_TRACKERS];
+  message_t message[NUM_TRACKERS];
+  logic [FLIT_DATA_W-1:0] line_data[NUM_TRACKERS][2];
+  logic [WORDS_PER_FLIT-1:0] line_poison[NUM_TRACKERS][2];
+  logic [WORDS_PER_FLIT-1:0] line_ue[NUM_TRACKERS][2];  // uncorrectable words in the RAM
+  lhn_err_code_e line_err[NUM_TRACKERS][2];  // error left in the RAM
+  logic line_written[NUM_TRACKERS];
+  int unsigned reads_out[NUM_TRACKERS];
+  read_t cd_jobs[$];
+  read_t out_expected[$];
+  read_t wreq_queue[$];
+  read_t wrsp_expected[$];
+  err_t err_expected[$];
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned messages;
+  int unsigned events_seen;
+  int unsigned flits_out;
+  int unsigned flits_w;
+  int unsigned ce_injected;
+  int unsigned ue_injected;
+  int unsigned cancels;
+  int unsigned credits_given;
+  int unsigned din_rate;  // percent of cycles with a DAT-in flit
+  logic mem_taken;  // handshakes at the last clock edge
+  logic cd_taken;
+  logic wreq_taken;
+
+  task automatic fail(input string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+  endtask
+
+  function automatic logic [FLIT_DATA_W-1:0] random_data();
+    logic [FLIT_DATA_W-1:0] data;
+    for (int i = 0; i < FLIT_DATA_W / 32; i++) data[i*32+:32] = $urandom();
+    return data;
+  endfunction
+
+  function automatic logic [WORDS_PER_FLIT-1:0] random_poison();
+    return $urandom_range(0, 9) == 0 ? WORDS_PER_FLIT'($urandom()) : '0;
+  endfunction
+
+  // RAM WORD VIEW: bank {trk[0], idx}, row trk / 2, cell {poison, check, data}
+  task automatic flip_bits(input int trk, input int idx, input int word, input int count);
+    logic [WORDS_PER_FLIT*CELL_W-1:0] row;
+    int unsigned bit0;
+    int unsigned bit1;
+    bit0 = $urandom_range(0, CELL_W - 2);
+    bit1 = (bit0 + 1 + $urandom_range(0, CELL_W - 3)) % (CELL_W - 1);
+    case ({
+      trk[0], idx[0]
+    })
+      2'd0: row = u_dut.g_bank[0].u_ram.peek(trk / 2);
+      2'd1: row = u_dut.g_bank[1].u_ram.peek(trk / 2);
+      2'd2: row = u_dut.g_bank[2].u_ram.peek(trk / 2);
+      default: row = u_dut.g_bank[3].u_ram.peek(trk / 2);
+    endcase
+    row[word*CELL_W+bit0] = ~row[word*CELL_W+bit0];
+    if (count == 2) row[word*CELL_W+bit1] = ~row[word*CELL_W+bit1];
+    case ({
+      trk[0], idx[0]
+    })
+      2'd0: u_dut.g_bank[0].u_ram.poke(trk / 2, row);
+      2'd1: u_dut.g_bank[1].u_ram.poke(trk / 2, row);
+      2'd2: u_dut.g_bank[2].u_ram.poke(trk / 2, row);
+      default: u_dut.g_bank[3].u_ram.poke(trk / 2, row);
+    endcase
+  endtask
+
+  // A stored line is read by CompData, by memory W reads, by both or by none.
+  // Errors are injected into one line at a time so no error event is dropped.
+  task automatic start_reads(input int trk);
+    int unsigned pick;
+    int unsigned reads;
+    pick  = $urandom_range(0, 9);
+    reads = 0;
+    if (pick < 7) begin
+      read_t job;
+      job.trk   = TRK_W'(trk);
+      job.agent = AGENT_W'($urandom());
+      job.txn   = TXN_W'($urandom());
+      job.state = lhn_state_e'($urandom_range(1, 4));
+      cd_jobs.push_back(job);
+      reads++;
+    end
+    if (pick >= 4 && pick < 9) begin
+      for (int idx = 0; idx < 2; idx++) begin
+        read_t req;
+        req.trk = TRK_W'(trk);
+        req.idx = idx[0];
+        wreq_queue.push_back(req);
+      end
+      reads++;
+    end
+
+    if (reads != 0 && err_expected.size() == 0 && line_err[trk][0] == ERR_NONE &&
+        line_err[trk][1] == ERR_NONE && $urandom_range(
+            0, 24
+        ) == 0) begin
+      int idx;
+      int word;
+      int count;
+      idx   = $urandom_range(0, 1);
+      word  = $urandom_range(0, WORDS_PER_FLIT - 1);
+      count = $urandom_range(1, 2);
+      flip_bits(trk, idx, word, count);
+      if (count == 2) begin
+        line_ue[trk][idx][word] = 1'b1;
+        line_err[trk][idx] = ERR_BUF_UE;
+        ue_injected++;
+      end else begin
+        line_err[trk][idx] = ERR_BUF_CE;
+        ce_injected++;
+      end
+    end
+
+    // every read of a flit with an error in the RAM logs it again
+    for (int idx = 0; idx < 2; idx++) begin
+      if (line_err[trk][idx] != ERR_NONE) begin
+        for (int r = 0; r < int'(reads); r++) begin
+          err_t err;
+          err.code = line_err[trk][idx];
+          err.trk  = TRK_W'(trk);
+          err_expected.push_back(err);
+        end
+      end
+    end
+    reads_out[trk] = 2 * reads;
+    state[trk] = reads == 0 ? T_IDLE : T_READ;
+  endtask
+
+  task automatic read_done(input int trk);
+    reads_out[trk]--;
+    if (reads_out[trk] == 0) state[trk] = T_IDLE;
+  endtask
+
+  function automatic logic data_matches(input logic [FLIT_DATA_W-1:0] got,
+                                        input logic [FLIT_DATA_W-1:0] exp,
+                                        input logic [WORDS_PER_FLIT-1:0] skip);
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      if (!skip[w] && got[w*WORD_W+:WORD_W] != exp[w*WORD_W+:WORD_W]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic read_t expected_read(input read_t req);
+    read_t exp;
+    exp = req;
+    exp.data = line_data[req.trk][req.idx];
+    exp.ue = line_ue[req.trk][req.idx];
+    exp.poison = line_poison[req.trk][req.idx] | exp.ue;
+    return exp;
+  endfunction
+
+  // OUTPUT CHECKS
+  task automatic check_outputs();
+    if (dout.evt_valid) begin
+      int trk;
+      trk = int'(dout.evt_trk);
+      events_seen++;
+      if (state[trk] != T_EVENT) begin
+        fail($sformatf("event for tracker %0d with no message stored", trk));
+      end else begin
+        logic poison;
+        poison = |message[trk].poison[0] || |message[trk].poison[1];
+        if (dout.evt_kind != message[trk].kind || dout.evt_cancel != message[trk].cancel ||
+            (!message[trk].cancel && dout.evt_poison != poison))
+          fail($sformatf(
+               "event of tracker %0d: kind %0d cancel %0d poison %0d",
+               trk,
+               dout.evt_kind,
+               dout.evt_cancel,
+               dout.evt_poison
+               ));
+        if (!message[trk].cancel) begin
+          for (int idx = 0; idx < 2; idx++) begin
+            line_data[trk][idx] = message[trk].data[idx];
+            line_poison[trk][idx] = message[trk].poison[idx];
+            line_ue[trk][idx] = '0;
+            line_err[trk][idx] = ERR_NONE;
+          end
+          line_written[trk] = 1'b1;
+        end
+        start_reads(trk);
+      end
+    end
+
+    if (dat_out_valid) begin
+      flits_out++;
+      credits_given--;
+      if (out_expected.size() == 0) begin
+        fail("CompData flit without a job");
+      end else begin
+        read_t exp;
+        exp = out_expected.pop_front();
+        if (dat_out_flit.opcode != DAT_COMP_DATA || dat_out_flit.htrk != exp.trk ||
+            dat_out_flit.idx != exp.idx || dat_out_flit.agent != exp.agent ||
+            dat_out_flit.txn != exp.txn || dat_out_flit.state != exp.state ||
+            dat_out_flit.dirty || dat_out_flit.fwded || dat_out_flit.cancel)
+          fail($sformatf("CompData header of tracker %0d flit %0d", exp.trk, exp.idx));
+        if (dat_out_flit.poison != exp.poison || !data_matches(dat_out_flit.data, exp.data, exp.ue))
+          fail($sformatf("CompData data of tracker %0d flit %0d", exp.trk, exp.idx));
+        read_done(int'(exp.trk));
+      end
+    end
+
+    if (csr.err_databuf.valid) begin
+      int found;
+      found = -1;
+      foreach (err_expected[i]) begin
+        if (found < 0 && err_expected[i].code == csr.err_databuf.code &&
+            err_expected[i].trk == csr.err_databuf.trk)
+          found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "error event code %0d tracker %0d not expected",
+             csr.err_databuf.code,
+             csr.err_databuf.trk
+             ));
+      end else begin
+        err_expected.delete(found);
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic start_message(input int trk);
+    message[trk].next_idx = 1'b0;
+    message[trk].cancel   = 1'b0;
+    for (int idx = 0; idx < 2; idx++) begin
+      message[trk].data[idx]   = random_data();
+      message[trk].poison[idx] = random_poison();
+    end
+    case ($urandom_range(
+        0, 5
+    ))
+      0, 1: begin
+        message[trk].kind = EVT_SNOOP_DATA;
+        state[trk] = T_DAT_IN;
+      end
+      2, 3: begin
+        message[trk].kind   = EVT_WRITE_DATA;
+        // A cancel leaves the old line, so it needs one written before.
+        message[trk].cancel = line_written[trk] && $urandom_range(0, 4) == 0;
+        if (message[trk].cancel) cancels++;
+        state[trk] = T_DAT_IN;
+      end
+      default: begin
+        message[trk].kind = EVT_MEM_DATA;
+        state[trk] = T_MEM;
+      end
+    endcase
+    messages++;
+  endtask
+
+  function automatic int pick_tracker(input trk_state_e want);
+    int start;
+    start = $urandom_range(0, NUM_TRACKERS - 1);
+    for (int i = 0; i < NUM_TRACKERS; i++) begin
+      int trk;
+      trk = (start + i) % NUM_TRACKERS;
+      if (state[trk] == want) return trk;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_inputs(input logic allow_new);
+    int trk;
+
+    // new messages
+    if (allow_new && messages < NUM_MESSAGES) begin
+      repeat (2) begin
+        trk = pick_tracker(T_IDLE);
+        if (trk >= 0 && $urandom_range(0, 1) == 1) start_message(trk);
+      end
+    end
+
+    // DAT in, flits of different messages interleaved
+    dat_in_valid = 1'b0;
+    if ($urandom_range(0, 99) < din_rate) begin
+      trk = pick_tracker(T_DAT_IN);
+      if (trk >= 0) begin
+        logic idx;
+        idx = message[trk].next_idx;
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit.opcode = message[trk].kind == EVT_WRITE_DATA ? DAT_WRITE_DATA :
+            DAT_SNP_RESP_DATA;
+        dat_in_flit.agent = AGENT_W'($urandom());
+        dat_in_flit.htrk = TRK_W'(trk);
+        dat_in_flit.state = ST_I;
+        dat_in_flit.dirty = 1'b1;
+        dat_in_flit.cancel = message[trk].cancel;
+        dat_in_flit.idx = idx;
+        dat_in_flit.data = message[trk].data[idx];
+        dat_in_flit.poison = message[trk].poison[idx];
+        message[trk].next_idx = 1'b1;
+        if (idx) state[trk] = T_EVENT;
+      end
+    end
+
+    // a CompData arriving on DAT in is logged, now and then
+    if (!dat_in_valid && err_expected.size() == 0 && $urandom_range(0, 199) == 0) begin
+      err_t err;
+      dat_in_valid = 1'b1;
+      dat_in_flit = '0;
+      dat_in_flit.opcode = DAT_COMP_DATA;
+      dat_in_flit.htrk = TRK_W'($urandom());
+      err.code = ERR_UNEXPECTED;
+      err.trk = dat_in_flit.htrk;
+      err_expected.push_back(err);
+    end
+
+    // memory beats, held until taken
+    if (!mem_rdata.valid || mem_taken) begin
+      mem_rdata.valid = 1'b0;
+      if ($urandom_range(0, 3) != 0) begin
+        trk = pick_tracker(T_MEM);
+        if (trk >= 0) begin
+          mem_rdata.valid = 1'b1;
+          mem_rdata.trk = TRK_W'(trk);
+          mem_rdata.idx = message[trk].next_idx;
+          mem_rdata.data = message[trk].data[message[trk].next_idx];
+          mem_rdata.poison = message[trk].poison[message[trk].next_idx];
+        end
+      end
+    end
+
+    // CompData jobs, held until taken
+    if (!dout.cd_valid || cd_taken) begin
+      dout.cd_valid = 1'b0;
+      if (cd_jobs.size() != 0 && $urandom_range(0, 3) != 0) begin
+        dout.cd_valid = 1'b1;
+        dout.cd_trk   = cd_jobs[0].trk;
+        dout.cd_agent = cd_jobs[0].agent;
+        dout.cd_txn   = cd_jobs[0].txn;
+        dout.cd_state = cd_jobs[0].state;
+      end
+    end
+
+    // memory W reads
+    if (!mem_wdata.req_valid || wreq_taken) begin
+      mem_wdata.req_valid = 1'b0;
+      if (wreq_queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+        mem_wdata.req_valid = 1'b1;
+        mem_wdata.req_trk   = wreq_queue[0].trk;
+        mem_wdata.req_idx   = wreq_queue[0].idx;
+      end
+    end
+    mem_wdata.rsp_ready = $urandom_range(0, 3) != 0;
+
+    // DAT out link credits, never more than 31 with the DUT
+    dat_out_lcrd = credits_given < 31 && $urandom_range(0, 2) != 0;
+    if (dat_out_lcrd) credits_given++;
+  endtask
+
+  // Handshakes are settled once the inputs of this cycle are stable.
+  task automatic take_handshakes();
+    #1;
+    mem_taken  = mem_rdata.valid && mem_rdata.ready;
+    cd_taken   = dout.cd_valid && dout.cd_ready;
+    wreq_taken = mem_wdata.req_valid && mem_wdata.req_ready;
+    if (mem_taken) begin
+      int trk;
+      trk = int'(mem_rdata.trk);
+      message[trk].next_idx = 1'b1;
+      if (mem_rdata.idx) state[trk] = T_EVENT;
+    end
+    if (cd_taken) begin
+      read_t job;
+      job = cd_jobs.pop_front();
+      for (int idx = 0; idx < 2; idx++) begin
+        job.idx = idx[0];
+        out_expected.push_back(expected_read(job));
+      end
+    end
+    if (wreq_taken) begin
+      wrsp_expected.push_back(expected_read(wreq_queue.pop_front()));
+    end
+    if (mem_wdata.rsp_valid && mem_wdata.rsp_ready) begin
+      flits_w++;
+      if (wrsp_expected.size() == 0) begin
+        fail("memory write data without a request");
+      end else begin
+        read_t exp;
+        exp = wrsp_expected.pop_front();
+        if (mem_wdata.rsp_poison != exp.poison || !data_matches(
+                mem_wdata.rsp_data, exp.data, exp.ue
+            ))
+          fail($sformatf("memory write data of tracker %0d flit %0d", exp.trk, exp.idx));
+        read_done(int'(exp.trk));
+      end
+    end
+  endtask
+
+  function automatic logic busy();
+    for (int t = 0; t < NUM_TRACKERS; t++) if (state[t] != T_IDLE) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    messages = 0;
+    credits_given = 0;
+    din_rate = 60;
+    mem_taken = 1'b0;
+    cd_taken = 1'b0;
+    wreq_taken = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      state[t] = T_IDLE;
+      reads_out[t] = 0;
+      for (int idx = 0; idx < 2; idx++) begin
+        line_data[t][idx] = '0;
+        line_poison[t][idx] = '0;
+        line_ue[t][idx] = '0;
+        line_err[t][idx] = ERR_NONE;
+      end
+      line_written[t] = 1'b0;
+    end
+    rst_n = 1'b0;
+    dat_in_valid = 1'b0;
+    dat_in_flit = '0;
+    dat_out_lcrd = 1'b0;
+    mem_rdata.valid = 1'b0;
+    mem_rdata.trk = '0;
+    mem_rdata.idx = 1'b0;
+    mem_rdata.data = '0;
+    mem_rdata.poison = '0;
+    dout.cd_valid = 1'b0;
+    dout.cd_trk = '0;
+    dout.cd_agent = '0;
+    dout.cd_txn = '0;
+    dout.cd_state = ST_I;
+    mem_wdata.req_valid = 1'b0;
+    mem_wdata.req_trk = '0;
+    mem_wdata.req_idx = 1'b0;
+    mem_wdata.rsp_ready = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // DAT in runs on 60% of cycles, then on every cycle.
+    while ((messages < NUM_MESSAGES || busy()) && cycle < WATCHDOG) begin
+      @(negedge clk);
+      cycle++;
+      if (messages > NUM_MESSAGES / 2) din_rate = 100;
+      check_outputs();
+      drive_inputs(1'b1);
+      take_handshakes();
+    end
+    repeat (20) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b0);
+      take_handshakes();
+    end
+
+    if (cycle >= WATCHDOG) fail("watchdog");
+    if (busy()) fail("trackers still busy at the end");
+    if (err_expected.size() != 0) fail($sformatf("%0d error events missing", err_expected.size()));
+    if (out_expected.size() != 0 || wrsp_expected.size() != 0) fail("reads not returned");
+    if (ce_injected == 0 || ue_injected == 0 || cancels == 0) fail("error or cancel cases not hit");
+
+    $display(
+        "messages %0d, events %0d, CompData flits %0d, W flits %0d, CE %0d, UE %0d, cancels %0d, cycles %0d",
+        messages, events_seen, flits_out, flits_w, ce_injected, ue_injected, cancels, cycle);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

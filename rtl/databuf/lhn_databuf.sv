@@ -1,0 +1,631 @@
+// Line buffer for snoop, write and memory data, indexed by tracker.
+module lhn_databuf
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    lhn_dataout_if.buffer dout,
+    lhn_buf_wr_if.buffer  mem_rdata,
+    lhn_buf_rd_if.buffer  mem_wdata,
+
+    // DAT IN
+    input logic          dat_in_valid,
+    // The snoop unit reads the answer fields of the header.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lhn_dat_flit_t dat_in_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // DAT OUT
+    output logic          dat_out_valid,
+    output lhn_dat_flit_t dat_out_flit,
+    input  logic          dat_out_lcrd,
+
+    lhn_csr_if.databuf csr
+);
+
+  localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned ROWS = NUM_TRACKERS / 2;
+  localparam int unsigned ROW_IDX_W = TRK_IDX_W - 1;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned BANK_IDX_W = 2;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned CELL_W = 1 + secded_chk_w(WORD_W) + WORD_W;
+  localparam int unsigned RAM_W = WORDS_PER_FLIT * CELL_W;
+  localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
+
+  // Bank ports, in round-robin order
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned PORT_DAT_IN = 0;
+  localparam int unsigned PORT_MEM_RD = 1;
+  localparam int unsigned PORT_DAT_OUT = 2;
+  localparam int unsigned PORT_MEM_WR = 3;
+
+  localparam int unsigned DIN_DEPTH = 8;
+  localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
+  localparam int unsigned EVT_DEPTH = 4;
+  localparam int unsigned EVT_URGENT = EVT_DEPTH / 2;
+  localparam int unsigned CD_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned WR_DEPTH = 4;
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    logic             idx;
+    lhn_buf_evt_e     kind;
+    logic             cancel;
+    logic             poisoned;  // some word of this flit
+    logic [RAM_W-1:0] row;
+  } din_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    lhn_buf_evt_e     kind;
+    logic             poison;
+    logic             cancel;
+  } evt_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0]   trk;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    lhn_state_e         state;
+  } cd_job_t;
+
+  typedef struct packed {
+    cd_job_t                   job;
+    logic                      idx;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } out_t;
+
+  typedef struct packed {
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } wr_t;
+
+  logic         [     NUM_PORTS-1:0] port_req;
+  logic         [    BANK_IDX_W-1:0] port_bank     [NUM_PORTS];
+  logic         [     ROW_IDX_W-1:0] port_row      [NUM_PORTS];
+  logic         [     NUM_PORTS-1:0] port_grant;
+  logic         [         RAM_W-1:0] bank_rdata    [NUM_BANKS];
+
+  // DAT IN REGISTER
+  logic                              din_in_valid;
+  logic                              din_in_bad;
+  logic         [         TRK_W-1:0] din_in_trk;
+  logic                              din_in_idx;
+  lhn_buf_evt_e                      din_in_kind;
+  logic                              din_in_cancel;
+  logic         [   FLIT_DATA_W-1:0] din_in_data;
+  logic         [WORDS_PER_FLIT-1:0] din_in_poison;
+  logic         [       AGENT_W-1:0] din_in_agent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      din_in_valid <= 1'b0;
+      din_in_bad   <= 1'b0;
+    end else begin
+      din_in_valid <= dat_in_valid && (dat_in_flit.opcode == DAT_SNP_RESP_DATA ||
+                                       dat_in_flit.opcode == DAT_WRITE_DATA);
+      din_in_bad <= dat_in_valid && dat_in_flit.opcode != DAT_SNP_RESP_DATA &&
+          dat_in_flit.opcode != DAT_WRITE_DATA;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_in_valid) begin
+      din_in_trk    <= dat_in_flit.htrk;
+      din_in_idx    <= dat_in_flit.idx;
+      din_in_kind   <= dat_in_flit.opcode == DAT_WRITE_DATA ? EVT_WRITE_DATA : EVT_SNOOP_DATA;
+      din_in_cancel <= dat_in_flit.opcode == DAT_WRITE_DATA && dat_in_flit.cancel;
+      din_in_data   <= dat_in_flit.data;
+      din_in_poison <= dat_in_flit.poison;
+      din_in_agent  <= dat_in_flit.agent;
+    end
+  end
+
+  // DAT IN FIFO
+  // DAT in cannot be stalled. When this FIFO is half full its head wins its
+  // bank over the round-robin, so it drains as fast as flits arrive.
+  din_t                           din_push;
+  din_t                           din_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           din_push_ready;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           din_head_valid;
+  logic                           din_pop;
+  logic [$clog2(DIN_DEPTH+1)-1:0] din_count;
+  logic                           din_urgent;
+  logic                           din_evt_ok;
+  logic                           din_evt_push;
+  logic                           din_evt_push_ready;
+  logic [       NUM_TRACKERS-1:0] din_poison_saved;
+
+  always_comb begin
+    din_push.trk      = din_in_trk;
+    din_push.idx      = din_in_idx;
+    din_push.kind     = din_in_kind;
+    din_push.cancel   = din_in_cancel;
+    din_push.poisoned = |din_in_poison;
+  end
+
+  lhn_databuf_enc u_din_enc (
+      .data  (din_in_data),
+      .poison(din_in_poison),
+      .row   (din_push.row)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(din_t)),
+      .DEPTH(DIN_DEPTH)
+  ) u_din_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(din_in_valid),
+      .push_ready(din_push_ready),
+      .push_data (din_push),
+      .pop_valid (din_head_valid),
+      .pop_ready (din_pop),
+      .pop_data  (din_head),
+      .count     (din_count)
+  );
+
+  assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
+  assign din_evt_ok = !din_head.idx || din_evt_push_ready;
+  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok;
+  assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
+  assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
+
+  // A cancelled WriteData flit writes nothing and only needs room for its event.
+  assign din_pop = din_head_valid && din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN]);
+  assign din_evt_push = din_pop && din_head.idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      din_poison_saved <= '0;
+    end else if (din_pop && !din_head.idx) begin
+      din_poison_saved[din_head.trk[TRK_IDX_W-1:0]] <= din_head.poisoned;
+    end
+  end
+
+  // MEMORY READ DATA
+  logic [       RAM_W-1:0] mem_row;
+  logic                    mem_evt_push;
+  logic                    mem_evt_push_ready;
+  logic [NUM_TRACKERS-1:0] mem_poison_saved;
+
+  lhn_databuf_enc u_mem_enc (
+      .data  (mem_rdata.data),
+      .poison(mem_rdata.poison),
+      .row   (mem_row)
+  );
+
+  assign port_req[PORT_MEM_RD] = mem_rdata.valid && (!mem_rdata.idx || mem_evt_push_ready);
+  assign port_bank[PORT_MEM_RD] = {mem_rdata.trk[0], mem_rdata.idx};
+  assign port_row[PORT_MEM_RD] = mem_rdata.trk[TRK_IDX_W-1:1];
+  assign mem_rdata.ready = port_grant[PORT_MEM_RD];
+  assign mem_evt_push = port_grant[PORT_MEM_RD] && mem_rdata.idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_poison_saved <= '0;
+    end else if (port_grant[PORT_MEM_RD] && !mem_rdata.idx) begin
+      mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]] <= |mem_rdata.poison;
+    end
+  end
+
+  // COMPDATA JOBS
+  // FIFO levels below are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [ $clog2(CD_DEPTH+1)-1:0] cd_count;
+  logic    [$clog2(EVT_DEPTH+1)-1:0] mem_evt_count;
+  logic                              out_push_ready;
+  logic                              wr_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cd_job_t                           cd_push;
+  cd_job_t                           cd_head;
+  logic                              cd_head_valid;
+  logic                              cd_pop;
+  logic                              cd_second;  // flit 1 of the head job is next
+  logic                              out_space;
+  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                              out_inflight;
+  cd_job_t                           out_inflight_job;
+  logic                              out_inflight_idx;
+  logic    [         BANK_IDX_W-1:0] out_inflight_bank;
+
+  always_comb begin
+    cd_push.trk   = dout.cd_trk;
+    cd_push.agent = dout.cd_agent;
+    cd_push.txn   = dout.cd_txn;
+    cd_push.state = dout.cd_state;
+  end
+
+  lhn_fifo #(
+      .WIDTH($bits(cd_job_t)),
+      .DEPTH(CD_DEPTH)
+  ) u_cd_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dout.cd_valid),
+      .push_ready(dout.cd_ready),
+      .push_data (cd_push),
+      .pop_valid (cd_head_valid),
+      .pop_ready (cd_pop),
+      .pop_data  (cd_head),
+      .count     (cd_count)
+  );
+
+  // Room is reserved in the output FIFO before the bank is read.
+  assign out_space = 32'(out_count) + 32'(out_inflight) < OUT_DEPTH;
+  assign port_req[PORT_DAT_OUT] = cd_head_valid && out_space;
+  assign port_bank[PORT_DAT_OUT] = {cd_head.trk[0], cd_second};
+  assign port_row[PORT_DAT_OUT] = cd_head.trk[TRK_IDX_W-1:1];
+  assign cd_pop = port_grant[PORT_DAT_OUT] && cd_second;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cd_second    <= 1'b0;
+      out_inflight <= 1'b0;
+    end else begin
+      if (port_grant[PORT_DAT_OUT]) cd_second <= !cd_second;
+      out_inflight <= port_grant[PORT_DAT_OUT];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_grant[PORT_DAT_OUT]) begin
+      out_inflight_job  <= cd_head;
+      out_inflight_idx  <= cd_second;
+      out_inflight_bank <= port_bank[PORT_DAT_OUT];
+    end
+  end
+
+  // MEMORY WRITE DATA
+  logic                          wr_space;
+  logic [$clog2(WR_DEPTH+1)-1:0] wr_count;
+  logic                          wr_inflight;
+  logic [             TRK_W-1:0] wr_inflight_trk;
+  logic [        BANK_IDX_W-1:0] wr_inflight_bank;
+
+  assign wr_space = 32'(wr_count) + 32'(wr_inflight) < WR_DEPTH;
+  assign port_req[PORT_MEM_WR] = mem_wdata.req_valid && wr_space;
+  assign port_bank[PORT_MEM_WR] = {mem_wdata.req_trk[0], mem_wdata.req_idx};
+  assign port_row[PORT_MEM_WR] = mem_wdata.req_trk[TRK_IDX_W-1:1];
+  assign mem_wdata.req_ready = port_grant[PORT_MEM_WR];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_inflight <= 1'b0;
+    end else begin
+      wr_inflight <= port_grant[PORT_MEM_WR];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_grant[PORT_MEM_WR]) begin
+      wr_inflight_trk  <= mem_wdata.req_trk;
+      wr_inflight_bank <= port_bank[PORT_MEM_WR];
+    end
+  end
+
+  // BANKS
+  logic [NUM_PORTS-1:0] bank_grant[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [NUM_PORTS-1:0] req;
+    logic [NUM_PORTS-1:0] rr_grant;
+    logic                 rr_valid;
+    // The one-hot grant is used instead.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [          1:0] rr_idx;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                 priority_din;
+    logic                 write;
+    logic [ROW_IDX_W-1:0] addr;
+    logic [    RAM_W-1:0] wdata;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
+      assign req[p] = port_req[p] && port_bank[p] == BANK_IDX_W'(b);
+    end
+
+    lhn_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (req),
+        .advance    (rr_valid && !priority_din),
+        .grant      (rr_grant),
+        .grant_idx  (rr_idx),
+        .grant_valid(rr_valid)
+    );
+
+    assign priority_din = din_urgent && req[PORT_DAT_IN];
+    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
+    assign write = bank_grant[b][PORT_DAT_IN] || bank_grant[b][PORT_MEM_RD];
+    assign wdata = bank_grant[b][PORT_DAT_IN] ? din_head.row : mem_row;
+
+    always_comb begin
+      addr = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bank_grant[b][p]) addr = port_row[p];
+      end
+    end
+
+    lhn_ram_1p #(
+        .DEPTH(ROWS),
+        .WIDTH(RAM_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (rr_valid),
+        .we   (write),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  always_comb begin
+    port_grant = '0;
+    for (int b = 0; b < NUM_BANKS; b++) port_grant |= bank_grant[b];
+  end
+
+  // DAT OUT READ RETURN
+  out_t out_push;
+  out_t out_head;
+  logic out_head_valid;
+  logic out_pop;
+  logic out_ce;
+  logic out_ue;
+
+  lhn_databuf_dec u_out_dec (
+      .row   (bank_rdata[out_inflight_bank]),
+      .data  (out_push.data),
+      .poison(out_push.poison),
+      .ce    (out_ce),
+      .ue    (out_ue)
+  );
+
+  assign out_push.job = out_inflight_job;
+  assign out_push.idx = out_inflight_idx;
+
+  lhn_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_inflight),
+      .push_ready(out_push_ready),
+      .push_data (out_push),
+      .pop_valid (out_head_valid),
+      .pop_ready (out_pop),
+      .pop_data  (out_head),
+      .count     (out_count)
+  );
+
+  // DAT OUT LINK
+  logic [LINK_CRD_W-1:0] credits;
+
+  assign out_pop = out_head_valid && credits != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= '0;
+    end else if (dat_out_lcrd && !out_pop) begin
+      if (credits != CREDIT_MAX) credits <= credits + 1'b1;
+    end else if (!dat_out_lcrd && out_pop) begin
+      credits <= credits - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_out_valid <= 1'b0;
+    end else begin
+      dat_out_valid <= out_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      dat_out_flit.opcode <= DAT_COMP_DATA;
+      dat_out_flit.agent  <= out_head.job.agent;
+      dat_out_flit.txn    <= out_head.job.txn;
+      dat_out_flit.htrk   <= out_head.job.trk;
+      dat_out_flit.state  <= out_head.job.state;
+      dat_out_flit.dirty  <= 1'b0;
+      dat_out_flit.fwded  <= 1'b0;
+      dat_out_flit.cancel <= 1'b0;
+      dat_out_flit.idx    <= out_head.idx;
+      dat_out_flit.data   <= out_head.data;
+      dat_out_flit.poison <= out_head.poison;
+    end
+  end
+
+  // MEMORY WRITE DATA RETURN
+  wr_t  wr_push;
+  wr_t  wr_head;
+  logic wr_ce;
+  logic wr_ue;
+
+  lhn_databuf_dec u_wr_dec (
+      .row   (bank_rdata[wr_inflight_bank]),
+      .data  (wr_push.data),
+      .poison(wr_push.poison),
+      .ce    (wr_ce),
+      .ue    (wr_ue)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(wr_t)),
+      .DEPTH(WR_DEPTH)
+  ) u_wr_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wr_inflight),
+      .push_ready(wr_push_ready),
+      .push_data (wr_push),
+      .pop_valid (mem_wdata.rsp_valid),
+      .pop_ready (mem_wdata.rsp_ready),
+      .pop_data  (wr_head),
+      .count     (wr_count)
+  );
+
+  assign mem_wdata.rsp_data   = wr_head.data;
+  assign mem_wdata.rsp_poison = wr_head.poison;
+
+  // LINE EVENTS
+  // DAT-in events take the port first once their FIFO is half full, because
+  // DAT in cannot be stalled for long.
+  evt_t                           din_evt;
+  evt_t                           mem_evt;
+  evt_t                           din_evt_head;
+  evt_t                           mem_evt_head;
+  logic                           din_evt_valid;
+  logic                           mem_evt_valid;
+  logic                           din_evt_pop;
+  logic                           mem_evt_pop;
+  logic [$clog2(EVT_DEPTH+1)-1:0] din_evt_count;
+  logic                           mem_turn;
+
+  always_comb begin
+    din_evt.trk    = din_head.trk;
+    din_evt.kind   = din_head.kind;
+    din_evt.poison = din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]];
+    din_evt.cancel = din_head.cancel;
+    mem_evt.trk    = mem_rdata.trk;
+    mem_evt.kind   = EVT_MEM_DATA;
+    mem_evt.poison = |mem_rdata.poison || mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]];
+    mem_evt.cancel = 1'b0;
+  end
+
+  lhn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(EVT_DEPTH)
+  ) u_din_evt_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(din_evt_push),
+      .push_ready(din_evt_push_ready),
+      .push_data (din_evt),
+      .pop_valid (din_evt_valid),
+      .pop_ready (din_evt_pop),
+      .pop_data  (din_evt_head),
+      .count     (din_evt_count)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(EVT_DEPTH)
+  ) u_mem_evt_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mem_evt_push),
+      .push_ready(mem_evt_push_ready),
+      .push_data (mem_evt),
+      .pop_valid (mem_evt_valid),
+      .pop_ready (mem_evt_pop),
+      .pop_data  (mem_evt_head),
+      .count     (mem_evt_count)
+  );
+
+  always_comb begin
+    din_evt_pop = 1'b0;
+    mem_evt_pop = 1'b0;
+    if (din_evt_valid && (!mem_evt_valid || !mem_turn || din_evt_count >= ($clog2(
+            EVT_DEPTH + 1
+        ))'(EVT_URGENT))) begin
+      din_evt_pop = 1'b1;
+    end else if (mem_evt_valid) begin
+      mem_evt_pop = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_turn       <= 1'b0;
+      dout.evt_valid <= 1'b0;
+    end else begin
+      if (din_evt_pop) mem_turn <= 1'b1;
+      else if (mem_evt_pop) mem_turn <= 1'b0;
+      dout.evt_valid <= din_evt_pop || mem_evt_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (din_evt_pop || mem_evt_pop) begin
+      dout.evt_trk    <= din_evt_pop ? din_evt_head.trk : mem_evt_head.trk;
+      dout.evt_kind   <= din_evt_pop ? din_evt_head.kind : mem_evt_head.kind;
+      dout.evt_poison <= din_evt_pop ? din_evt_head.poison : mem_evt_head.poison;
+      dout.evt_cancel <= din_evt_pop ? din_evt_head.cancel : mem_evt_head.cancel;
+    end
+  end
+
+  // ERROR EVENTS
+  // One event leaves a cycle. A second one in the same cycle waits in a hold
+  // register, and any further one is dropped because regs keep only the first.
+  lhn_err_evt_t out_err;
+  lhn_err_evt_t wr_err;
+  lhn_err_evt_t din_err;
+  lhn_err_evt_t hold_err;
+  logic         hold_valid;
+  lhn_err_evt_t err_first;
+  lhn_err_evt_t err_second;
+
+  always_comb begin
+    out_err       = '0;
+    out_err.valid = out_inflight && (out_ce || out_ue);
+    out_err.code  = out_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    out_err.agent = out_inflight_job.agent;
+    out_err.trk   = out_inflight_job.trk;
+    wr_err        = '0;
+    wr_err.valid  = wr_inflight && (wr_ce || wr_ue);
+    wr_err.code   = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    wr_err.trk    = wr_inflight_trk;
+    din_err       = '0;
+    din_err.valid = din_in_bad;
+    din_err.code  = ERR_UNEXPECTED;
+    din_err.agent = din_in_agent;
+    din_err.trk   = din_in_trk;
+  end
+
+  always_comb begin
+    err_first  = '0;
+    err_second = '0;
+    if (hold_valid) begin
+      err_first = hold_err;
+      if (out_err.valid) err_second = out_err;
+      else if (wr_err.valid) err_second = wr_err;
+      else err_second = din_err;
+    end else if (out_err.valid) begin
+      err_first = out_err;
+      if (wr_err.valid) err_second = wr_err;
+      else err_second = din_err;
+    end else if (wr_err.valid) begin
+      err_first  = wr_err;
+      err_second = din_err;
+    end else begin
+      err_first = din_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.err_databuf <= '0;
+      hold_valid      <= 1'b0;
+    end else begin
+      csr.err_databuf <= err_first;
+      hold_valid      <= err_second.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_second.valid) hold_err <= err_second;
+  end
+
+endmodule
