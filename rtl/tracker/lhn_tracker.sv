@@ -1,0 +1,316 @@
+// Transaction tracker and protocol engine of the home-node slice.
+module lhn_tracker
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned NUM_AGENTS   = 32,
+    parameter int unsigned FILTER_SETS  = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    lhn_ingress_if.tracker p1,
+    lhn_hazard_if.tracker  hzd,
+    lhn_filter_if.tracker  flt,
+    lhn_snoop_if.tracker   snp,
+    lhn_mem_if.tracker     mem,
+    lhn_dataout_if.tracker dout,
+    lhn_csr_if.tracker     csr,
+
+    // RSP IN (COMPACK) AND RSP OUT
+    input  logic           rsp_in_valid,
+    input  lhn_rspi_flit_t rsp_in_flit,
+    output logic           rsp_out_valid,
+    output lhn_rsp_flit_t  rsp_out_flit,
+    input  logic           rsp_out_lcrd
+);
+
+  // PIPELINE TO TABLE
+  logic                                               pend_take_valid;
+  logic            [        TRK_W-1:0]                pend_take_trk;
+  logic                                               new_valid;
+  logic            [        TRK_W-1:0]                new_trk;
+  lhn_trk_static_t                                    new_static;
+  logic                                               binv_insert_valid;
+  logic            [       RSVD_W-1:0]                binv_insert_idx;
+  logic                                               ins_event_valid;
+  logic            [        TRK_W-1:0]                ins_event_trk;
+  logic                                               ins_event_active;
+  logic            [        TRK_W-1:0]                ins_event_pred;
+  lhn_action_t                                        act;
+  logic            [RSVD_TRACKERS-1:0]                rsvd_busy;
+  logic                                               lk_expected;
+
+  // TABLE STATE
+  logic            [ NUM_TRACKERS-1:0]                alloc;
+  logic            [ NUM_TRACKERS-1:0]                pend;
+  logic            [ NUM_TRACKERS-1:0]                pend_correct;
+  logic            [ NUM_TRACKERS-1:0]                corr_drop;
+  logic            [ NUM_TRACKERS-1:0]                corr_shared;
+  logic            [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent;
+  logic            [RSVD_TRACKERS-1:0]                rsvd_alloc;
+  logic            [RSVD_TRACKERS-1:0]                rsvd_inserted;
+  logic            [RSVD_TRACKERS-1:0]                rsvd_installed;
+  logic            [RSVD_TRACKERS-1:0]                rsvd_active;
+  logic            [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line;
+  logic            [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set;
+  logic            [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way;
+  logic            [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line;
+  lhn_fword_t      [RSVD_TRACKERS-1:0]                rsvd_new_word;
+  logic            [ NUM_TRACKERS-1:0]                mrd_go;
+  logic            [ NUM_TRACKERS-1:0]                mwr_go;
+  logic            [ NUM_TRACKERS-1:0]                cd_go;
+  logic            [ NUM_TRACKERS-1:0]                rsp_go;
+  logic            [ NUM_TRACKERS-1:0][  AGENT_W-1:0] agent;
+  logic            [ NUM_TRACKERS-1:0][    TXN_W-1:0] txn;
+  lhn_state_e      [ NUM_TRACKERS-1:0]                cd_state;
+  lhn_rsp_op_e     [ NUM_TRACKERS-1:0]                rsp_op;
+  lhn_state_e      [ NUM_TRACKERS-1:0]                rsp_state;
+  logic            [ NUM_TRACKERS-1:0]                w_snp;
+  logic            [ NUM_TRACKERS-1:0]                w_mwr;
+  logic            [ NUM_TRACKERS-1:0]                inst_ok;
+
+  // JOB GRANTS
+  logic                                               mem_grant_valid;
+  logic            [        TRK_W-1:0]                mem_grant_trk;
+  logic                                               mem_grant_write;
+  logic                                               cd_grant_valid;
+  logic            [        TRK_W-1:0]                cd_grant_trk;
+  logic                                               rsp_grant_valid;
+  logic            [        TRK_W-1:0]                rsp_grant_trk;
+  logic            [   LINK_CRD_W-1:0]                rsp_credits;
+
+  // COHERENCE PIPELINE
+  lhn_tracker_pipe #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .NUM_AGENTS  (NUM_AGENTS),
+      .FILTER_SETS (FILTER_SETS)
+  ) u_pipe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (csr.init_done),
+      .mode             (csr.mode),
+      .cand_valid       (p1.cand_valid),
+      .cand             (p1.cand),
+      .cand_take        (p1.cand_take),
+      .blk_bank         (p1.blk_bank),
+      .blk_set_valid    (p1.blk_set_valid),
+      .blk_set          (p1.blk_set),
+      .admit            (p1.admit),
+      .ins_valid        (hzd.ins_valid),
+      .ins_trk          (hzd.ins_trk),
+      .ins_line         (hzd.ins_line),
+      .ins_behind_active(hzd.ins_behind_active),
+      .ins_rsp_valid    (hzd.ins_rsp_valid),
+      .ins_rsp_trk      (hzd.ins_rsp_trk),
+      .ins_rsp_active   (hzd.ins_rsp_active),
+      .ins_rsp_pred     (hzd.ins_rsp_pred),
+      .rd_valid         (flt.rd_valid),
+      .rd_set           (flt.rd_set),
+      .rd_line          (flt.rd_line),
+      .lk_valid         (flt.lk_valid),
+      .lk_hit           (flt.lk_hit),
+      .lk_hit_way       (flt.lk_hit_way),
+      .lk_hit_word      (flt.lk_hit_word),
+      .lk_free_valid    (flt.lk_free_valid),
+      .lk_free_way      (flt.lk_free_way),
+      .lk_victim_valid  (flt.lk_victim_valid),
+      .lk_victim_way    (flt.lk_victim_way),
+      .lk_victim_word   (flt.lk_victim_word),
+      .lk_victim_line   (flt.lk_victim_line),
+      .lk_corrected     (flt.lk_corrected),
+      .alloc            (alloc),
+      .pend             (pend),
+      .pend_correct     (pend_correct),
+      .corr_drop        (corr_drop),
+      .corr_shared      (corr_shared),
+      .snp_agent        (snp_agent),
+      .rsvd_alloc       (rsvd_alloc),
+      .rsvd_inserted    (rsvd_inserted),
+      .rsvd_installed   (rsvd_installed),
+      .rsvd_active      (rsvd_active),
+      .rsvd_line        (rsvd_line),
+      .rsvd_set         (rsvd_set),
+      .rsvd_way         (rsvd_way),
+      .rsvd_new_line    (rsvd_new_line),
+      .rsvd_new_word    (rsvd_new_word),
+      .pend_take_valid  (pend_take_valid),
+      .pend_take_trk    (pend_take_trk),
+      .new_valid        (new_valid),
+      .new_trk          (new_trk),
+      .new_static       (new_static),
+      .binv_insert_valid(binv_insert_valid),
+      .binv_insert_idx  (binv_insert_idx),
+      .ins_event_valid  (ins_event_valid),
+      .ins_event_trk    (ins_event_trk),
+      .ins_event_active (ins_event_active),
+      .ins_event_pred   (ins_event_pred),
+      .act              (act),
+      .rsvd_busy        (rsvd_busy),
+      .lk_expected      (lk_expected)
+  );
+
+  // P6 FILTER WRITE
+  assign flt.wr_valid       = act.valid && act.wr_valid;
+  assign flt.wr_set         = act.set;
+  assign flt.wr_a_valid     = act.valid && act.wr_a_valid;
+  assign flt.wr_a_way       = act.wr_a_way;
+  assign flt.wr_a_line      = act.wr_a_line;
+  assign flt.wr_a_word      = act.wr_a_word;
+  assign flt.wr_b_valid     = act.valid && act.wr_b_valid;
+  assign flt.wr_b_way       = act.wr_b_way;
+  assign flt.wr_b_word      = act.wr_b_word;
+
+  // P6 SNOOP JOB
+  assign snp.job_valid      = act.valid && act.snp_valid;
+  assign snp.job_trk        = act.trk;
+  assign snp.job_op         = act.snp_op;
+  assign snp.job_targets    = act.snp_targets;
+  assign snp.job_line       = act.line;
+  assign snp.job_keep_dirty = act.snp_keep_dirty;
+  assign snp.job_fwd_agent  = act.fwd_agent;
+  assign snp.job_fwd_txn    = act.fwd_txn;
+
+  // TRACKER ENTRIES
+  lhn_tracker_table #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pend_take_valid  (pend_take_valid),
+      .pend_take_trk    (pend_take_trk),
+      .new_valid        (new_valid),
+      .new_trk          (new_trk),
+      .new_agent        (new_static.agent),
+      .new_txn          (new_static.txn),
+      .binv_insert_valid(binv_insert_valid),
+      .binv_insert_idx  (binv_insert_idx),
+      .ins_event_valid  (ins_event_valid),
+      .ins_event_trk    (ins_event_trk),
+      .ins_event_active (ins_event_active),
+      .ins_event_pred   (ins_event_pred),
+      .act              (act),
+      .rsvd_busy        (rsvd_busy),
+      .wake_valid       (hzd.wake_valid),
+      .wake_trk         (hzd.wake_trk),
+      .rel_valid        (hzd.rel_valid),
+      .rel_trk          (hzd.rel_trk),
+      .unl_valid        (hzd.unl_valid),
+      .unl_trk          (hzd.unl_trk),
+      .done_valid       (snp.done_valid),
+      .done_trk         (snp.done_trk),
+      .done_keep        (snp.done_keep),
+      .done_owner_valid (snp.done_owner_valid),
+      .done_data        (snp.done_data),
+      .done_dirty       (snp.done_dirty),
+      .done_fwded       (snp.done_fwded),
+      .evt_valid        (dout.evt_valid),
+      .evt_trk          (dout.evt_trk),
+      .evt_kind         (dout.evt_kind),
+      .evt_cancel       (dout.evt_cancel),
+      .rsp_in_valid     (rsp_in_valid),
+      .rsp_in_flit      (rsp_in_flit),
+      .wr_done_valid    (mem.wr_done_valid),
+      .wr_done_trk      (mem.wr_done_trk),
+      .mem_grant_valid  (mem_grant_valid),
+      .mem_grant_trk    (mem_grant_trk),
+      .mem_grant_write  (mem_grant_write),
+      .cd_grant_valid   (cd_grant_valid),
+      .cd_grant_trk     (cd_grant_trk),
+      .rsp_grant_valid  (rsp_grant_valid),
+      .rsp_grant_trk    (rsp_grant_trk),
+      .alloc            (alloc),
+      .pend             (pend),
+      .pend_correct     (pend_correct),
+      .corr_drop        (corr_drop),
+      .corr_shared      (corr_shared),
+      .snp_agent        (snp_agent),
+      .rsvd_alloc       (rsvd_alloc),
+      .rsvd_inserted    (rsvd_inserted),
+      .rsvd_installed   (rsvd_installed),
+      .rsvd_active      (rsvd_active),
+      .rsvd_line        (rsvd_line),
+      .rsvd_set         (rsvd_set),
+      .rsvd_way         (rsvd_way),
+      .rsvd_new_line    (rsvd_new_line),
+      .rsvd_new_word    (rsvd_new_word),
+      .mrd_go           (mrd_go),
+      .mwr_go           (mwr_go),
+      .cd_go            (cd_go),
+      .rsp_go           (rsp_go),
+      .agent            (agent),
+      .txn              (txn),
+      .cd_state         (cd_state),
+      .rsp_op           (rsp_op),
+      .rsp_state        (rsp_state),
+      .w_snp            (w_snp),
+      .w_mwr            (w_mwr),
+      .inst_ok          (inst_ok),
+      .trk_busy         (csr.trk_busy),
+      .err              (csr.err_tracker)
+  );
+
+  // MEMORY AND COMPDATA JOBS
+  lhn_tracker_jobs #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_jobs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .new_valid      (new_valid),
+      .new_trk        (new_trk),
+      .new_line       (new_static.line),
+      .rsvd_line      (rsvd_line),
+      .mrd_go         (mrd_go),
+      .mwr_go         (mwr_go),
+      .cd_go          (cd_go),
+      .agent          (agent),
+      .txn            (txn),
+      .cd_state       (cd_state),
+      .mem_rd_valid   (mem.rd_valid),
+      .mem_rd_ready   (mem.rd_ready),
+      .mem_rd_trk     (mem.rd_trk),
+      .mem_rd_line    (mem.rd_line),
+      .mem_wr_valid   (mem.wr_valid),
+      .mem_wr_ready   (mem.wr_ready),
+      .mem_wr_trk     (mem.wr_trk),
+      .mem_wr_line    (mem.wr_line),
+      .mem_wr_strb    (mem.wr_strb),
+      .cd_valid       (dout.cd_valid),
+      .cd_ready       (dout.cd_ready),
+      .cd_trk         (dout.cd_trk),
+      .cd_agent       (dout.cd_agent),
+      .cd_txn         (dout.cd_txn),
+      .cd_out_state   (dout.cd_state),
+      .mem_grant_valid(mem_grant_valid),
+      .mem_grant_trk  (mem_grant_trk),
+      .mem_grant_write(mem_grant_write),
+      .cd_grant_valid (cd_grant_valid),
+      .cd_grant_trk   (cd_grant_trk)
+  );
+
+  // RSP OUT
+  lhn_tracker_rsp #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rsp_go       (rsp_go),
+      .agent        (agent),
+      .txn          (txn),
+      .rsp_op       (rsp_op),
+      .rsp_state    (rsp_state),
+      .grant_valid  (rsp_grant_valid),
+      .grant_trk    (rsp_grant_trk),
+      .rsp_out_valid(rsp_out_valid),
+      .rsp_out_flit (rsp_out_flit),
+      .rsp_out_lcrd (rsp_out_lcrd),
+      .credits      (rsp_credits)
+  );
+
+  // UNUSED INPUTS AND CHECKER TAPS
+  logic unused_inputs;
+  assign unused_inputs = ^{lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
+                           flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode};
+
+endmodule

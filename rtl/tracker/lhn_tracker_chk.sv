@@ -1,0 +1,191 @@
+// Concurrent assertions on the tracker, bound into lhn_tracker.
+module lhn_tracker_chk
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ALLOCATION
+    input logic [NUM_TRACKERS-1:0] alloc,
+    input logic                    new_valid,
+    input logic [       TRK_W-1:0] new_trk,
+    input logic                    act_valid,
+    input logic [       TRK_W-1:0] act_trk,
+    input logic                    binv_alloc,
+    input logic [      RSVD_W-1:0] binv_idx,
+    input logic [         TRK_W:0] trk_busy,
+
+    // INGRESS CANDIDATE
+    input logic                                cand_valid,
+    input logic                                cand_take,
+    input logic [   BANK_W-1:0]                cand_bank,
+    input logic [SET_W_MAX-1:0]                cand_set,
+    input logic [    BANKS-1:0]                blk_bank,
+    input logic [          4:0]                blk_set_valid,
+    input logic [          4:0][SET_W_MAX-1:0] blk_set,
+
+    // HAZARD
+    input logic             ins_event_valid,
+    input logic [TRK_W-1:0] ins_event_trk,
+    input logic             ins_rsp_valid,
+    input logic [TRK_W-1:0] ins_rsp_trk,
+    input logic             rel_valid,
+    input logic [TRK_W-1:0] rel_trk,
+    input logic             unl_valid,
+    input logic [TRK_W-1:0] unl_trk,
+    input logic             wake_valid,
+    input logic [TRK_W-1:0] wake_trk,
+
+    // FILTER
+    input logic lk_valid,
+    input logic lk_expected,
+
+    // JOBS
+    input logic [NUM_TRACKERS-1:0] w_snp,
+    input logic [NUM_TRACKERS-1:0] w_mwr,
+    input logic [NUM_TRACKERS-1:0] inst_ok,
+    input logic                    job_valid,
+    input logic [       TRK_W-1:0] job_trk,
+    input logic                    mem_grant_valid,
+    input logic [       TRK_W-1:0] mem_grant_trk,
+    input logic                    mem_grant_write,
+    input logic                    mem_rd_valid,
+    input logic                    mem_rd_ready,
+    input logic [       TRK_W-1:0] mem_rd_trk,
+    input logic [      LINE_W-1:0] mem_rd_line,
+    input logic                    mem_wr_valid,
+    input logic                    mem_wr_ready,
+    input logic [       TRK_W-1:0] mem_wr_trk,
+    input logic [      LINE_W-1:0] mem_wr_line,
+    input logic                    cd_valid,
+    input logic                    cd_ready,
+    input logic [       TRK_W-1:0] cd_trk,
+
+    // RSP OUT
+    input logic                  rsp_send,
+    input logic                  rsp_out_lcrd,
+    input logic [LINK_CRD_W-1:0] rsp_credits
+);
+
+  localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+  localparam logic [LINK_CRD_W-1:0] CRD_MAX = '1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ALLOCATION AND FREEING
+  a_new_free :
+  assert property (new_valid |-> !alloc[new_trk] && (int'(new_trk) < int'(GEN_TRACKERS)));
+  a_binv_free :
+  assert property (act_valid && binv_alloc |-> !alloc[TRK_W'(GEN_TRACKERS)+TRK_W'(binv_idx)]);
+  a_rel_alloc :
+  assert property (rel_valid |-> alloc[rel_trk]);
+  a_unl_alloc :
+  assert property (unl_valid |-> alloc[unl_trk]);
+  a_unl_rsvd :
+  assert property (unl_valid |-> int'(unl_trk) >= int'(GEN_TRACKERS));
+  a_wake_alloc :
+  assert property (wake_valid |-> alloc[wake_trk]);
+  a_act_alloc :
+  assert property (act_valid |-> alloc[act_trk]);
+  a_busy_count :
+  assert property (1'b1 |=> trk_busy == $past((TRK_W + 1)'($countones(alloc))));
+
+  // INGRESS ELIGIBILITY
+  logic cand_blocked;
+  always_comb begin
+    cand_blocked = blk_bank[cand_bank];
+    for (int s = 0; s < 5; s++) begin
+      if (blk_set_valid[s] && blk_set[s] == cand_set) cand_blocked = 1'b1;
+    end
+  end
+  a_cand_eligible :
+  assert property (cand_valid && cand_take |-> !cand_blocked);
+
+  // HAZARD HANDSHAKES
+  a_ins_rsp :
+  assert property (ins_event_valid |-> ins_rsp_valid && ins_rsp_trk == ins_event_trk);
+  a_ins_rsp_only :
+  assert property (ins_rsp_valid |-> ins_event_valid);
+  a_rel_unl_apart :
+  assert property (!(rel_valid && unl_valid));
+  a_rel_no_snoop :
+  assert property (rel_valid |-> !w_snp[rel_trk] && !w_mwr[rel_trk]);
+  a_unl_no_snoop :
+  assert property (unl_valid |-> !w_snp[unl_trk] && !w_mwr[unl_trk]);
+
+  // FILTER RESULT TIMING
+  a_lk_timing :
+  assert property (lk_valid == lk_expected);
+
+  // ONE JOB OF A KIND PER TRACKER
+  // Shadow vectors record the jobs a tracker has had since it was allocated.
+  logic [NUM_TRACKERS-1:0] alloc_d;
+  logic [NUM_TRACKERS-1:0] had_snp;
+  logic [NUM_TRACKERS-1:0] had_rd;
+  logic [NUM_TRACKERS-1:0] had_wr;
+  logic [NUM_TRACKERS-1:0] had_cd;
+  logic [NUM_TRACKERS-1:0] freed;
+
+  assign freed = alloc_d & ~alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_d <= '0;
+      had_snp <= '0;
+      had_rd  <= '0;
+      had_wr  <= '0;
+      had_cd  <= '0;
+    end else begin
+      alloc_d <= alloc;
+      had_snp <= (had_snp & ~freed) | ((NUM_TRACKERS)'(job_valid) << job_trk);
+      had_rd  <= (had_rd & ~freed) | ((NUM_TRACKERS)'(mem_rd_valid && mem_rd_ready) << mem_rd_trk);
+      had_wr  <= (had_wr & ~freed) | ((NUM_TRACKERS)'(mem_wr_valid && mem_wr_ready) << mem_wr_trk);
+      had_cd  <= (had_cd & ~freed) | ((NUM_TRACKERS)'(cd_valid && cd_ready) << cd_trk);
+    end
+  end
+
+  a_snoop_idle :
+  assert property (job_valid |-> !w_snp[job_trk]);
+  a_snoop_once :
+  assert property (job_valid |-> !had_snp[job_trk]);
+  a_mem_rd_once :
+  assert property (mem_rd_valid |-> !had_rd[mem_rd_trk]);
+  a_mem_wr_once :
+  assert property (mem_wr_valid |-> !had_wr[mem_wr_trk]);
+  a_mem_wr_grant :
+  assert property (mem_grant_valid && mem_grant_write |-> !w_mwr[mem_grant_trk]);
+  a_cd_once :
+  assert property (cd_valid |-> !had_cd[cd_trk]);
+
+  // NO COMPDATA BEFORE THE ENTRY IS INSTALLED
+  a_cd_installed :
+  assert property (cd_valid |-> inst_ok[cd_trk]);
+
+  // VALID-READY HOLD
+  a_mem_rd_hold :
+  assert property (mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(
+      mem_rd_trk
+  ) && $stable(
+      mem_rd_line
+  ));
+  a_mem_wr_hold :
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      mem_wr_trk
+  ) && $stable(
+      mem_wr_line
+  ));
+  a_cd_hold :
+  assert property (cd_valid && !cd_ready |=> cd_valid && $stable(cd_trk));
+
+  // RSP LINK CREDITS
+  a_crd_never_negative :
+  assert property (rsp_send |-> rsp_credits != '0);
+  a_crd_at_most_31 :
+  assert property (rsp_out_lcrd && !rsp_send |-> rsp_credits != CRD_MAX);
+
+endmodule

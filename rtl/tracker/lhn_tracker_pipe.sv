@@ -1,0 +1,370 @@
+// Coherence pipeline P1 to P6: pass selection, stage registers and P6 dispatch.
+module lhn_tracker_pipe
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned NUM_AGENTS   = 32,
+    parameter int unsigned FILTER_SETS  = 4096
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      init_done,
+    input lhn_mode_t mode,
+
+    // INGRESS CANDIDATE
+    input  logic                                        cand_valid,
+    input  lhn_ingress_req_t                            cand,
+    output logic                                        cand_take,
+    output logic             [BANKS-1:0]                blk_bank,
+    output logic             [      4:0]                blk_set_valid,
+    output logic             [      4:0][SET_W_MAX-1:0] blk_set,
+    output logic                                        admit,
+
+    // HAZARD INSERT
+    output logic              ins_valid,
+    output logic [ TRK_W-1:0] ins_trk,
+    output logic [LINE_W-1:0] ins_line,
+    output logic              ins_behind_active,
+    input  logic              ins_rsp_valid,
+    input  logic [ TRK_W-1:0] ins_rsp_trk,
+    input  logic              ins_rsp_active,
+    input  logic [ TRK_W-1:0] ins_rsp_pred,
+
+    // FILTER
+    output logic                       rd_valid,
+    output logic       [SET_W_MAX-1:0] rd_set,
+    output logic       [   LINE_W-1:0] rd_line,
+    input  logic                       lk_valid,
+    input  logic                       lk_hit,
+    input  logic       [    WAY_W-1:0] lk_hit_way,
+    input  lhn_fword_t                 lk_hit_word,
+    input  logic                       lk_free_valid,
+    input  logic       [    WAY_W-1:0] lk_free_way,
+    input  logic                       lk_victim_valid,
+    input  logic       [    WAY_W-1:0] lk_victim_way,
+    input  lhn_fword_t                 lk_victim_word,
+    input  logic       [   LINE_W-1:0] lk_victim_line,
+    input  logic                       lk_corrected,
+
+    // TRACKER TABLE STATE
+    input logic       [ NUM_TRACKERS-1:0]                alloc,
+    input logic       [ NUM_TRACKERS-1:0]                pend,
+    input logic       [ NUM_TRACKERS-1:0]                pend_correct,
+    input logic       [ NUM_TRACKERS-1:0]                corr_drop,
+    input logic       [ NUM_TRACKERS-1:0]                corr_shared,
+    input logic       [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent,
+    input logic       [RSVD_TRACKERS-1:0]                rsvd_alloc,
+    input logic       [RSVD_TRACKERS-1:0]                rsvd_inserted,
+    input logic       [RSVD_TRACKERS-1:0]                rsvd_installed,
+    input logic       [RSVD_TRACKERS-1:0]                rsvd_active,
+    input logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line,
+    input logic       [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set,
+    input logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
+    input logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
+    input lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+
+    // EVENTS TO THE TABLE
+    output logic                                pend_take_valid,
+    output logic            [        TRK_W-1:0] pend_take_trk,
+    output logic                                new_valid,
+    output logic            [        TRK_W-1:0] new_trk,
+    output lhn_trk_static_t                     new_static,
+    output logic                                binv_insert_valid,
+    output logic            [       RSVD_W-1:0] binv_insert_idx,
+    output logic                                ins_event_valid,
+    output logic            [        TRK_W-1:0] ins_event_trk,
+    output logic                                ins_event_active,
+    output logic            [        TRK_W-1:0] ins_event_pred,
+    output lhn_action_t                         act,
+    output logic            [RSVD_TRACKERS-1:0] rsvd_busy,
+    output logic                                lk_expected
+);
+
+  localparam int unsigned SET_W = $clog2(FILTER_SETS);
+  localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+  localparam int unsigned STATIC_W = $bits(lhn_trk_static_t);
+
+  // P0 CANDIDATE FROM THE TRACKERS
+  logic                              pend_grant_valid;
+  logic           [NUM_TRACKERS-1:0] pend_grant;
+  logic           [       IDX_W-1:0] pend_grant_idx;
+  logic                              cq_valid;
+  logic           [       TRK_W-1:0] cq_trk;
+  lhn_pass_kind_e                    cq_kind;
+  logic                              cq_load;
+  logic                              take_trk;
+  logic                              take_ing;
+  lhn_pass_kind_e                    grant_kind;
+
+  lhn_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_pend_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pend),
+      .advance    (cq_load),
+      .grant      (pend_grant),
+      .grant_idx  (pend_grant_idx),
+      .grant_valid(pend_grant_valid)
+  );
+
+  assign cq_load = pend_grant_valid && (!cq_valid || take_trk);
+
+  always_comb begin
+    if (int'(pend_grant_idx) >= int'(GEN_TRACKERS)) grant_kind = PASS_BINV;
+    else if (|(pend_correct & pend_grant)) grant_kind = PASS_CORRECT;
+    else grant_kind = PASS_DECIDE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cq_valid <= 1'b0;
+      cq_trk   <= '0;
+      cq_kind  <= PASS_DECIDE;
+    end else if (cq_load) begin
+      cq_valid <= 1'b1;
+      cq_trk   <= TRK_W'(pend_grant_idx);
+      cq_kind  <= grant_kind;
+    end else if (take_trk) begin
+      cq_valid <= 1'b0;
+    end
+  end
+
+  assign pend_take_valid = cq_load;
+  assign pend_take_trk   = TRK_W'(pend_grant_idx);
+
+  // STATIC FIELDS
+  // The read address follows the candidate register so the data is valid
+  // in every cycle the candidate waits at P1.
+  lhn_trk_static_t static_rd;
+  logic [STATIC_W-1:0] static_rdata;
+
+  lhn_ram_1r1w #(
+      .DEPTH(NUM_TRACKERS),
+      .WIDTH(STATIC_W)
+  ) u_static (
+      .clk  (clk),
+      .wen  (new_valid),
+      .waddr(IDX_W'(new_trk)),
+      .wdata(new_static),
+      .ren  (cq_load || cq_valid),
+      .raddr(cq_load ? pend_grant_idx : IDX_W'(cq_trk)),
+      .rdata(static_rdata)
+  );
+
+  assign static_rd = lhn_trk_static_t'(static_rdata);
+
+  // STAGE REGISTERS
+  lhn_pass_t                 p1;
+  lhn_pass_t                 p2;
+  lhn_pass_t                 p3;
+  lhn_pass_t                 p4;
+  lhn_pass_t                 p5;
+  lhn_pass_t                 p3_next;
+
+  // P1 TRACKER CANDIDATE
+  logic      [   RSVD_W-1:0] cq_rsvd;
+  logic                      cq_is_binv;
+  logic      [   LINE_W-1:0] cq_line;
+  logic      [SET_W_MAX-1:0] cq_set;
+  logic                      cq_blocked;
+
+  assign cq_rsvd    = RSVD_W'(cq_trk - TRK_W'(GEN_TRACKERS));
+  assign cq_is_binv = (cq_kind == PASS_BINV);
+  assign cq_line    = cq_is_binv ? rsvd_line[cq_rsvd] : static_rd.line;
+  assign cq_set     = cq_is_binv ? rsvd_set[cq_rsvd] : set_index(static_rd.line, SET_W);
+
+  always_comb begin
+    cq_blocked = blk_bank[set_bank(cq_set)];
+    for (int s = 0; s < 5; s++) begin
+      if (blk_set_valid[s] && blk_set[s] == cq_set) cq_blocked = 1'b1;
+    end
+  end
+
+  assign take_trk = init_done && cq_valid && !cq_blocked;
+
+  // P1 NEW REQUEST
+  logic [GEN_TRACKERS-1:0] gen_free;
+  logic [       TRK_W-1:0] free_trk;
+  logic                    cand_supported;
+
+  assign gen_free = ~alloc[GEN_TRACKERS-1:0];
+  assign admit    = |gen_free;
+
+  always_comb begin
+    free_trk = '0;
+    for (int t = GEN_TRACKERS - 1; t >= 0; t--) begin
+      if (gen_free[t]) free_trk = TRK_W'(t);
+    end
+  end
+
+  always_comb begin
+    unique case (cand.flit.opcode)
+      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT:
+      cand_supported = 1'b1;
+      default: cand_supported = 1'b0;
+    endcase
+  end
+
+  assign take_ing          = init_done && !take_trk && cand_valid && admit;
+  assign cand_take         = take_ing;
+
+  assign new_valid         = take_ing;
+  assign new_trk           = free_trk;
+  assign new_static.line   = addr_to_line(cand.flit.addr);
+  assign new_static.agent  = cand.flit.src;
+  assign new_static.txn    = cand.flit.txn;
+  assign new_static.opcode = cand.flit.opcode;
+
+  // P1 PASS
+  always_comb begin
+    p1 = '0;
+    if (take_trk) begin
+      p1.valid       = 1'b1;
+      p1.trk         = cq_trk;
+      p1.kind        = cq_kind;
+      p1.lookup      = 1'b1;
+      p1.inserted    = cq_is_binv && !rsvd_inserted[cq_rsvd];
+      p1.active      = !cq_is_binv;
+      p1.line        = cq_line;
+      p1.set         = cq_set;
+      p1.agent       = static_rd.agent;
+      p1.txn         = static_rd.txn;
+      p1.opcode      = static_rd.opcode;
+      p1.corr_drop   = corr_drop[cq_trk];
+      p1.corr_shared = corr_shared[cq_trk];
+      p1.snp_agent   = snp_agent[cq_trk];
+    end else if (take_ing) begin
+      p1.valid    = 1'b1;
+      p1.trk      = free_trk;
+      p1.kind     = PASS_DECIDE;
+      p1.lookup   = cand_supported;
+      p1.inserted = cand_supported;
+      p1.active   = !cand_supported;
+      p1.line     = new_static.line;
+      p1.set      = cand.set;
+      p1.agent    = new_static.agent;
+      p1.txn      = new_static.txn;
+      p1.opcode   = new_static.opcode;
+    end
+  end
+
+  assign binv_insert_valid = take_trk && p1.inserted;
+  assign binv_insert_idx   = cq_rsvd;
+
+  assign rd_valid          = p1.valid && p1.lookup;
+  assign rd_set            = p1.set;
+  assign rd_line           = p1.line;
+
+  assign ins_valid         = p1.valid && p1.inserted;
+  assign ins_trk           = p1.trk;
+  assign ins_line          = p1.line;
+  assign ins_behind_active = take_trk;
+
+  // P2 HAZARD RESULT
+  always_comb begin
+    p3_next = p2;
+    if (p2.inserted) p3_next.active = ins_rsp_active;
+  end
+
+  assign ins_event_valid  = p2.valid && p2.inserted;
+  assign ins_event_trk    = p2.trk;
+  assign ins_event_active = ins_rsp_active;
+  assign ins_event_pred   = ins_rsp_pred;
+
+  // P5 DECISION
+  lhn_binv_view_t binv_view;
+  logic [RSVD_W-1:0] p5_rsvd;
+  logic [RSVD_TRACKERS-1:0] rsvd_avail;
+  lhn_action_t act_next;
+
+  assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
+  assign binv_view.installed = rsvd_installed[p5_rsvd];
+  assign binv_view.active = rsvd_active[p5_rsvd];
+  assign binv_view.way = rsvd_way[p5_rsvd];
+  assign binv_view.new_line = rsvd_new_line[p5_rsvd];
+  assign binv_view.new_word = rsvd_new_word[p5_rsvd];
+
+  // A reserved tracker taken by the pass in P6 is not yet marked in the table.
+  assign rsvd_avail = ~rsvd_alloc &
+      ~((act.valid && act.binv_alloc) ? (RSVD_TRACKERS'(1) << act.binv_idx) : '0);
+
+  lhn_tracker_decide #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_decide (
+      .pass           (p5),
+      .lk_valid       (lk_valid),
+      .lk_hit         (lk_hit),
+      .lk_hit_way     (lk_hit_way),
+      .lk_hit_word    (lk_hit_word),
+      .lk_free_valid  (lk_free_valid),
+      .lk_free_way    (lk_free_way),
+      .lk_victim_valid(lk_victim_valid),
+      .lk_victim_way  (lk_victim_way),
+      .lk_victim_word (lk_victim_word),
+      .lk_victim_line (lk_victim_line),
+      .lk_corrected   (lk_corrected),
+      .mode           (mode),
+      .rsvd_avail     (rsvd_avail),
+      .binv           (binv_view),
+      .act            (act_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2  <= '0;
+      p3  <= '0;
+      p4  <= '0;
+      p5  <= '0;
+      act <= '0;
+    end else begin
+      p2  <= p1;
+      p3  <= p3_next;
+      p4  <= p3;
+      p5  <= p4;
+      act <= act_next;
+    end
+  end
+
+  assign lk_expected      = p5.valid && p5.lookup;
+
+  // P1 CONSTRAINTS
+  assign blk_bank         = (act.valid && act.wr_valid) ? (BANKS'(1) << set_bank(act.set)) : '0;
+
+  assign blk_set_valid[0] = p2.valid && p2.lookup;
+  assign blk_set_valid[1] = p3.valid && p3.lookup;
+  assign blk_set_valid[2] = p4.valid && p4.lookup;
+  assign blk_set_valid[3] = p5.valid && p5.lookup;
+  assign blk_set_valid[4] = act.valid && act.lookup;
+  assign blk_set[0]       = p2.set;
+  assign blk_set[1]       = p3.set;
+  assign blk_set[2]       = p4.set;
+  assign blk_set[3]       = p5.set;
+  assign blk_set[4]       = act.set;
+
+  // BACK-INVALIDATIONS IN FLIGHT
+  always_comb begin
+    rsvd_busy = '0;
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      if (cq_valid && cq_is_binv && cq_rsvd == RSVD_W'(b)) rsvd_busy[b] = 1'b1;
+      if (p2.valid && p2.kind == PASS_BINV && p2.trk == TRK_W'(GEN_TRACKERS + b))
+        rsvd_busy[b] = 1'b1;
+      if (p3.valid && p3.kind == PASS_BINV && p3.trk == TRK_W'(GEN_TRACKERS + b))
+        rsvd_busy[b] = 1'b1;
+      if (p4.valid && p4.kind == PASS_BINV && p4.trk == TRK_W'(GEN_TRACKERS + b))
+        rsvd_busy[b] = 1'b1;
+      if (p5.valid && p5.kind == PASS_BINV && p5.trk == TRK_W'(GEN_TRACKERS + b))
+        rsvd_busy[b] = 1'b1;
+      if (act.valid && act.kind == PASS_BINV && act.trk == TRK_W'(GEN_TRACKERS + b))
+        rsvd_busy[b] = 1'b1;
+    end
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{ins_rsp_valid, ins_rsp_trk, cand.bank, cand.flit.prio, cand.flit.resend,
+                           cand.flit.atomic_op, cand.flit.atomic_size, alloc[NUM_TRACKERS-1:GEN_TRACKERS]};
+
+endmodule

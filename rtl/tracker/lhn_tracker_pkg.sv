@@ -1,0 +1,107 @@
+// Records passed between the stages and blocks of the tracker.
+package lhn_tracker_pkg;
+  import lhn_pkg::*;
+
+  localparam int unsigned RSVD_W = $clog2(RSVD_TRACKERS);
+
+  // PASS KINDS
+  typedef enum logic [1:0] {
+    PASS_DECIDE  = 2'd0,  // decision pass of a request
+    PASS_CORRECT = 2'd1,  // entry rewrite after the last snoop answer
+    PASS_BINV    = 2'd2   // back-invalidation
+  } lhn_pass_kind_e;
+
+  // STATIC FIELDS OF A TRACKER
+  typedef struct packed {
+    logic [LINE_W-1:0]  line;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    lhn_req_op_e        opcode;
+  } lhn_trk_static_t;
+
+  // ONE PASS IN P1 TO P5
+  typedef struct packed {
+    logic                 valid;
+    logic [TRK_W-1:0]     trk;
+    lhn_pass_kind_e       kind;
+    logic                 lookup;       // filter read issued at P1
+    logic                 inserted;     // hazard insert issued at P1
+    logic                 active;       // owns its line
+    logic [LINE_W-1:0]    line;
+    logic [SET_W_MAX-1:0] set;
+    logic [AGENT_W-1:0]   agent;
+    logic [TXN_W-1:0]     txn;
+    lhn_req_op_e          opcode;
+    logic                 corr_drop;    // snooped agent answered I
+    logic                 corr_shared;  // snooped owner answered S
+    logic [AGENT_W-1:0]   snp_agent;
+  } lhn_pass_t;
+
+  // BACK-INVALIDATION RECORD AS SEEN BY P5
+  typedef struct packed {
+    logic              installed;
+    logic              active;
+    logic [WAY_W-1:0]  way;
+    logic [LINE_W-1:0] new_line;
+    lhn_fword_t        new_word;
+  } lhn_binv_view_t;
+
+  // P5 DECISION, HELD IN P6
+  typedef struct packed {
+    logic                 valid;
+    logic [TRK_W-1:0]     trk;
+    lhn_pass_kind_e       kind;
+    logic                 lookup;
+    logic [LINE_W-1:0]    line;
+    logic [SET_W_MAX-1:0] set;
+
+    // FILTER ROW WRITE
+    logic              wr_valid;
+    logic              wr_a_valid;
+    logic [WAY_W-1:0]  wr_a_way;
+    logic [LINE_W-1:0] wr_a_line;
+    lhn_fword_t        wr_a_word;
+    logic              wr_b_valid;
+    logic [WAY_W-1:0]  wr_b_way;
+    lhn_fword_t        wr_b_word;
+
+    // SNOOP JOB
+    logic                  snp_valid;
+    lhn_snp_op_e           snp_op;
+    logic [MAX_AGENTS-1:0] snp_targets;
+    logic                  snp_keep_dirty;
+    logic [AGENT_W-1:0]    fwd_agent;
+    logic [TXN_W-1:0]      fwd_txn;
+
+    // REQUEST OUTCOME
+    logic               decided;
+    logic               hold_line;      // release to the hazard unit when finished
+    logic               need_ack;
+    logic               cd_todo;
+    logic               cd_if_nofwd;    // CompData from the home unless the owner forwarded
+    lhn_state_e         cd_state;
+    logic               mrd_todo;
+    logic               mrd_if_nodata;  // memory read unless snoop data came
+    logic               inst_wait;      // entry waits for a back-invalidation
+    logic               takes_dirty;    // requester takes dirty ownership
+    logic               keep_check;     // answer may differ from the written entry
+    logic               exp_owned;
+    logic [AGENT_W-1:0] snp_agent;
+    logic               write_back;
+    logic               rsp_todo;
+    lhn_rsp_op_e        rsp_op;
+    lhn_state_e         rsp_state;
+    logic               repass;
+    logic               corrected;
+    logic               tomb_wake;      // left a tombstone on the pass line
+
+    // BACK-INVALIDATION
+    logic              binv_alloc;
+    logic [RSVD_W-1:0] binv_idx;
+    logic [LINE_W-1:0] binv_line;
+    logic [WAY_W-1:0]  binv_way;
+    lhn_fword_t        binv_word;
+    logic              binv_install;
+  } lhn_action_t;
+
+endpackage

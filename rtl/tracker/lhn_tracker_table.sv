@@ -1,0 +1,553 @@
+// Tracker entries, back-invalidation records, completion and line release.
+module lhn_tracker_table
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PIPELINE EVENTS
+    input logic                            pend_take_valid,
+    input logic        [        TRK_W-1:0] pend_take_trk,
+    input logic                            new_valid,
+    input logic        [        TRK_W-1:0] new_trk,
+    input logic        [      AGENT_W-1:0] new_agent,
+    input logic        [        TXN_W-1:0] new_txn,
+    input logic                            binv_insert_valid,
+    input logic        [       RSVD_W-1:0] binv_insert_idx,
+    input logic                            ins_event_valid,
+    input logic        [        TRK_W-1:0] ins_event_trk,
+    input logic                            ins_event_active,
+    input logic        [        TRK_W-1:0] ins_event_pred,
+    input lhn_action_t                     act,
+    input logic        [RSVD_TRACKERS-1:0] rsvd_busy,
+
+    // HAZARD
+    input  logic             wake_valid,
+    input  logic [TRK_W-1:0] wake_trk,
+    output logic             rel_valid,
+    output logic [TRK_W-1:0] rel_trk,
+    output logic             unl_valid,
+    output logic [TRK_W-1:0] unl_trk,
+
+    // SNOOP ANSWERS
+    input logic                  done_valid,
+    input logic [     TRK_W-1:0] done_trk,
+    input logic [MAX_AGENTS-1:0] done_keep,
+    input logic                  done_owner_valid,
+    input logic                  done_data,
+    input logic                  done_dirty,
+    input logic                  done_fwded,
+
+    // BUFFER EVENTS, COMPACK, WRITE RESPONSES
+    input logic                       evt_valid,
+    input logic           [TRK_W-1:0] evt_trk,
+    input lhn_buf_evt_e               evt_kind,
+    input logic                       evt_cancel,
+    input logic                       rsp_in_valid,
+    input lhn_rspi_flit_t             rsp_in_flit,
+    input logic                       wr_done_valid,
+    input logic           [TRK_W-1:0] wr_done_trk,
+
+    // JOB GRANTS
+    input logic             mem_grant_valid,
+    input logic [TRK_W-1:0] mem_grant_trk,
+    input logic             mem_grant_write,
+    input logic             cd_grant_valid,
+    input logic [TRK_W-1:0] cd_grant_trk,
+    input logic             rsp_grant_valid,
+    input logic [TRK_W-1:0] rsp_grant_trk,
+
+    // STATE FOR THE PIPELINE
+    output logic       [ NUM_TRACKERS-1:0]                alloc,
+    output logic       [ NUM_TRACKERS-1:0]                pend,
+    output logic       [ NUM_TRACKERS-1:0]                pend_correct,
+    output logic       [ NUM_TRACKERS-1:0]                corr_drop,
+    output logic       [ NUM_TRACKERS-1:0]                corr_shared,
+    output logic       [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent,
+    output logic       [RSVD_TRACKERS-1:0]                rsvd_alloc,
+    output logic       [RSVD_TRACKERS-1:0]                rsvd_inserted,
+    output logic       [RSVD_TRACKERS-1:0]                rsvd_installed,
+    output logic       [RSVD_TRACKERS-1:0]                rsvd_active,
+    output logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line,
+    output logic       [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set,
+    output logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
+    output logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
+    output lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+
+    // STATE FOR THE JOBS
+    output logic        [NUM_TRACKERS-1:0]              mrd_go,
+    output logic        [NUM_TRACKERS-1:0]              mwr_go,
+    output logic        [NUM_TRACKERS-1:0]              cd_go,
+    output logic        [NUM_TRACKERS-1:0]              rsp_go,
+    output logic        [NUM_TRACKERS-1:0][AGENT_W-1:0] agent,
+    output logic        [NUM_TRACKERS-1:0][  TXN_W-1:0] txn,
+    output lhn_state_e  [NUM_TRACKERS-1:0]              cd_state,
+    output lhn_rsp_op_e [NUM_TRACKERS-1:0]              rsp_op,
+    output lhn_state_e  [NUM_TRACKERS-1:0]              rsp_state,
+
+    // STATE FOR THE CHECKER
+    output logic [NUM_TRACKERS-1:0] w_snp,
+    output logic [NUM_TRACKERS-1:0] w_mwr,
+    output logic [NUM_TRACKERS-1:0] inst_ok,
+
+    // STATUS
+    output logic [TRK_W:0]  trk_busy,
+    output lhn_err_evt_t    err
+);
+
+  localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+
+  typedef logic [NUM_TRACKERS-1:0] vec_t;
+
+  function automatic vec_t onehot(input logic valid, input logic [TRK_W-1:0] trk);
+    return vec_t'(valid) << trk;
+  endfunction
+
+  // ENTRY FLAGS
+  vec_t                                decided;
+  vec_t                                hold_line;
+  vec_t                                pend_decide;
+  vec_t                                vwait;
+  vec_t                                need_ack;
+  vec_t                                ack_ok;
+  vec_t                                cd_todo;
+  vec_t                                cd_if_nofwd;
+  vec_t                                data_ok;
+  vec_t                                mrd_todo;
+  vec_t                                mrd_if_nodata;
+  vec_t                                mwr_todo;
+  vec_t                                wd_wait;
+  vec_t                                rsp_todo;
+  vec_t                                takes_dirty;
+  vec_t                                keep_check;
+  vec_t                                exp_owned;
+  vec_t                                corr_todo;
+  vec_t                                sdata_exp;
+  vec_t                                sdata_got;
+  vec_t                                rel_sent;
+
+  // BACK-INVALIDATION RECORDS
+  logic [RSVD_TRACKERS-1:0]            pend_binv;
+  logic [RSVD_TRACKERS-1:0]            rsvd_pred_rel;
+  logic [RSVD_TRACKERS-1:0][TRK_W-1:0] rsvd_pred;
+  logic [RSVD_TRACKERS-1:0][TRK_W-1:0] rsvd_read_trk;
+
+  // EVENT VECTORS
+  vec_t                                take_v;
+  vec_t                                new_v;
+  vec_t                                act_v;
+  vec_t                                dec_v;
+  vec_t                                snp_v;
+  vec_t                                binv_alloc_v;
+  vec_t                                done_v;
+  vec_t                                evt_v;
+  vec_t                                ack_v;
+  vec_t                                wr_done_v;
+  vec_t                                mem_grant_v;
+  vec_t                                cd_grant_v;
+  vec_t                                rsp_grant_v;
+  vec_t                                wake_v;
+  vec_t                                free_v;
+  vec_t                                free_now;
+  vec_t                                inst_set_v;
+  vec_t                                rel_grant_v;
+
+  logic                                done_ok;
+  logic                                ack_seen;
+  logic                                ack_ok_event;
+  logic                                wd_seen;
+  logic                                wd_ok_event;
+  logic                                any_rsvd_free;
+
+  // FIELDS OF THE ANSWERED TRACKER
+  logic                                need_corr;
+  logic                                drop_agent;
+  logic                                to_shared;
+  logic                                done_cd;
+  logic                                done_mrd;
+  logic                                done_mwr;
+  logic                                done_takes;
+
+  assign done_ok = done_valid && w_snp[done_trk];
+  assign done_takes = takes_dirty[done_trk];
+  assign drop_agent = keep_check[done_trk] && !done_owner_valid && !(|done_keep);
+  assign to_shared  = keep_check[done_trk] && exp_owned[done_trk] && !done_owner_valid &&
+      (|done_keep);
+  assign need_corr = drop_agent || to_shared;
+  assign done_cd = cd_if_nofwd[done_trk] && !done_fwded;
+  assign done_mrd = mrd_if_nodata[done_trk] && !done_data && !done_fwded;
+  assign done_mwr = done_dirty && !done_takes;
+
+  assign ack_seen = rsp_in_valid && (rsp_in_flit.opcode == RSPI_COMP_ACK);
+  assign ack_ok_event = ack_seen && alloc[rsp_in_flit.htrk] && need_ack[rsp_in_flit.htrk] &&
+      !ack_ok[rsp_in_flit.htrk];
+  assign wd_seen = evt_valid && (evt_kind == EVT_WRITE_DATA);
+  assign wd_ok_event = wd_seen && wd_wait[evt_trk];
+
+  assign any_rsvd_free = !(&rsvd_alloc);
+
+  assign take_v = onehot(pend_take_valid, pend_take_trk);
+  assign new_v = onehot(new_valid, new_trk);
+  assign act_v = onehot(act.valid, act.trk);
+  assign dec_v = act.decided ? act_v : '0;
+  assign snp_v = act.snp_valid ? act_v : '0;
+  assign binv_alloc_v = onehot(
+      act.valid && act.binv_alloc, TRK_W'(GEN_TRACKERS) + TRK_W'(act.binv_idx)
+  );
+  assign done_v = onehot(done_ok, done_trk);
+  assign evt_v = onehot(evt_valid && alloc[evt_trk], evt_trk);
+  assign ack_v = onehot(ack_ok_event, rsp_in_flit.htrk);
+  assign wr_done_v = onehot(wr_done_valid, wr_done_trk);
+  assign mem_grant_v = onehot(mem_grant_valid, mem_grant_trk);
+  assign cd_grant_v = onehot(cd_grant_valid, cd_grant_trk);
+  assign rsp_grant_v = onehot(rsp_grant_valid, rsp_grant_trk);
+  assign wake_v = onehot(wake_valid, wake_trk);
+
+  // WriteData counts only when expected and not cancelled.
+  vec_t data_set_v;
+  assign data_set_v = wd_seen ? ((wd_ok_event && !evt_cancel) ? evt_v : '0) : evt_v;
+
+  always_comb begin
+    inst_set_v = '0;
+    if (act.valid && act.decided && !act.inst_wait) inst_set_v = act_v;
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      if (act.valid && act.binv_install && act.trk == TRK_W'(GEN_TRACKERS + b)) begin
+        inst_set_v = inst_set_v | onehot(1'b1, rsvd_read_trk[b]);
+      end
+    end
+  end
+
+  // COMPLETION AND READY VECTORS
+  vec_t busy;
+  vec_t finished;
+  vec_t rel_req;
+  vec_t sdata_wait;
+
+  assign sdata_wait = sdata_exp & ~sdata_got;
+  assign rsp_go = rsp_todo & ~w_snp;
+  assign cd_go = cd_todo & data_ok & inst_ok & ~w_snp & ~mrd_todo & ~sdata_wait;
+  assign mrd_go = mrd_todo;
+  assign mwr_go = mwr_todo & data_ok & ~w_snp & ~wd_wait & ~sdata_wait;
+  assign busy       = w_snp | cd_todo | mrd_todo | mwr_todo | w_mwr | wd_wait | rsp_todo |
+      corr_todo | pend_correct | (need_ack & ~ack_ok) | sdata_wait;
+  assign finished = alloc & decided & ~busy & ~rel_sent;
+  assign free_now = finished & ~hold_line;
+
+  // Back-invalidations finish on their own rules: released when active,
+  // unlinked while still waiting behind a predecessor that has not released.
+  logic [RSVD_TRACKERS-1:0] binv_finished;
+  logic [RSVD_TRACKERS-1:0] binv_rel;
+  logic [RSVD_TRACKERS-1:0] binv_unl;
+  logic                     rel_q_valid;
+  logic [        TRK_W-1:0] rel_q_trk;
+  logic                     rel_d1_valid;
+  logic [        TRK_W-1:0] rel_d1_trk;
+  logic                     unl_q_valid;
+  logic [        TRK_W-1:0] unl_q_trk;
+
+  always_comb begin
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      binv_finished[b] = rsvd_alloc[b] && rsvd_installed[b] && !pend_binv[b] && !rsvd_busy[b] &&
+          !busy[GEN_TRACKERS+b] && !rel_sent[GEN_TRACKERS+b];
+      binv_rel[b] = binv_finished[b] && rsvd_active[b];
+      binv_unl[b] = binv_finished[b] && !rsvd_active[b] && !rsvd_pred_rel[b] &&
+          !(rel_q_valid && rel_q_trk == rsvd_pred[b]);
+    end
+  end
+
+  always_comb begin
+    rel_req = finished & hold_line;
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      rel_req[GEN_TRACKERS+b] = binv_rel[b];
+    end
+  end
+
+  // RELEASE AND UNLINK
+  logic                            rel_arb_valid;
+  vec_t                            rel_arb_grant;
+  logic [$clog2(NUM_TRACKERS)-1:0] rel_arb_idx;
+  logic                            unl_pick_valid;
+  logic [              RSVD_W-1:0] unl_pick;
+  logic                            rel_issue;
+
+  always_comb begin
+    unl_pick_valid = |binv_unl;
+    unl_pick       = '0;
+    for (int b = RSVD_TRACKERS - 1; b >= 0; b--) begin
+      if (binv_unl[b]) unl_pick = RSVD_W'(b);
+    end
+  end
+
+  // An unlink takes the cycle alone, so a release and an unlink never meet on one line.
+  assign rel_issue = rel_arb_valid && !unl_pick_valid;
+
+  lhn_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_rel_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rel_req),
+      .advance    (rel_issue),
+      .grant      (rel_arb_grant),
+      .grant_idx  (rel_arb_idx),
+      .grant_valid(rel_arb_valid)
+  );
+
+  assign rel_grant_v = rel_issue ? rel_arb_grant : (unl_pick_valid ? onehot(
+      1'b1, TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick)
+  ) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_q_valid  <= 1'b0;
+      rel_q_trk    <= '0;
+      rel_d1_valid <= 1'b0;
+      rel_d1_trk   <= '0;
+      unl_q_valid  <= 1'b0;
+      unl_q_trk    <= '0;
+    end else begin
+      rel_q_valid  <= rel_issue;
+      rel_q_trk    <= TRK_W'(rel_arb_idx);
+      rel_d1_valid <= rel_q_valid;
+      rel_d1_trk   <= rel_q_trk;
+      unl_q_valid  <= unl_pick_valid;
+      unl_q_trk    <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
+    end
+  end
+
+  assign rel_valid = rel_q_valid;
+  assign rel_trk = rel_q_trk;
+  assign unl_valid = unl_q_valid;
+  assign unl_trk = unl_q_trk;
+
+  // A tracker frees in the cycle its release or unlink is presented.
+  assign free_v = onehot(rel_q_valid, rel_q_trk) | onehot(unl_q_valid, unl_q_trk) | free_now;
+
+  // ENTRY FLAG UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc         <= '0;
+      decided       <= '0;
+      hold_line     <= '0;
+      pend_decide   <= '0;
+      pend_correct  <= '0;
+      vwait         <= '0;
+      need_ack      <= '0;
+      ack_ok        <= '0;
+      w_snp         <= '0;
+      cd_todo       <= '0;
+      cd_if_nofwd   <= '0;
+      data_ok       <= '0;
+      inst_ok       <= '0;
+      mrd_todo      <= '0;
+      mrd_if_nodata <= '0;
+      mwr_todo      <= '0;
+      w_mwr         <= '0;
+      wd_wait       <= '0;
+      rsp_todo      <= '0;
+      takes_dirty   <= '0;
+      keep_check    <= '0;
+      exp_owned     <= '0;
+      corr_todo     <= '0;
+      corr_drop     <= '0;
+      corr_shared   <= '0;
+      sdata_exp     <= '0;
+      sdata_got     <= '0;
+      rel_sent      <= '0;
+    end else begin
+      alloc <= (alloc & ~free_v) | new_v | binv_alloc_v;
+
+      decided <= (decided & ~free_v) | dec_v;
+      hold_line <= (hold_line & ~free_v) | (act.hold_line ? dec_v : '0);
+
+      pend_decide <= (pend_decide & ~take_v & ~free_v) | (wake_v & ~decided) |
+          (any_rsvd_free ? vwait : '0);
+      vwait <= ((vwait & ~{NUM_TRACKERS{any_rsvd_free}}) & ~free_v) | (act.repass ? act_v : '0);
+      pend_correct <= (pend_correct & ~take_v & ~free_v) | (need_corr ? done_v : '0);
+      corr_todo <= (corr_todo & ~(act.corrected ? act_v : '0) & ~free_v) |
+          (need_corr ? done_v : '0);
+      corr_drop <= (corr_drop & ~free_v & ~done_v) | (drop_agent ? done_v : '0);
+      corr_shared <= (corr_shared & ~free_v & ~done_v) | (to_shared ? done_v : '0);
+
+      need_ack <= (need_ack & ~free_v) | (act.need_ack ? dec_v : '0);
+      ack_ok <= (ack_ok & ~free_v) | ack_v;
+
+      w_snp <= (w_snp & ~done_v & ~free_v) | snp_v;
+
+      cd_todo <= (cd_todo & ~cd_grant_v & ~free_v) | (act.cd_todo ? dec_v : '0) |
+          (done_cd ? done_v : '0);
+      cd_if_nofwd <= (cd_if_nofwd & ~free_v) | (act.cd_if_nofwd ? dec_v : '0);
+      inst_ok <= (inst_ok & ~free_v) | inst_set_v;
+
+      data_ok <= (data_ok & ~free_v) | data_set_v;
+      sdata_exp <= (sdata_exp & ~free_v) | (done_data ? done_v : '0);
+      sdata_got <= (sdata_got & ~free_v) | ((evt_kind == EVT_SNOOP_DATA) ? evt_v : '0);
+
+      mrd_todo <= (mrd_todo & ~(mem_grant_write ? '0 : mem_grant_v) & ~free_v) |
+          (act.mrd_todo ? dec_v : '0) | (done_mrd ? done_v : '0);
+      mrd_if_nodata <= (mrd_if_nodata & ~free_v) | (act.mrd_if_nodata ? dec_v : '0);
+
+      mwr_todo <= (mwr_todo & ~(mem_grant_write ? mem_grant_v : '0) & ~free_v &
+          ~((wd_ok_event && evt_cancel) ? evt_v : '0)) |
+          (act.write_back ? dec_v : '0) | (done_mwr ? done_v : '0);
+      w_mwr <= (w_mwr & ~wr_done_v & ~free_v) | (mem_grant_write ? mem_grant_v : '0);
+      wd_wait <= (wd_wait & ~(wd_ok_event ? evt_v : '0) & ~free_v) | (act.write_back ? dec_v : '0);
+
+      rsp_todo <= (rsp_todo & ~rsp_grant_v & ~free_v) | (act.rsp_todo ? dec_v : '0);
+
+      takes_dirty <= (takes_dirty & ~free_v) | (act.takes_dirty ? dec_v : '0);
+      keep_check <= (keep_check & ~free_v) | (act.keep_check ? dec_v : '0);
+      exp_owned <= (exp_owned & ~free_v) | (act.exp_owned ? dec_v : '0);
+
+      rel_sent <= (rel_sent & ~free_v) | rel_grant_v;
+    end
+  end
+
+  // ENTRY FIELDS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      agent     <= '0;
+      txn       <= '0;
+      cd_state  <= '{default: ST_I};
+      rsp_op    <= '{default: RSP_COMP};
+      rsp_state <= '{default: ST_I};
+      snp_agent <= '0;
+    end else begin
+      if (new_valid) begin
+        agent[new_trk] <= new_agent;
+        txn[new_trk]   <= new_txn;
+      end
+      if (act.valid && act.decided) begin
+        cd_state[act.trk]  <= act.cd_state;
+        rsp_op[act.trk]    <= act.rsp_op;
+        rsp_state[act.trk] <= act.rsp_state;
+        snp_agent[act.trk] <= act.snp_agent;
+      end
+      if (done_ok && done_takes && done_dirty) cd_state[done_trk] <= ST_M;
+    end
+  end
+
+  // BACK-INVALIDATION RECORD UPDATE
+  logic [RSVD_TRACKERS-1:0] tomb_match;
+
+  always_comb begin
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      tomb_match[b] = act.valid && act.tomb_wake && rsvd_alloc[b] && !rsvd_installed[b] &&
+          (rsvd_line[b] == act.line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsvd_alloc     <= '0;
+      rsvd_inserted  <= '0;
+      rsvd_installed <= '0;
+      rsvd_active    <= '0;
+      rsvd_pred_rel  <= '0;
+      rsvd_pred      <= '0;
+      rsvd_read_trk  <= '0;
+      rsvd_line      <= '0;
+      rsvd_set       <= '0;
+      rsvd_way       <= '0;
+      rsvd_new_line  <= '0;
+      rsvd_new_word  <= '0;
+      pend_binv      <= '0;
+    end else begin
+      for (int b = 0; b < RSVD_TRACKERS; b++) begin
+        logic [TRK_W-1:0] trk;
+        trk = TRK_W'(GEN_TRACKERS + b);
+
+        if (free_v[GEN_TRACKERS+b]) begin
+          rsvd_alloc[b]     <= 1'b0;
+          rsvd_inserted[b]  <= 1'b0;
+          rsvd_installed[b] <= 1'b0;
+          rsvd_active[b]    <= 1'b0;
+          rsvd_pred_rel[b]  <= 1'b0;
+          pend_binv[b]      <= 1'b0;
+        end else if (act.valid && act.binv_alloc && act.binv_idx == RSVD_W'(b)) begin
+          rsvd_alloc[b]     <= 1'b1;
+          rsvd_inserted[b]  <= 1'b0;
+          rsvd_installed[b] <= 1'b0;
+          rsvd_active[b]    <= 1'b0;
+          rsvd_pred_rel[b]  <= 1'b0;
+          pend_binv[b]      <= 1'b1;
+          rsvd_read_trk[b]  <= act.trk;
+          rsvd_line[b]      <= act.binv_line;
+          rsvd_set[b]       <= act.set;
+          rsvd_way[b]       <= act.binv_way;
+          rsvd_new_line[b]  <= act.line;
+          rsvd_new_word[b]  <= act.binv_word;
+        end else begin
+          if (binv_insert_valid && binv_insert_idx == RSVD_W'(b)) rsvd_inserted[b] <= 1'b1;
+          if (act.valid && act.binv_install && act.trk == trk) rsvd_installed[b] <= 1'b1;
+
+          // A release of the predecessor presented with the insert or one cycle
+          // later may not be reflected in its result, so the wake is awaited instead.
+          if (ins_event_valid && ins_event_trk == trk) begin
+            rsvd_active[b] <= ins_event_active;
+            rsvd_pred[b] <= ins_event_pred;
+            rsvd_pred_rel[b] <= (rel_q_valid && rel_q_trk == ins_event_pred) ||
+                (rel_d1_valid && rel_d1_trk == ins_event_pred);
+          end else if (rel_q_valid && rel_q_trk == rsvd_pred[b]) begin
+            rsvd_pred_rel[b] <= 1'b1;
+          end
+          if (wake_valid && wake_trk == trk) rsvd_active[b] <= 1'b1;
+
+          if ((wake_valid && wake_trk == trk && !rsvd_installed[b]) || tomb_match[b]) begin
+            pend_binv[b] <= 1'b1;
+          end else if (pend_take_valid && pend_take_trk == trk) begin
+            pend_binv[b] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pend = pend_decide | pend_correct;
+    for (int b = 0; b < RSVD_TRACKERS; b++) begin
+      pend[GEN_TRACKERS+b] = pend_binv[b];
+    end
+  end
+
+  // OCCUPANCY
+  always_ff @(posedge clk) begin
+    if (!rst_n) trk_busy <= '0;
+    else trk_busy <= (TRK_W + 1)'($countones(alloc));
+  end
+
+  // UNEXPECTED MESSAGES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err <= '0;
+    end else begin
+      err <= '0;
+      if (ack_seen && !ack_ok_event) begin
+        err.valid <= 1'b1;
+        err.code  <= ERR_UNEXPECTED;
+        err.agent <= rsp_in_flit.src;
+        err.trk   <= rsp_in_flit.htrk;
+      end else if (wd_seen && !wd_ok_event) begin
+        err.valid <= 1'b1;
+        err.code  <= ERR_UNEXPECTED;
+        err.trk   <= evt_trk;
+      end else if (done_valid && !done_ok) begin
+        err.valid <= 1'b1;
+        err.code  <= ERR_UNEXPECTED;
+        err.trk   <= done_trk;
+      end
+    end
+  end
+
+  // UNUSED FIELDS
+  logic unused_fields;
+  assign unused_fields = ^{rsp_in_flit.state, rsp_in_flit.fwd_dirty, act.lookup, act.wr_valid,
+                           act.wr_a_valid, act.wr_a_way, act.wr_a_line, act.wr_a_word,
+                           act.wr_b_valid, act.wr_b_way, act.wr_b_word, act.snp_op,
+                           act.snp_targets, act.snp_keep_dirty, act.fwd_agent, act.fwd_txn,
+                           act.kind, act.binv_alloc};
+
+endmodule
