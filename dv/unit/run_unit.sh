@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+[[ $# -ge 1 ]] || { echo "usage: run_unit.sh BUILD_DIR [TEST ...]"; exit 2; }
+build=$(realpath -m "$1")
+shift
+mkdir -p "$build"
+
+common=$(echo rtl/common/lhn_pkg.sv rtl/common/lhn_*_if.sv rtl/common/lhn_fifo.sv rtl/common/lhn_rr_arb.sv \
+  rtl/common/lhn_secded_enc.sv rtl/common/lhn_secded_dec.sv rtl/common/lhn_ram_1p.sv rtl/common/lhn_ram_1r1w.sv \
+  rtl/common/*_chk.sv rtl/common/*_bind.sv)
+
+# UNIT TESTS: name, top module, sources, run arguments
+tests=(
+  "unit_set_index|lhn_set_index_tb|rtl/common/lhn_pkg.sv dv/unit/setindex/lhn_set_index_tb.sv|"
+  "unit_hazard|tb_hazard|$(tr '\n' ' ' <dv/unit/hazard/tb_hazard.f)|+seed=1"
+  "unit_ingress|tb_ingress|$(tr '\n' ' ' <dv/unit/ingress/tb_ingress.f)|+seed=1"
+  "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv|+seed=1"
+  "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
+  "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"
+  "unit_databuf|tb_databuf|$common $(echo rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
+  "unit_mempath|tb_mempath|$common $(echo rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
+)
+
+passed=0
+failed=0
+for entry in "${tests[@]}"; do
+  IFS='|' read -r name top sources run_args <<<"$entry"
+  if (($# > 0)) && [[ " $* " != *" $name "* ]]; then continue; fi
+  dir=$build/$name
+  mkdir -p "$dir"
+
+  # BUILD
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
+    --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
+    echo "BUILD FAILED $name (see $dir/build.log)"
+    echo "TEST $name FAIL build"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # RUN
+  # shellcheck disable=SC2086
+  timeout 600 "$dir/obj/sim" $run_args >"$dir/run.log" 2>&1
+  status=$?
+  if ((status == 0)) && grep -qE '^(TEST [a-z_]+ )?PASS' "$dir/run.log" && ! grep -qE '^(TEST [a-z_]+ )?FAIL|%Error' "$dir/run.log"; then
+    echo "TEST $name PASS"
+    passed=$((passed + 1))
+  else
+    echo "TEST $name FAIL (exit $status, see $dir/run.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "unit tests: $passed passed, $failed failed"
+((failed == 0))

@@ -1,0 +1,34 @@
+rtl/common/lhn_pkg.sv
+rtl/tracker/lhn_tracker_pkg.sv
+rtl/common/lhn_ingress_if.sv
+rtl/common/lhn_hazard_if.sv
+rtl/common/lhn_filter_if.sv
+rtl/common/lhn_snoop_if.sv
+rtl/common/lhn_mem_if.sv
+rtl/common/lhn_dataout_if.sv
+rtl/common/lhn_buf_wr_if.sv
+rtl/common/lhn_buf_rd_if.sv
+rtl/common/lhn_csr_if.sv
+rtl/common/lhn_fifo.sv
+rtl/common/lhn_rr_arb.sv
+rtl/common/lhn_secded_enc.sv
+rtl/common/lhn_secded_dec.sv
+rtl/common/lhn_ram_1p.sv
+rtl/common/lhn_ram_1r1w.sv
+rtl/ingress/lhn_ingress.sv
+rtl/hazard/lhn_hazard.sv
+rtl/filter/lhn_filter_lookup.sv
+rtl/filter/lhn_filter.sv
+rtl/tracker/lhn_tracker_decide.sv
+rtl/tracker/lhn_tracker_jobs.sv
+rtl/tracker/lhn_tracker_pipe.sv
+rtl/tracker/lhn_tracker_rsp.sv
+rtl/tracker/lhn_tracker_table.sv
+rtl/tracker/lhn_tracker.sv
+rtl/snoop/lhn_snoop.sv
+rtl/databuf/lhn_databuf_enc.sv
+rtl/databuf/lhn_databuf_dec.sv
+rtl/databuf/lhn_databuf.sv
+rtl/memport/lhn_memport.sv
+rtl/regs/lhn_regs.sv
+rtl/top/lhn_top.sv

@@ -1,0 +1,28 @@
+rtl/common/lhn_fifo_chk.sv
+rtl/common/lhn_ram_1p_chk.sv
+rtl/common/lhn_ram_1r1w_chk.sv
+rtl/common/lhn_rr_arb_chk.sv
+rtl/common/lhn_secded_dec_chk.sv
+rtl/common/lhn_secded_enc_chk.sv
+rtl/databuf/lhn_databuf_chk.sv
+rtl/filter/lhn_filter_chk.sv
+rtl/hazard/lhn_hazard_chk.sv
+rtl/ingress/lhn_ingress_chk.sv
+rtl/memport/lhn_memport_chk.sv
+rtl/regs/lhn_regs_chk.sv
+rtl/snoop/lhn_snoop_chk.sv
+rtl/tracker/lhn_tracker_chk.sv
+rtl/common/lhn_fifo_bind.sv
+rtl/common/lhn_ram_1p_bind.sv
+rtl/common/lhn_ram_1r1w_bind.sv
+rtl/common/lhn_rr_arb_bind.sv
+rtl/common/lhn_secded_dec_bind.sv
+rtl/common/lhn_secded_enc_bind.sv
+rtl/databuf/lhn_databuf_bind.sv
+rtl/filter/lhn_filter_bind.sv
+rtl/hazard/lhn_hazard_bind.sv
+rtl/ingress/lhn_ingress_bind.sv
+rtl/memport/lhn_memport_bind.sv
+rtl/regs/lhn_regs_bind.sv
+rtl/snoop/lhn_snoop_bind.sv
+rtl/tracker/lhn_tracker_bind.sv
