@@ -1,0 +1,288 @@
+=====================
+Louiseville-HN design
+=====================
+
+The slice is built around one in-order coherence pipeline that owns the snoop filter. Every request, re-pass and back-invalidation reads its filter set in P1, gets its decision in P5 and writes the row and dispatches its jobs in P6. Around the pipeline sit the units that hold a transaction while it waits: the hazard unit orders transactions on one line, the trackers keep their transient state, the snoop unit counts answers, the data buffer holds the line, and the memory port talks to memory. The ports, messages and outcomes are in the interface specification. This note describes how the RTL produces them.
+
+Units
+=====
+
+::
+
+      REQ in                                                       APB
+        |                                                           |
+        v                                                           v
+    +---------+  candidate  +-------------+   job    +---------+  +------+
+    | ingress |------------>|   tracker   |--------->|  snoop  |  | regs |--> irq
+    |         |<------------|  P1 ... P6  |<---------|         |  +------+
+    +---------+  P1 limits  | 128 entries |   done   +---------+   modes,
+        |                   +-------------+           |     ^      status,
+    credits out              |  |   |  |  |       SNP out   |      error log
+                             |  |   |  |  +--> RSP out    RSP in, DAT in
+    +---------+   insert,    |  |   |  |
+    | hazard  |<-------------+  |   |  +---------------+
+    |         |  release, wake  |   |                  |
+    +---------+                 |   | CompData jobs,   | read and
+                     lookup,    |   | line events      | write jobs
+                     row write  v   v                  v
+                       +--------+  +---------+  W, R  +---------+
+                       | filter |  | databuf |<------>| memport |<==> AXI4 master
+                       +--------+  +---------+        +---------+
+                                     ^     |
+                                  DAT in  DAT out
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Unit
+     - Module
+     - Job
+   * - Request ingress and retry
+     - lhn_ingress
+     - Request credits, per-agent buffers, the P1 candidate, admission, Retry and CreditGrant
+   * - Hazard and serialization
+     - lhn_hazard
+     - Line CAM over the trackers, per-line wait lists
+   * - Snoop filter
+     - lhn_filter
+     - Four banks of set RAM, SECDED, lookup, victim choice, reset sweep
+   * - Tracker and protocol engine
+     - lhn_tracker
+     - 128 trackers, the coherence pipeline, decisions, RSP out
+   * - Snoop multicast and collection
+     - lhn_snoop
+     - Snoop flits, answer counting, dirty data and ownership
+   * - Data buffer
+     - lhn_databuf
+     - 128 lines in four banks, SECDED, poison, merge, DAT out
+   * - Memory port
+     - lhn_memport
+     - AXI4 master
+   * - I/O-coherent port
+     - lhn_ioport
+     - AXI4 slave, DMA requests, same-ID order
+   * - Atomics
+     - lhn_atomic
+     - ALU over one data flit
+   * - Maintenance and registers
+     - lhn_regs
+     - APB registers, modes, error log, walker
+
+The present top level has no I/O port and no atomic unit yet, holds the AXI slave not ready, and has no walker and no retry path. The sections on them below describe the design that the interface specification asks for.
+
+Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Interface
+     - Between
+     - Content
+   * - lhn_ingress_if
+     - ingress, tracker
+     - One candidate request a cycle, with its set and bank. Back from P1: take, the bank written by P6, the sets in P2 to P6, and whether a general tracker is free.
+   * - lhn_hazard_if
+     - tracker, hazard
+     - Insert at P1 (result at P2), release of the active tracker, unlink of a waiting back-invalidation, wake of the successor.
+   * - lhn_filter_if
+     - tracker, filter
+     - Read at P1, lookup result registered at the end of P4, row write at P6 (way A installs or updates a line, way B changes a state word).
+   * - lhn_snoop_if
+     - tracker, snoop
+     - Snoop job during P6, always accepted. The last answer of a job with the answer summary.
+   * - lhn_dataout_if
+     - tracker, databuf
+     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel).
+   * - lhn_mem_if
+     - tracker, memport
+     - Read and write jobs, write completions with their error.
+   * - lhn_buf_wr_if, lhn_buf_rd_if
+     - memport, databuf
+     - R beats into the buffer, W beats out of it.
+   * - lhn_csr_if
+     - regs, all
+     - Modes, init_done, tracker occupancy, one error-event port a unit.
+
+Coherence pipeline
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Stage
+     - Unit
+     - Work
+   * - P1
+     - tracker
+     - Select one pass. Allocate the tracker and its buffer line for a new request. Hazard insert. Filter read to the set's bank.
+   * - P2
+     - filter
+     - RAM read. The hazard insert result (active or waiting) reaches the tracker.
+   * - P3
+     - filter
+     - RAM output register.
+   * - P4
+     - filter
+     - SECDED decode of 16 tag words and 16 state words, tag compare, free way, victim candidate. The lk_* results are registered.
+   * - P5
+     - tracker
+     - Decision from the request, the lookup and the modes: snoop targets, memory jobs, responses, new entry, victim. A pass whose tracker waits on the line is dropped here.
+   * - P6
+     - tracker, filter
+     - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
+
+P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress candidate (later also DMA and walker candidates). A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
+
+Every pass reads the filter. A pass writes its row at P6 only when it changes an entry or when a single-bit error was corrected.
+
+Filter banks
+------------
+
+The filter has four banks, selected by set[1:0]. Each bank is a one-port RAM with FILTER_SETS/4 rows, and one row holds the 16 ways of a set (84 bits a way at full size). A bank does one read or one write a cycle, which is why P1 avoids the bank that P6 writes. The set index folds the tag into the low bits through (1 + x), so that one slice's lines spread over all sets whatever the chip's slice hash (see the interface specification).
+
+After reset the filter writes zero to one row of every bank a cycle, and it raises init_done when the sweep ends. A zero row is a valid code word of Invalid entries.
+
+A tag word that fails SECDED quarantines its way until reset. The filter keeps the quarantine in the RAM itself: when a pass writes the row back, it encodes every uncorrectable tag word (and every uncorrectable state word that the pass does not rewrite) afresh and inverts its two lowest check bits, so the word decodes as uncorrectable again at every later lookup until the reset sweep clears it. This needs no table of quarantined ways. Every lookup of the set reports the error again. The removal feature needs to know whether any way is quarantined, so it adds a sticky flag in the filter that reset clears.
+
+Victim choice runs in P4 over the non-evicting, non-quarantined ways with a good state word. Policy 0 prefers an entry with one sharer, then any entry, with ties broken by a rotating pointer. Policy 1 takes a way from an LFSR. Values 2 and 3 act as 0. A free way is always used before a victim.
+
+Hazard unit
+===========
+
+The hazard unit holds the line address of every allocated tracker in a 128-entry CAM, with an active flag, a next pointer and a tail flag per tracker. An insert at P1 compares the line against every valid entry, including the allocation of the previous cycle, and its result reaches the tracker at P2. A line with no tracker makes the new one active. Otherwise the new tracker is linked behind the tail and waits. A back-invalidation is inserted with ins_behind_active: it is linked right behind the active tracker and in front of the waiting ones. A release makes the successor active and wakes it for a new pass. A waiting back-invalidation that finishes without becoming active is unlinked. It always sits right behind the active tracker, so its predecessor is known.
+
+Trackers
+========
+
+Trackers 0 to 123 are general and serve agent and DMA requests. Trackers 124 to 127 are reserved for back-invalidations (and later walker work), so that a full filter set can always make progress. P1 allocates the lowest free general tracker. Tracker n owns data buffer line n and AXI ID n, so data never waits for buffer space and memory responses need no lookup.
+
+A tracker holds the request, the set and way of its entry, the expected entry, its outstanding work (snoop answers, memory read data, memory write response, WriteData, CompAck, CompData sent) and, for a read that took a victim, the victim way and a flag that its entry is installed. Static fields (request, line, set) go into a register file. The line is released to the hazard unit when the rules of the interface specification are met.
+
+The DMA quota of 32 trackers is counted in the tracker unit and limits the I/O port's candidates at P1.
+
+Victims and back-invalidation
+-----------------------------
+
+A read that misses in a set with no free way takes a victim in P5 when a reserved tracker is free. P6 marks the victim evicting with a way B write, records the way in the read's tracker, and allocates reserved tracker B with the victim line, set, way, the read's tracker R and R's new entry. R starts its memory read at once and holds its CompData until B reports that the entry is installed. Without a reserved tracker, or without a way that may be taken, R re-passes later.
+
+B enters P1 through its own pass, like any re-pass, and inserts itself behind the victim line's active tracker. It never shares the allocation cycle with a request on the victim line, so the two always see each other in the CAM. In every pass, active or not, B checks its way:
+
+* When the way no longer holds the victim line, or holds a tombstone, B writes R's entry into the way (way A), tells R, unlinks itself (or releases the line if it is active) and frees its tracker.
+* When B is active and the victim has holders, B sends SnpUnique to every holder and writes R's entry in the same pass. It keeps the victim line until the answers are in and any dirty data has its memory B response.
+* When B is waiting and the victim has holders, the pass is dropped.
+* When the way is quarantined, B frees itself without snoops and tells R to pick a way again.
+
+Any pass that leaves an evicting entry without holders writes a tombstone (evicting, Invalid) and wakes the B of that line, found by a 4-way compare against the reserved trackers' victim lines. This covers an Evict or WriteBack of the last holder, a DMA write or an Atomic. A DMA write held for same-ID order therefore never keeps a back-invalidation waiting, and the four reserved trackers are always freed by work that does not depend on other reads.
+
+Corrective passes
+-----------------
+
+P5 writes the entry that the expected answers give. When the snoop unit's summary differs from the expectation (an agent answered I, or a clean E owner answered S under KeepDirty), the tracker queues one more pass after the last answer. That pass rewrites the entry from done_keep and done_owner, keeps the evicting flag, writes a tombstone if the entry became empty while evicting, and only then releases the line. Dirty data at the home that no agent keeps or takes produces a memory write from the same tracker.
+
+Snoop unit
+==========
+
+The snoop unit takes one job a tracker (opcode, 32-bit target vector, line, keep_dirty, forward fields) during P6 and stores it by tracker number, so it never refuses a job. It sends one snoop flit a cycle when it holds an SNP link credit. Jobs go in arrival order, and within a job the targets go lowest agent first. When the unit is idle and holds a credit, the first flit of a new job is loaded into its output register at the end of P6 from P5's target vector, so the flit is on the SNP port at cycle 7 after the REQ flit.
+
+Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 0 flit. After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
+
+Data buffer
+===========
+
+The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit storage is split into four one-port banks selected by (tracker bit 0, flit idx), so the two flits of one line sit in different banks. Each 64-bit word carries SECDED (72 bits) and a poison bit. Writers are DAT in, memory R, the AXI slave W and the atomic unit. Readers are DAT out, memory W, the AXI slave R and the atomic unit. Each bank serves one access a cycle, and small FIFOs in front of the writers that cannot be stalled (DAT in) absorb bank conflicts. Memory R may be held with RREADY.
+
+Partial data merges by read-modify-write under a per-line byte mask, because the RAM has no write mask. A DMA partial write keeps its own bytes in the line, and snooped dirty data is written only into the bytes that the mask leaves open. A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
+
+CompData jobs from the tracker read both flits (one for an Atomic) and send them on DAT out, one flit a DAT link credit.
+
+Memory port
+===========
+
+The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged.
+
+Ingress and retry
+=================
+
+Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle.
+
+The retry feature adds the following:
+
+* A head timer per agent that counts to 64. A request that has waited 64 cycles at the head without being admitted gets Retry.
+* The retry queue: a 64-entry FIFO of (agent, class) pairs, a 3-bit count per pair (an agent has at most four outstanding requests) and an in-queue flag per pair.
+* A promised-tracker count, subtracted from the free general trackers for admission. The class threshold compares the unpromised free count with 8.
+* Resend slots beside the credited slots: four per agent, because an agent cannot hold more grants than outstanding requests. A resend allocates its promised tracker and is never timed out.
+* When a general tracker frees and the queue is not empty, the head pair gets it (in turn with waiting DMA requests). The CreditGrant goes to the tracker's RSP out arbiter, and the pair returns to the tail while its count is above zero.
+
+This needs wider ingress boundaries than the present lhn_ingress_if: the count of free general trackers instead of a single admit bit, a tracker-freed pulse, and a message port from ingress to the RSP out arbiter for Retry, CreditGrant and the CompErr of agent removal.
+
+Registers and maintenance
+=========================
+
+The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
+
+The walker (not built yet) will visit one set a pass, with at least one P1 slot in sixteen while it has work, and ask for back-invalidations through the reserved trackers. It serves agent removal, filter flush and scrub. The removal logic also holds the confirmation handshake that is needed while a way is quarantined.
+
+Later units
+===========
+
+The atomic unit will take the target flit from the buffer and the operand flit from DAT in, and compute in a three-stage pipeline: operand alignment, a 64-bit add in two 32-bit halves with the logic operations, and the 128-bit compare with the result select. It writes the result flit back to the buffer and returns the old value. The I/O port will keep a predecessor link per tracker for same-ID order: a write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
+
+Sizes and budgets
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Storage
+     - Full size
+     - Layout build
+   * - Filter, four banks
+     - 4 x 1,024 rows x 1,344 bits (5.5 Mbit)
+     - 4 x 64 rows x 1,408 bits
+   * - Data buffer, four banks
+     - 4 x 64 flits x 292 bits (256 data, 32 check, 4 poison)
+     - same
+   * - Hazard CAM
+     - 128 x 42-bit line, next pointer, flags
+     - same
+   * - Ingress buffers
+     - 32 agents x 2 credited requests, later 4 resend slots more
+     - same
+
+Snoop path on an idle slice (target 8 cycles):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 0
+     - REQ flit in the top input register.
+   * - 1
+     - P1: the request bypasses the empty ingress buffer, allocates a tracker and reads the filter.
+   * - 2, 3
+     - P2, P3: RAM read and output register.
+   * - 4
+     - P4: SECDED, tag compare.
+   * - 5
+     - P5: decision, target vector.
+   * - 6
+     - P6: row write, snoop job. The snoop unit loads the first flit into its output register.
+   * - 7
+     - Snoop flit on the SNP port. One cycle is spare.
+
+Pass budget (finding DR8 of the design review). Streaming ReadShared misses at 0.45 lines a cycle need 0.45 passes a cycle. Once the agent caches are full every fill is matched by an Evict, which makes 0.9 passes a cycle against the limit of one. Each such pass reads its bank at P1 and writes it at P6, so the four banks see 1.8 accesses a cycle, 0.45 each. An in-order P1 that waits for its bank saturates near 0.8 passes a cycle. Our P1 picks among the heads of 32 agents whose bank is free and whose set is not in flight, and a P6 write blocks only the quarter of the candidates on its bank, so P1 finds a candidate in nearly every cycle. CompAck takes no pass.
+
+Other budgets for that test:
+
+* Trackers: 0.45 lines a cycle times a life of about 150 cycles (pipeline, 120 cycles of memory, data out, CompAck) is about 70 of the 124 general trackers.
+* Memory reads in flight: 0.45 x 120 = 54 of the 64 allowed.
+* Data buffer: 0.9 flits a cycle written from memory and 0.9 read to DAT out, 1.8 accesses a cycle over four banks.
+* Filter coverage: 32 agents with 1 MiB each hold 32,768 lines of one slice's memory, half of its 65,536 entries.
+
+The rest of the slice is expected to need about 70,000 cells, above the layout guide of 40,000, whatever the filter size (finding DR9). Trackers and agents are therefore parameters, and static tracker fields and ingress buffers are meant for register-file macros. The layout configuration is chosen when layout starts.

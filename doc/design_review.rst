@@ -1,0 +1,106 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed before design work started, by reviewers who worked concrete cases through it, and the plan was changed for every finding. Later changes to the architecture got a second review of the same kind. Each finding names the test or run that covers it. A test marked planned belongs to a feature that is not built yet.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - MOESI with direct transfer. X holds L in O and Z holds it in S. A ReadUnique from Y that is forwarded by X while Z's invalidation is still on its way lets Y write L and then another line, so Z can read the new value of that line and then the old L.
+     - data corruption
+     - SnpUniqueFwd only when the owner is the only other holder. Otherwise SnpUnique goes to every holder, and the home sends CompData after the last answer. The same holds for an Upgrade served as ReadUnique.
+     - dr1_owned_readunique, with delayed snoop answers
+   * - DR2
+     - X holds L in M with a WriteBack queued behind a DMA read (SnpData) or a MOESI ReadShared (SnpShared with KeepDirty). X answers dirty from its writeback buffer and drops the line. The reader writes no memory, the WriteBack turns stale, and memory keeps the old data.
+     - data corruption
+     - Dirty data that reaches the home while no agent keeps or takes dirty ownership is written to memory by the transaction that received it, whatever its type.
+     - dr2_dmaread (planned), dr2_moesi_readshared
+   * - DR3
+     - A back-invalidation allocated at P6 and a request for the victim line allocated at P1 in the same cycle miss each other in the CAM. Both become active, and the requester ends with a copy and no filter entry.
+     - data corruption
+     - The back-invalidation enters the hazard unit through its own P1 pass.
+     - dr3_victim_race
+   * - DR4
+     - Full set. Read T on line A picks victim V, whose back-invalidation waits behind DMA write W2 on V. W2 waits for its same-ID predecessor W1 on A, which waits behind T: the slice hangs. In a variant all four reserved trackers are held this way.
+     - hang
+     - An evicting entry stays the victim's until the way changes hands, and the back-invalidation is placed right behind the active transaction on the victim line. The first pass that leaves the victim without holders hands the way over (refined by SR1).
+     - dr4_dma_cycle (planned), dr4_handover_writeback
+   * - DR5
+     - Agent A has a retried request when its removal starts. A holds no tracker, so the walker runs and A is shown as out. Then A's grant arrives, and its resend either allocates, gets CompErr and leaks the promised tracker, or never gets a grant.
+     - data corruption or hang
+     - Resends from an agent in removal get CompErr without allocating, and the promised tracker returns to the pool. Queued retries still get grants. Drained means no tracker, no queued retry and no grant awaiting a resend.
+     - dr5_removal_retry (planned)
+   * - DR6
+     - A holds V in M while it is being removed. B's lookup finds V's state word uncorrectable and snoops every enabled agent, which skips A. B gets E from memory while A holds M.
+     - data corruption
+     - Uncorrectable entries and quarantined ways count as held by every agent that is enabled or still being removed.
+     - dr6_ue_removal (planned)
+   * - DR7
+     - Fairness. A grant is in flight to A when B1 finishes on the line. The freed tracker is not promised, and B1's next request allocates ahead of A's resend, which makes 32 transfers. With a weighted class arbiter, younger high-class retries also overtake an older low-class one.
+     - target missed
+     - One retry queue of (agent, class) pairs in first-retry order. A grant awaiting its resend blocks fresh allocation like a queued retry. The class sets admission only.
+     - dr7_fairness_classes (planned), with both classes and with trackers held short by background traffic
+   * - DR8
+     - Streaming needs 0.45 ReadShared and 0.45 Evict passes a cycle. An in-order P1 that waits for a bank being written saturates near 0.8 passes a cycle, which is 80% of the R channel.
+     - target missed
+     - P1 picks a candidate whose bank is free and whose set is not in P2 to P6. The pass budget counts Evict passes.
+     - dr8_bandwidth, run long enough for the agent caches to evict
+   * - DR9
+     - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
+     - area
+     - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros, and the layout configuration is chosen when layout starts.
+     - make synth cell count at full size and at the layout configuration
+   * - DR10
+     - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
+     - minor
+     - P6 forms the first snoop flit from P5's target vector and the link credit, and the P6 register drives the SNP port in cycle 7.
+     - dr10_snoop_latency, asserting at most 8 cycles
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - Back-invalidations behind ordered DMA writes. A DMA write can empty a victim entry before the back-invalidation has linked behind it, so the write has nothing to unlink and the back-invalidation later waits on a line that the same-ID chain keeps busy. With several such chains the four reserved trackers are held and reads that need ways stop.
+     - hang
+     - A back-invalidation checks the filter in every pass, active or not, and frees itself when its entry is gone or is a tombstone. A pass that empties an evicting entry writes a tombstone and wakes the back-invalidation.
+     - sr1_dma_backinval (planned)
+   * - SR2
+     - After a tag error, presence is unknown for the lines of the set. A WriteBack whose data an earlier snoop already took could be accepted and overwrite newer data, and an Upgrade from an agent whose copy was invalidated could get Comp and write on a stale copy.
+     - data corruption
+     - A snooped pending WriteBack is cancelled, and its WriteData carries cancel. Under unknown presence an Upgrade is served as ReadUnique that also snoops the requester, and a WriteBack or Evict snoops every agent, its requester included, and gets Comp.
+     - sr2_tag_error_stale
+   * - SR3
+     - Retry lock-in. Once one request is retried, every later request without a grant is retried too until the queue drains, and each resend competes for the agent's request credits. Under streaming load the slice settles near half the read bandwidth.
+     - target missed
+     - A new request without a grant waits up to 64 cycles in its ingress buffer before it gets Retry. A resend uses its own ingress slot and needs no request credit, because the grant is its credit.
+     - sr3_retry_bandwidth (planned)
+   * - SR4
+     - With the index line[11:0] XOR line[23:12], the XOR of set bits i, i+4 and i+8 equals slice bit i of the assumed slice hash. One slice uses 256 of its 4,096 sets, so the filter covers a sixteenth of its size and victims back-invalidate live lines.
+     - target missed
+     - The tag is folded into the index through (1 + x). The index bits and the slice bits are then linearly independent, and one slice sees every set.
+     - sr4_set_spread
+   * - SR5
+     - An agent being removed holds a dirty line whose entry is in a quarantined way. The walker cannot find the line, the agent is shown as out and is no longer snooped, and a later reader gets the old data from memory.
+     - data corruption
+     - While any quarantined way may hold one of its lines, the agent keeps being snooped and is not shown as out until it has written back its whole cache and software has confirmed this through the AGENT_FLUSH_DONE handshake of the removal rules.
+     - sr5_removal_quarantine (planned)
