@@ -74,7 +74,8 @@ module lhn_top
     input  logic                      m_axi_rvalid,
     output logic                      m_axi_rready,
 
-    // AXI4 I/O-COHERENT SLAVE
+    // AXI4 I/O-COHERENT SLAVE (inputs unused until the port is built)
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ S_AXI_ID_W-1:0] s_axi_awid,
     input  logic [       PA_W-1:0] s_axi_awaddr,
     input  logic [            7:0] s_axi_awlen,
@@ -110,6 +111,7 @@ module lhn_top
     output logic                   s_axi_rlast,
     output logic                   s_axi_rvalid,
     input  logic                   s_axi_rready,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB
     input  logic [11:0] paddr,
