@@ -1,0 +1,72 @@
+#ifndef LHN_MODEL_H
+#define LHN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Line values cross the interface as sixteen 32-bit words, word 0 holding
+ * bits 31:0 of the line (the DPI layout of bit [511:0]). Lines are the
+ * 42-bit line address, states and opcodes use the lhn_pkg encodings. */
+
+#define LHN_MODEL_AGENTS 32
+#define LHN_MODEL_LINE_WORDS 16
+
+/* STATES AND OPCODES */
+enum {
+  LHN_ST_I = 0,
+  LHN_ST_S = 1,
+  LHN_ST_E = 2,
+  LHN_ST_M = 3,
+  LHN_ST_O = 4
+};
+
+enum {
+  LHN_REQ_READ_SHARED = 0,
+  LHN_REQ_READ_UNIQUE = 1,
+  LHN_REQ_UPGRADE = 2,
+  LHN_REQ_WRITE_BACK = 3,
+  LHN_REQ_EVICT = 4,
+  LHN_REQ_ATOMIC = 5
+};
+
+/* SETUP */
+void lhn_model_configure(int num_agents, int moesi, int direct_transfer, int filter_sets);
+void lhn_model_reset(void);
+void lhn_model_cycle(long long cycle);
+void lhn_model_max_prints(int count);
+
+/* AGENT EVENTS */
+void lhn_model_agent_request(int agent, long long line, int op);
+void lhn_model_agent_state(int agent, long long line, int state);
+void lhn_model_agent_store(int agent, long long line, const uint32_t *value);
+void lhn_model_agent_load(int agent, long long line, const uint32_t *value);
+void lhn_model_agent_fill(int agent, long long line, const uint32_t *value, int granted);
+void lhn_model_agent_comp(int agent, long long line, int granted);
+
+/* MEMORY AND DMA EVENTS */
+void lhn_model_mem_write(long long line, const uint32_t *value, long long strb);
+void lhn_model_dma_write(long long line, const uint32_t *value, long long strb);
+void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, long long issue_cycle);
+
+/* RESULTS */
+void lhn_model_error(const char *what);
+int lhn_model_errors(void);
+int lhn_model_final_check(void);
+
+/* QUERIES */
+int lhn_model_state_of(int agent, long long line);
+int lhn_model_moesi_seen(void);
+int lhn_model_direct_transfer_seen(void);
+int lhn_model_line_count(void);
+void lhn_model_line_get(int index, long long *line, int *holders);
+void lhn_model_latest(long long line, uint32_t *value);
+void lhn_model_initial(long long line, uint32_t *value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

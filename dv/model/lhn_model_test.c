@@ -1,0 +1,473 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "lhn_model.h"
+
+static int failures;
+static int cases;
+static long long now;
+
+/* HELPERS */
+static void start(int moesi) {
+  lhn_model_reset();
+  lhn_model_configure(4, moesi, 0, 4096);
+  now = 0;
+}
+
+static void tick(void) { lhn_model_cycle(++now); }
+
+static void value_of(unsigned seed, uint32_t *words) {
+  for (int i = 0; i < LHN_MODEL_LINE_WORDS; i++) words[i] = seed * 0x01000193u + (unsigned)i * 0x9E3779B9u;
+}
+
+static void latest(long long line, uint32_t *words) { lhn_model_latest(line, words); }
+
+/* Request, fill with the latest value and report the state. */
+static void read_line(int agent, long long line, int op, int granted) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  tick();
+  lhn_model_agent_request(agent, line, op);
+  tick();
+  lhn_model_agent_fill(agent, line, words, granted);
+  lhn_model_agent_state(agent, line, granted);
+}
+
+static void store(int agent, long long line, unsigned seed) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  value_of(seed, words);
+  tick();
+  lhn_model_agent_store(agent, line, words);
+}
+
+static void load_latest(int agent, long long line) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  tick();
+  lhn_model_agent_load(agent, line, words);
+}
+
+static void write_home(long long line) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  tick();
+  lhn_model_mem_write(line, words, -1);
+}
+
+static void expect(const char *name, int expected) {
+  int seen = lhn_model_errors();
+  cases++;
+  if (seen == expected) {
+    printf("PASS %-44s errors %d\n", name, seen);
+  } else {
+    printf("FAIL %-44s errors %d, expected %d\n", name, seen, expected);
+    failures++;
+  }
+}
+
+/* LEGAL SEQUENCES */
+static void legal_mesi(void) {
+  long long line = 0x123456789ALL;
+  start(0);
+  read_line(0, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  load_latest(0, line);
+  lhn_model_agent_state(0, line, LHN_ST_M);
+  store(0, line, 1);
+  load_latest(0, line);
+
+  tick();
+  lhn_model_agent_request(1, line, LHN_REQ_READ_SHARED);
+  lhn_model_agent_state(0, line, LHN_ST_S);
+  write_home(line);
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  lhn_model_agent_fill(1, line, words, LHN_ST_S);
+  lhn_model_agent_state(1, line, LHN_ST_S);
+  load_latest(1, line);
+  load_latest(0, line);
+
+  tick();
+  lhn_model_agent_request(2, line, LHN_REQ_READ_UNIQUE);
+  lhn_model_agent_state(0, line, LHN_ST_I);
+  lhn_model_agent_state(1, line, LHN_ST_I);
+  lhn_model_agent_fill(2, line, words, LHN_ST_E);
+  lhn_model_agent_state(2, line, LHN_ST_M);
+  store(2, line, 2);
+
+  tick();
+  lhn_model_agent_request(2, line, LHN_REQ_WRITE_BACK);
+  write_home(line);
+  lhn_model_agent_state(2, line, LHN_ST_I);
+  lhn_model_final_check();
+  expect("legal MESI read, share, own, write back", 0);
+}
+
+static void legal_moesi_upgrade(void) {
+  long long line = 0x42;
+  start(1);
+  read_line(0, line, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, line, 3);
+
+  tick();
+  lhn_model_agent_request(1, line, LHN_REQ_READ_SHARED);
+  lhn_model_agent_state(0, line, LHN_ST_O);
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  lhn_model_agent_fill(1, line, words, LHN_ST_S);
+  lhn_model_agent_state(1, line, LHN_ST_S);
+  load_latest(0, line);
+  load_latest(1, line);
+
+  tick();
+  lhn_model_agent_request(1, line, LHN_REQ_UPGRADE);
+  lhn_model_agent_state(0, line, LHN_ST_I);
+  lhn_model_agent_comp(1, line, LHN_ST_M);
+  lhn_model_agent_state(1, line, LHN_ST_M);
+  store(1, line, 4);
+  load_latest(1, line);
+  lhn_model_final_check();
+  expect("legal MOESI owned share, then upgrade", 0);
+}
+
+/* Agent 1's Upgrade loses its copy to agent 0's Upgrade and gets CompData. */
+static void legal_crossed_upgrades(void) {
+  long long line = 0x777;
+  start(0);
+  read_line(0, line, LHN_REQ_READ_SHARED, LHN_ST_S);
+  read_line(1, line, LHN_REQ_READ_SHARED, LHN_ST_S);
+
+  tick();
+  lhn_model_agent_request(0, line, LHN_REQ_UPGRADE);
+  lhn_model_agent_request(1, line, LHN_REQ_UPGRADE);
+  lhn_model_agent_state(1, line, LHN_ST_I);
+  lhn_model_agent_comp(0, line, LHN_ST_M);
+  lhn_model_agent_state(0, line, LHN_ST_M);
+  store(0, line, 5);
+
+  tick();
+  lhn_model_agent_state(0, line, LHN_ST_I);
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(line, words);
+  lhn_model_agent_fill(1, line, words, LHN_ST_M);
+  lhn_model_agent_state(1, line, LHN_ST_M);
+  store(1, line, 6);
+  lhn_model_final_check();
+  expect("legal crossed upgrades", 0);
+}
+
+/* A full-line DMA write reaches memory before the sharer's invalidation. */
+static void legal_dma(void) {
+  long long line = 0x9000;
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  uint32_t old[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, line, LHN_REQ_READ_SHARED, LHN_ST_S);
+  latest(line, old);
+
+  value_of(7, words);
+  tick();
+  lhn_model_dma_write(line, words, -1);
+  tick();
+  lhn_model_mem_write(line, words, -1);
+  load_latest(0, line);
+  tick();
+  lhn_model_agent_state(0, line, LHN_ST_I);
+  tick();
+  lhn_model_dma_read(line, words, -1, now);
+
+  /* Partial write merged over a dirty owner */
+  long long dirty_line = 0x9001;
+  read_line(1, dirty_line, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(1, dirty_line, 8);
+  uint32_t part[LHN_MODEL_LINE_WORDS];
+  uint32_t merged[LHN_MODEL_LINE_WORDS];
+  value_of(9, part);
+  latest(dirty_line, merged);
+  memcpy(merged, part, 8);
+  tick();
+  lhn_model_dma_write(dirty_line, part, 0xff);
+  lhn_model_agent_state(1, dirty_line, LHN_ST_I);
+  tick();
+  lhn_model_mem_write(dirty_line, merged, -1);
+  tick();
+  lhn_model_dma_read(dirty_line, merged, -1, now - 1);
+  lhn_model_final_check();
+  expect("legal DMA writes", 0);
+}
+
+/* ILLEGAL SEQUENCES */
+static void store_from_e(void) {
+  start(0);
+  read_line(0, 1, LHN_REQ_READ_SHARED, LHN_ST_E);
+  store(0, 1, 1);
+  expect("store from E", 1);
+}
+
+static void comp_with_sharer(void) {
+  start(0);
+  read_line(0, 2, LHN_REQ_READ_SHARED, LHN_ST_S);
+  read_line(1, 2, LHN_REQ_READ_SHARED, LHN_ST_S);
+  tick();
+  lhn_model_agent_request(0, 2, LHN_REQ_UPGRADE);
+  lhn_model_agent_comp(0, 2, LHN_ST_M);
+  expect("Comp(M) while another agent holds S", 1);
+  lhn_model_agent_state(0, 2, LHN_ST_M);
+  expect("M while another agent holds S", 2);
+  store(0, 2, 1);
+  expect("store while another agent holds S", 3);
+}
+
+static void two_owners(void) {
+  start(1);
+  read_line(0, 3, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  tick();
+  lhn_model_agent_request(1, 3, LHN_REQ_READ_UNIQUE);
+  lhn_model_agent_state(0, 3, LHN_ST_O);
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(3, words);
+  lhn_model_agent_fill(1, 3, words, LHN_ST_M);
+  expect("M granted while another agent holds O", 1);
+  lhn_model_agent_state(1, 3, LHN_ST_M);
+  expect("O and M together", 2);
+}
+
+static void stale_load(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, 4, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  lhn_model_initial(4, words);
+  store(0, 4, 1);
+  tick();
+  lhn_model_agent_load(0, 4, words);
+  expect("load returns the old value", 1);
+}
+
+static void load_from_invalid(void) {
+  start(0);
+  load_latest(2, 5);
+  expect("load from an agent in I", 1);
+}
+
+static void stale_fill(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, 6, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, 6, 1);
+  tick();
+  lhn_model_agent_request(1, 6, LHN_REQ_READ_SHARED);
+  lhn_model_agent_state(0, 6, LHN_ST_S);
+  write_home(6);
+  lhn_model_initial(6, words);
+  lhn_model_agent_fill(1, 6, words, LHN_ST_S);
+  expect("CompData with the old value", 1);
+}
+
+static void exclusive_over_sharer(void) {
+  start(0);
+  read_line(0, 7, LHN_REQ_READ_SHARED, LHN_ST_S);
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  latest(7, words);
+  tick();
+  lhn_model_agent_request(1, 7, LHN_REQ_READ_SHARED);
+  lhn_model_agent_fill(1, 7, words, LHN_ST_E);
+  expect("E granted while another agent holds S", 1);
+}
+
+static void shared_for_read_unique(void) {
+  start(0);
+  read_line(0, 8, LHN_REQ_READ_UNIQUE, LHN_ST_S);
+  expect("ReadUnique granted S", 1);
+}
+
+static void exclusive_over_stale_memory(void) {
+  start(0);
+  read_line(0, 9, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, 9, 1);
+  tick();
+  lhn_model_agent_state(0, 9, LHN_ST_I);
+  read_line(1, 9, LHN_REQ_READ_SHARED, LHN_ST_E);
+  expect("E granted before dirty data reached memory", 1);
+}
+
+static void stale_memory_write(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, 10, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, 10, 1);
+  value_of(1, words);
+  store(0, 10, 2);
+  tick();
+  lhn_model_mem_write(10, words, -1);
+  expect("memory write with an older store", 1);
+}
+
+static void stale_memory_at_end(void) {
+  start(0);
+  read_line(0, 11, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, 11, 1);
+  tick();
+  lhn_model_agent_state(0, 11, LHN_ST_I);
+  lhn_model_final_check();
+  expect("dirty data lost at quiescence", 1);
+}
+
+static void upgrade_after_invalidation(void) {
+  start(0);
+  read_line(0, 12, LHN_REQ_READ_SHARED, LHN_ST_S);
+  tick();
+  lhn_model_agent_request(0, 12, LHN_REQ_UPGRADE);
+  lhn_model_agent_state(0, 12, LHN_ST_I);
+  lhn_model_agent_comp(0, 12, LHN_ST_M);
+  expect("Comp(M) to an agent whose copy was invalidated", 1);
+}
+
+static void raise_without_grant(void) {
+  start(0);
+  tick();
+  lhn_model_agent_state(3, 13, LHN_ST_S);
+  expect("I to S without a grant", 1);
+}
+
+static void fill_without_request(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  tick();
+  lhn_model_agent_request(0, 0x99, LHN_REQ_READ_SHARED);
+  latest(14, words);
+  tick();
+  lhn_model_agent_fill(1, 14, words, LHN_ST_S);
+  expect("CompData with no request", 1);
+}
+
+/* Agents that report no requests: fills and upgrades are checked by state only. */
+static void legal_without_requests(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  latest(22, words);
+  tick();
+  lhn_model_agent_fill(0, 22, words, LHN_ST_S);
+  lhn_model_agent_state(0, 22, LHN_ST_S);
+  lhn_model_agent_fill(1, 22, words, LHN_ST_S);
+  lhn_model_agent_state(1, 22, LHN_ST_S);
+  tick();
+  lhn_model_agent_state(1, 22, LHN_ST_I);
+  lhn_model_agent_state(0, 22, LHN_ST_M);
+  store(0, 22, 1);
+  lhn_model_final_check();
+  expect("legal sequence without request reports", 0);
+}
+
+static void owned_fill_without_requests(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(1);
+  latest(23, words);
+  tick();
+  lhn_model_agent_fill(0, 23, words, LHN_ST_O);
+  expect("CompData(O) without request reports", 1);
+}
+
+static void invalid_to_m_without_requests(void) {
+  start(0);
+  tick();
+  lhn_model_agent_state(0, 24, LHN_ST_M);
+  expect("I to M without a fill, no request reports", 1);
+}
+
+static void dma_never_written(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  value_of(3, words);
+  tick();
+  lhn_model_dma_write(15, words, -1);
+  lhn_model_final_check();
+  expect("DMA write never reaches memory", 1);
+}
+
+static void dma_read_stale(void) {
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, 16, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, 16, 1);
+  lhn_model_initial(16, words);
+  tick();
+  lhn_model_dma_read(16, words, -1, now);
+  expect("DMA read older than its issue", 1);
+}
+
+static void owned_in_mesi(void) {
+  start(0);
+  read_line(0, 17, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  tick();
+  lhn_model_agent_state(0, 17, LHN_ST_O);
+  expect("O state in MESI mode", 1);
+}
+
+static void second_request(void) {
+  start(0);
+  tick();
+  lhn_model_agent_request(0, 18, LHN_REQ_READ_SHARED);
+  lhn_model_agent_request(0, 18, LHN_REQ_READ_UNIQUE);
+  expect("second request on a line", 1);
+}
+
+static void upgrade_granted_e(void) {
+  start(0);
+  read_line(0, 19, LHN_REQ_READ_SHARED, LHN_ST_S);
+  tick();
+  lhn_model_agent_request(0, 19, LHN_REQ_UPGRADE);
+  lhn_model_agent_comp(0, 19, LHN_ST_E);
+  expect("Upgrade granted E", 1);
+}
+
+static void dirty_to_clean(void) {
+  start(0);
+  read_line(0, 20, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  tick();
+  lhn_model_agent_state(0, 20, LHN_ST_E);
+  expect("M to E", 1);
+}
+
+static void never_answered(void) {
+  start(0);
+  tick();
+  lhn_model_agent_request(2, 21, LHN_REQ_READ_UNIQUE);
+  lhn_model_final_check();
+  expect("request never answered", 1);
+}
+
+int main(void) {
+  lhn_model_max_prints(1000);
+
+  legal_mesi();
+  legal_moesi_upgrade();
+  legal_crossed_upgrades();
+  legal_dma();
+  legal_without_requests();
+
+  store_from_e();
+  comp_with_sharer();
+  two_owners();
+  stale_load();
+  load_from_invalid();
+  stale_fill();
+  exclusive_over_sharer();
+  shared_for_read_unique();
+  exclusive_over_stale_memory();
+  stale_memory_write();
+  stale_memory_at_end();
+  upgrade_after_invalidation();
+  raise_without_grant();
+  fill_without_request();
+  dma_never_written();
+  dma_read_stale();
+  owned_in_mesi();
+  second_request();
+  upgrade_granted_e();
+  dirty_to_clean();
+  never_answered();
+  owned_fill_without_requests();
+  invalid_to_m_without_requests();
+
+  printf("%d cases, %d failed\n", cases, failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,192 @@
+module lhn_inclusion_chk
+  import lhn_pkg::*;
+  import lhn_ref_pkg::*;
+#(
+    parameter int unsigned FILTER_SETS = 4096,
+    parameter int unsigned NUM_AGENTS  = 32
+);
+
+  // ROW LAYOUT
+  localparam int unsigned SET_W = $clog2(FILTER_SETS);
+  localparam int unsigned ROWS = FILTER_SETS / BANKS;
+  localparam int unsigned TAG_W = LINE_W - SET_W;
+  localparam int unsigned TAG_CW = TAG_W + secded_chk_w(TAG_W);
+  localparam int unsigned STATE_CW = FWORD_W + secded_chk_w(FWORD_W);
+  localparam int unsigned ENTRY_W = TAG_CW + STATE_CW;
+  localparam int unsigned ROW_W = WAYS * ENTRY_W;
+
+  int miss_count;
+  int entry_count;
+  bit unknown_sets[int];
+
+  function automatic void miss(string text);
+    miss_count++;
+    lhn_ref::error($sformatf("filter: %s", text));
+  endfunction
+
+  // VERIFICATION VIEW
+  function automatic logic [ROW_W-1:0] peek(int bank, int row);
+    case (bank)
+      0: return lhn_tb.u_dut.u_filter.g_bank[0].u_ram.peek(row);
+      1: return lhn_tb.u_dut.u_filter.g_bank[1].u_ram.peek(row);
+      2: return lhn_tb.u_dut.u_filter.g_bank[2].u_ram.peek(row);
+      default: return lhn_tb.u_dut.u_filter.g_bank[3].u_ram.peek(row);
+    endcase
+  endfunction
+
+  // ONE ENTRY
+  // Every presence bit must name a holder, every holder must have its bit, and the
+  // entry state must match the holders' states.
+  function automatic void check_entry(logic [LINE_W-1:0] line, lhn_fword_t word);
+    logic [MAX_AGENTS-1:0] holders;
+    lhn_state_e states[MAX_AGENTS];
+    int count;
+    holders = '0;
+    count   = 0;
+    for (int a = 0; a < MAX_AGENTS; a++) begin
+      states[a]  = (a < NUM_AGENTS) ? lhn_ref::state_of(a, line) : ST_I;
+      holders[a] = states[a] != ST_I;
+      if (holders[a]) count++;
+    end
+
+    if (word.evicting)
+      miss($sformatf(
+           "line 0x%011h still marked evicting at quiescence (%s, presence 0x%08h)",
+           line,
+           word.fstate.name(),
+           word.presence
+           ));
+    if (word.fstate == FS_INVALID) return;
+
+    for (int a = 0; a < MAX_AGENTS; a++) begin
+      if (holders[a] && !word.presence[a])
+        miss($sformatf(
+             "agent %0d holds line 0x%011h in %s, but its presence bit is clear",
+             a,
+             line,
+             states[a].name()
+             ));
+      if (!holders[a] && word.presence[a])
+        miss($sformatf(
+             "presence bit of agent %0d set for line 0x%011h, which it does not hold", a, line));
+    end
+    if (word.presence == '0)
+      miss($sformatf("line 0x%011h is %s with no presence bit", line, word.fstate.name()));
+
+    case (word.fstate)
+      FS_SHARED: begin
+        for (int a = 0; a < MAX_AGENTS; a++)
+        if (holders[a] && states[a] != ST_S)
+          miss($sformatf("line 0x%011h is Shared but agent %0d holds %s", line, a, states[a].name()
+               ));
+      end
+      FS_UNIQUE: begin
+        if (word.presence != (MAX_AGENTS'(1) << word.owner))
+          miss($sformatf(
+               "line 0x%011h is Unique(%0d) with presence 0x%08h", line, word.owner, word.presence
+               ));
+        if (holders[word.owner] && !(states[word.owner] inside {ST_E, ST_M}))
+          miss($sformatf(
+               "line 0x%011h is Unique(%0d) but the owner holds %s",
+               line,
+               word.owner,
+               states[word.owner].name()
+               ));
+      end
+      default: begin
+        if (!word.presence[word.owner])
+          miss($sformatf(
+               "line 0x%011h is Owned(%0d) without the owner's presence bit", line, word.owner));
+        for (int a = 0; a < MAX_AGENTS; a++)
+        if (holders[a] && states[a] != ((a == int'(word.owner)) ? ST_O : ST_S))
+          miss($sformatf(
+               "line 0x%011h is Owned(%0d) but agent %0d holds %s",
+               line,
+               word.owner,
+               a,
+               states[a].name()
+               ));
+      end
+    endcase
+  endfunction
+
+  // A test that corrupts a row marks its set, whose lines then count as held by every agent.
+  function automatic void mark_unknown_set(int set);
+    unknown_sets[set] = 1'b1;
+  endfunction
+
+  function automatic void clear_unknown_sets();
+    unknown_sets.delete();
+  endfunction
+
+  // WHOLE FILTER
+  task automatic check_inclusion();
+    bit found[logic [LINE_W-1:0]];
+    int start_errors;
+    start_errors = miss_count;
+    entry_count  = 0;
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        logic [ROW_W-1:0] row_word;
+        logic [SET_W_MAX-1:0] set;
+        set = SET_W_MAX'(row * BANKS + bank);
+        if (unknown_sets.exists(int'(set))) continue;
+        row_word = peek(bank, row);
+        if ($isunknown(row_word)) begin
+          miss($sformatf("X in bank %0d row %0d", bank, row));
+          continue;
+        end
+        for (int way = 0; way < WAYS; way++) begin
+          logic [ENTRY_W-1:0] entry;
+          logic [TAG_W-1:0] tag;
+          lhn_fword_t word;
+          logic [LINE_W-1:0] line;
+          entry = row_word[way*ENTRY_W+:ENTRY_W];
+          tag   = entry[TAG_W-1:0];
+          word  = entry[TAG_CW+:FWORD_W];
+          if (word.fstate == FS_INVALID && !word.evicting) continue;
+          line = tag_to_line(LINE_W'(tag), set, SET_W);
+          entry_count++;
+          if (found.exists(line)) begin
+            miss($sformatf("line 0x%011h has two entries (set %0d way %0d)", line, set, way));
+            continue;
+          end
+          found[line] = 1'b1;
+          check_entry(line, word);
+        end
+      end
+    end
+
+    for (int i = 0; i < lhn_ref::line_count(); i++) begin
+      logic [LINE_W-1:0] line;
+      logic [MAX_AGENTS-1:0] holders;
+      lhn_ref::line_get(i, line, holders);
+      if (holders == '0 || found.exists(line)) continue;
+      if (unknown_sets.exists(int'(set_index(line, SET_W)))) continue;
+      for (int a = 0; a < NUM_AGENTS; a++)
+      if (holders[a])
+        miss($sformatf(
+             "agent %0d holds line 0x%011h in %s, but the filter has no entry (set %0d)",
+             a,
+             line,
+             lhn_ref::state_of(
+                 a, line
+             ).name(),
+             set_index(
+                 line, SET_W
+             )
+             ));
+    end
+
+    $display("LHN-INCL check: %0d filter entries, %0d model lines, %0d misses", entry_count,
+             lhn_ref::line_count(), miss_count - start_errors);
+  endtask
+
+  function automatic int misses();
+    return miss_count;
+  endfunction
+
+  initial miss_count = 0;
+
+endmodule

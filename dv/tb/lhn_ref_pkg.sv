@@ -1,0 +1,212 @@
+package lhn_ref_pkg;
+  import lhn_pkg::*;
+
+  // DPI IMPORTS
+  import "DPI-C" function void lhn_model_configure(
+    int num_agents,
+    int moesi,
+    int direct_transfer,
+    int filter_sets
+  );
+  import "DPI-C" function void lhn_model_reset();
+  import "DPI-C" function void lhn_model_cycle(longint cycle);
+  import "DPI-C" function void lhn_model_max_prints(int count);
+  import "DPI-C" function void lhn_model_agent_request(
+    int agent,
+    longint line,
+    int op
+  );
+  import "DPI-C" function void lhn_model_agent_state(
+    int agent,
+    longint line,
+    int state
+  );
+  import "DPI-C" function void lhn_model_agent_store(
+    int agent,
+    longint line,
+    bit [511:0] value
+  );
+  import "DPI-C" function void lhn_model_agent_load(
+    int agent,
+    longint line,
+    bit [511:0] value
+  );
+  import "DPI-C" function void lhn_model_agent_fill(
+    int agent,
+    longint line,
+    bit [511:0] value,
+    int granted
+  );
+  import "DPI-C" function void lhn_model_agent_comp(
+    int agent,
+    longint line,
+    int granted
+  );
+  import "DPI-C" function void lhn_model_mem_write(
+    longint line,
+    bit [511:0] value,
+    longint strb
+  );
+  import "DPI-C" function void lhn_model_dma_write(
+    longint line,
+    bit [511:0] value,
+    longint strb
+  );
+  import "DPI-C" function void lhn_model_dma_read(
+    longint line,
+    bit [511:0] value,
+    longint strb,
+    longint issue_cycle
+  );
+  import "DPI-C" function void lhn_model_error(string what);
+  import "DPI-C" function int lhn_model_errors();
+  import "DPI-C" function int lhn_model_final_check();
+  import "DPI-C" function int lhn_model_state_of(
+    int agent,
+    longint line
+  );
+  import "DPI-C" function int lhn_model_moesi_seen();
+  import "DPI-C" function int lhn_model_direct_transfer_seen();
+  import "DPI-C" function int lhn_model_line_count();
+  import "DPI-C" function void lhn_model_line_get(
+    int index,
+    output longint line,
+    output int holders
+  );
+  import "DPI-C" function void lhn_model_latest(
+    longint line,
+    output bit [511:0] value
+  );
+  import "DPI-C" function void lhn_model_initial(
+    longint line,
+    output bit [511:0] value
+  );
+
+  class lhn_ref;
+    static longint now;
+
+    // SETUP
+    static function void configure(int num_agents, bit moesi, bit direct_transfer, int filter_sets);
+      lhn_model_configure(num_agents, int'(moesi), int'(direct_transfer), filter_sets);
+    endfunction
+
+    // Clears the directory and store order, for a DUT reset or a new test.
+    static function void reset();
+      lhn_model_reset();
+    endfunction
+
+    static function void cycle(longint c);
+      now = c;
+      lhn_model_cycle(c);
+    endfunction
+
+    static function void max_prints(int count);
+      lhn_model_max_prints(count);
+    endfunction
+
+    // AGENT EVENTS
+    static function void agent_request(int agent, logic [LINE_W-1:0] line, lhn_req_op_e op);
+      lhn_model_agent_request(agent, longint'(line), int'(op));
+    endfunction
+
+    static function void agent_state(int agent, logic [LINE_W-1:0] line, lhn_state_e state);
+      lhn_model_agent_state(agent, longint'(line), int'(state));
+    endfunction
+
+    static function void agent_store(int agent, logic [LINE_W-1:0] line, logic [511:0] value);
+      known(value, "agent_store", agent, line);
+      lhn_model_agent_store(agent, longint'(line), value);
+    endfunction
+
+    static function void agent_load(int agent, logic [LINE_W-1:0] line, logic [511:0] value);
+      known(value, "agent_load", agent, line);
+      lhn_model_agent_load(agent, longint'(line), value);
+    endfunction
+
+    static function void agent_fill(int agent, logic [LINE_W-1:0] line, logic [511:0] value,
+                                    lhn_state_e granted);
+      known(value, "agent_fill", agent, line);
+      lhn_model_agent_fill(agent, longint'(line), value, int'(granted));
+    endfunction
+
+    static function void agent_comp(int agent, logic [LINE_W-1:0] line, lhn_state_e granted);
+      lhn_model_agent_comp(agent, longint'(line), int'(granted));
+    endfunction
+
+    // MEMORY AND DMA EVENTS
+    static function void mem_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb);
+      logic [511:0] strobed;
+      for (int b = 0; b < 64; b++) strobed[b*8+:8] = strb[b] ? value[b*8+:8] : 8'h00;
+      known(strobed, "mem_write", -1, line);
+      lhn_model_mem_write(longint'(line), value, longint'(strb));
+    endfunction
+
+    static function void dma_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb);
+      lhn_model_dma_write(longint'(line), value, longint'(strb));
+    endfunction
+
+    static function void dma_read(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb,
+                                  longint issue_cycle);
+      lhn_model_dma_read(longint'(line), value, longint'(strb), issue_cycle);
+    endfunction
+
+    // RESULTS
+    static function void error(string what);
+      lhn_model_error(what);
+    endfunction
+
+    static function int errors();
+      return lhn_model_errors();
+    endfunction
+
+    static function void final_check();
+      void'(lhn_model_final_check());
+    endfunction
+
+    // QUERIES
+    static function lhn_state_e state_of(int agent, logic [LINE_W-1:0] line);
+      return lhn_state_e'(lhn_model_state_of(agent, longint'(line)));
+    endfunction
+
+    static function bit moesi_seen();
+      return lhn_model_moesi_seen() != 0;
+    endfunction
+
+    static function bit direct_transfer_seen();
+      return lhn_model_direct_transfer_seen() != 0;
+    endfunction
+
+    static function int line_count();
+      return lhn_model_line_count();
+    endfunction
+
+    static function void line_get(int index, output logic [LINE_W-1:0] line,
+                                  output logic [MAX_AGENTS-1:0] holders);
+      longint line_value;
+      int holder_mask;
+      lhn_model_line_get(index, line_value, holder_mask);
+      line = LINE_W'(line_value);
+      holders = MAX_AGENTS'(holder_mask);
+    endfunction
+
+    static function logic [511:0] latest(logic [LINE_W-1:0] line);
+      bit [511:0] value;
+      lhn_model_latest(longint'(line), value);
+      return value;
+    endfunction
+
+    static function logic [511:0] initial_value(logic [LINE_W-1:0] line);
+      bit [511:0] value;
+      lhn_model_initial(longint'(line), value);
+      return value;
+    endfunction
+
+    // X in a value would be read as zero by the model, so it is an error of its own.
+    static function void known(logic [511:0] value, string what, int agent,
+                               logic [LINE_W-1:0] line);
+      if ($isunknown(value))
+        lhn_model_error($sformatf("%s: agent %0d line 0x%011h carries X or Z", what, agent, line));
+    endfunction
+  endclass
+
+endpackage
