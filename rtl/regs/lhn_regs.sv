@@ -117,7 +117,11 @@ module lhn_regs
     end
   end
 
-  assign pready = 1'b1;
+  // Held low through reset so no transfer completes while the block is in reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) pready <= 1'b0;
+    else pready <= 1'b1;
+  end
 
   // WRITES
   always_ff @(posedge clk) begin

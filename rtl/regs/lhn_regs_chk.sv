@@ -45,8 +45,12 @@ module lhn_regs_chk
       pstrb
   ));
 
+  // Ready from the second cycle out of reset on, and never in reset.
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready);
 
   a_slverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
