@@ -323,6 +323,10 @@ module lhn_tracker_decide
     endcase
 
     act.wr_valid = act.wr_a_valid || act.wr_b_valid || (lk_valid && lk_corrected);
+
+    // KeepDirty is defined for SnpShared and SnpSharedFwd only.
+    act.snp_keep_dirty = act.snp_keep_dirty &&
+        (act.snp_op == SNP_SHARED || act.snp_op == SNP_SHARED_FWD);
   end
 
   // UNUSED MODE FIELDS
