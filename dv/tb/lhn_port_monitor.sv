@@ -660,7 +660,8 @@ module lhn_port_monitor
         state = get_port_state(q, r.line);
         if (!(r.op inside {REQ_WRITE_BACK, REQ_ATOMIC}))
           fail($sformatf("GoWrite answers %s", req_name(q, t)));
-        else if (r.op == REQ_WRITE_BACK && !(state inside {ST_M, ST_O}))
+        // E at the ports may have become M silently, so it owns the line too.
+        else if (r.op == REQ_WRITE_BACK && !(state inside {ST_E, ST_M, ST_O}))
           fail($sformatf(
                "GoWrite to %s, whose ownership ended (%s at the ports): stale WriteBack",
                req_name(
