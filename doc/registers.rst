@@ -153,6 +153,7 @@ Error log
 Every unit reports at most one error event a cycle.
 ERR_COUNT adds every event of every unit and stops at 0xFFFF.
 While ERR_STATUS.valid is clear, the first event is logged into ERR_INFO0, ERR_LINE_LO and ERR_LINE_HI and valid is set.
+The line fields are zero for events of units that do not keep the line address: the data buffer, the memory port, the snoop unit and the tracker's unexpected-message events. Their tracker field names the transaction, which for the memory port is the AXI ID.
 The log then holds until software writes 1 to valid.
 
 When several units report in one cycle, we log the event of the first unit in this order: ingress, filter, tracker, snoop, data buffer, memory port.
