@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+set -u
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+BUILD=${1:-${LHN_BUILD_DIR:-$ROOT/build/test}}
+mkdir -p "$BUILD" && BUILD=$(cd "$BUILD" && pwd)
+JOBS=${LHN_JOBS:-2}
+TIMEOUT=${LHN_TEST_TIMEOUT:-600}
+LIST=${LHN_TESTLIST:-$ROOT/dv/tests/cases/testlist}
+KNOWN=$ROOT/dv/known_issues.txt
+
+cd "$ROOT" || exit 2
+mkdir -p "$BUILD/logs"
+
+# BUILD
+sizes=$(grep -v '^\s*#' "$LIST" | grep -o '+sets=[0-9]*' | sort -u | cut -d= -f2)
+for sets in $sizes; do
+  echo "building testbench with FILTER_SETS=$sets"
+  if ! verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+      --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
+      -Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
+      -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f > "$BUILD/logs/build_$sets.log" 2>&1; then
+    tail -40 "$BUILD/logs/build_$sets.log"
+    echo "build with FILTER_SETS=$sets failed"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+# RUN
+run_one() {
+  local name=$1
+  shift
+  local sets
+  sets=$(echo "$*" | grep -o '+sets=[0-9]*' | cut -d= -f2)
+  local seed
+  seed=$(echo "$*" | grep -o '+seed=[0-9]*' | cut -d= -f2)
+  local log="$BUILD/logs/$name.log"
+  timeout "$TIMEOUT" "$BUILD/sets$sets/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "$@" \
+    > "$log" 2>&1
+  echo $? > "$log.rc"
+}
+
+running=0
+while read -r name args; do
+  case "$name" in '' | '#'*) continue ;; esac
+  run_one "$name" $args &
+  running=$((running + 1))
+  if [ "$running" -ge "$JOBS" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done < "$LIST"
+wait
+
+# REPORT
+passed=0
+failed=0
+known=0
+while read -r name args; do
+  case "$name" in '' | '#'*) continue ;; esac
+  log="$BUILD/logs/$name.log"
+  rc=$(cat "$log.rc" 2>/dev/null || echo 99)
+  if [ "$rc" = 0 ] && grep -qx "TEST $name PASS" "$log" && ! grep -q "TEST $name FAIL" "$log" &&
+      ! grep -q '^%Error' "$log"; then
+    result="PASS"
+  elif [ "$rc" = 124 ]; then
+    result="FAIL time-out after ${TIMEOUT}s"
+  else
+    result=$(grep -m1 "^TEST $name FAIL" "$log" | cut -d" " -f4- || true)
+    [ -n "$result" ] || result="no result line (exit code $rc): $(grep -m1 '%Error' "$log" || true)"
+    result="FAIL $result"
+  fi
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS  $name"
+    if grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
+      echo "      $name passes but is listed in dv/known_issues.txt"
+    fi
+  elif grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
+    known=$((known + 1))
+    echo "KNOWN $name: ${result#FAIL }"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name: ${result#FAIL }"
+  fi
+  grep -E '^(snoop latency|read bandwidth|fairness):' "$log" | sed 's/^/      /'
+done < "$LIST"
+
+echo "$passed passed, $failed failed, $known known failures"
+[ "$failed" -eq 0 ]

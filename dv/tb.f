@@ -1,0 +1,9 @@
++incdir+dv/tests
+dv/model/lhn_model.c
+dv/tb/lhn_ref_pkg.sv
+dv/tb/lhn_agent_pkg.sv
+dv/tb/lhn_mesh.sv
+dv/tb/lhn_axi_mem.sv
+dv/tb/lhn_port_monitor.sv
+dv/tb/lhn_inclusion_chk.sv
+dv/tb/lhn_tb.sv

@@ -1,0 +1,830 @@
+package lhn_agent_pkg;
+  import lhn_pkg::*;
+  import lhn_ref_pkg::*;
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [2*FLIT_DATA_W-1:0] line_data_t;
+
+  // DAT message leaving an agent
+  typedef struct {
+    lhn_dat_flit_t flit;
+    bit            to_agent;  // forwarded CompData, flit.agent names the target
+  } dat_msg_t;
+
+  typedef struct {
+    lhn_snp_flit_t flit;
+    longint        due;
+  } snoop_job_t;
+
+  typedef class lhn_agent;
+
+  // SHARED BOOKKEEPING
+  lhn_agent agents[MAX_AGENTS];
+  int num_active_agents = MAX_AGENTS;
+  line_data_t latest[line_t];  // last value stored to each line, in time order
+  bit expect_poison;
+  longint completions;  // requests finished by any agent, for the watchdog
+  int tb_errors;
+  string first_error;
+  bit expect_comp_err;
+
+  // Ownership transfers of one watched line, for the fairness target
+  bit watch_valid;
+  line_t watch_line;
+  longint watch_grants;
+  int watch_max_transfers;
+  int watch_requests;
+
+  function automatic void tb_error(string msg);
+    if (tb_errors == 0) first_error = msg;
+    tb_errors++;
+    $display("TB ERROR: %s", msg);
+  endfunction
+
+  function automatic line_data_t initial_line(line_t line);
+    line_data_t value;
+    for (int w = 0; w < 8; w++) begin
+      logic [63:0] key = 64'({line, 3'(w)});
+      value[w*64+:64] = key * 64'h9E37_79B9_7F4A_7C15;
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t expected_value(line_t line);
+    return latest.exists(line) ? latest[line] : initial_line(line);
+  endfunction
+
+  function automatic bit is_unique(lhn_state_e st);
+    return st == ST_E || st == ST_M;
+  endfunction
+
+  function automatic string state_name(lhn_state_e st);
+    case (st)
+      ST_I: return "I";
+      ST_S: return "S";
+      ST_E: return "E";
+      ST_M: return "M";
+      ST_O: return "O";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic string op_name(lhn_req_op_e op);
+    case (op)
+      REQ_READ_SHARED: return "ReadShared";
+      REQ_READ_UNIQUE: return "ReadUnique";
+      REQ_UPGRADE: return "Upgrade";
+      REQ_WRITE_BACK: return "WriteBack";
+      REQ_EVICT: return "Evict";
+      default: return "Atomic";
+    endcase
+  endfunction
+
+  // ONE OUTSTANDING REQUEST
+  class lhn_request;
+    lhn_req_op_e                        op;
+    line_t                              line;
+    logic        [           TXN_W-1:0] txn;
+    bit                                 prio;
+    bit                                 resend;
+    bit                                 retried;
+    int                                 flits;
+    line_data_t                         data;
+    logic        [2*WORDS_PER_FLIT-1:0] poison;
+    lhn_state_e                         grant;
+    bit                                 got_grant;
+    logic        [           TRK_W-1:0] htrk;
+    bit                                 cancelled;  // WriteBack data already handed to a snoop
+    line_data_t                         wb_data;
+    longint                             created;
+    longint                             port_time;  // first REQ flit at the port, -1 before
+    longint                             watch_mark;
+  endclass
+
+  // CACHING AGENT
+  class lhn_agent;
+    int id;
+    longint now;
+
+    // knobs
+    bit random_on;
+    int activity;  // percent of cycles that try a random action
+    int capacity;
+    int pct_read_unique;  // of misses
+    int pct_upgrade;
+    int pct_store;
+    int pct_evict;
+    int pct_prio;
+    int snoop_delay_min;
+    int snoop_delay_max;
+    int pct_e_data;  // E answers SnpShared and SnpUnique with clean data
+    bit hold_snoops;
+    bit store_after_fill;  // store once right after a unique grant
+    line_t pool[$];
+
+    // state
+    int credits;
+    lhn_state_e state_of[line_t];
+    line_data_t data_of[line_t];
+    lhn_request pend[line_t];
+    lhn_request by_txn[int];
+    lhn_request send_q[$];
+    lhn_request retry_q[2][$];
+    lhn_request directed_q[$];
+    snoop_job_t snoop_q[$];
+    int fills_pending;
+    int slots_draining;  // finished requests whose CompAck or WriteData is still in the mesh
+    int next_txn;
+    longint stores;
+    longint loads;
+    longint answered_snoops;
+    longint last_snoop_answer;
+    longint last_fill;
+    logic [2*WORDS_PER_FLIT-1:0] last_poison;
+    bit stream_on;
+    line_t stream_next;
+    int stream_stride;
+
+    // outboxes, emptied by the mesh every cycle
+    lhn_req_flit_t req_out[$];
+    lhn_rspi_flit_t rsp_out[$];
+    dat_msg_t dat_out[$];
+    lhn_request req_out_owner[$];
+
+    function new(int agent_id);
+      id = agent_id;
+      random_on = 0;
+      activity = 20;
+      capacity = 8;
+      pct_read_unique = 40;
+      pct_upgrade = 30;
+      pct_store = 40;
+      pct_evict = 15;
+      pct_prio = 0;
+      snoop_delay_min = 0;
+      snoop_delay_max = 4;
+      pct_e_data = 50;
+      hold_snoops = 0;
+      store_after_fill = 0;
+      stream_on = 0;
+      stream_stride = MAX_AGENTS;
+      reset();
+    endfunction
+
+    function void reset();
+      credits = 0;
+      state_of.delete();
+      data_of.delete();
+      pend.delete();
+      by_txn.delete();
+      send_q.delete();
+      retry_q[0].delete();
+      retry_q[1].delete();
+      directed_q.delete();
+      snoop_q.delete();
+      req_out.delete();
+      req_out_owner.delete();
+      rsp_out.delete();
+      dat_out.delete();
+      fills_pending = 0;
+      slots_draining = 0;
+      next_txn = 0;
+      hold_snoops = 0;
+      last_snoop_answer = 0;
+      last_fill = 0;
+      last_poison = '0;
+    endfunction
+
+    // QUERIES
+    function lhn_state_e state(line_t line);
+      return state_of.exists(line) ? state_of[line] : ST_I;
+    endfunction
+
+    function line_data_t data(line_t line);
+      return data_of.exists(line) ? data_of[line] : '0;
+    endfunction
+
+    // A slot stays taken until the last message of the request has left for the home
+    function int outstanding();
+      return pend.num() + slots_draining;
+    endfunction
+
+    function void last_message_sent();
+      if (slots_draining == 0) tb_error($sformatf("agent %0d slot released twice", id));
+      else slots_draining--;
+    endfunction
+
+    function bit busy();
+      return pend.num() != 0 || slots_draining != 0 || directed_q.size() != 0 || snoop_q.size() != 0 ||
+          req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0;
+    endfunction
+
+    function int resident();
+      return state_of.num();
+    endfunction
+
+    // STATE CHANGES, REPORTED TO THE REFERENCE MODEL
+    function void set_state(line_t line, lhn_state_e st);
+      if (state(line) == st) return;
+      if (st == ST_I) begin
+        state_of.delete(line);
+        data_of.delete(line);
+      end else begin
+        state_of[line] = st;
+      end
+      lhn_ref::agent_state(id, line, st);
+    endfunction
+
+    function void do_load(line_t line);
+      loads++;
+      lhn_ref::agent_load(id, line, data_of[line]);
+      if (data_of[line] != expected_value(line))
+        tb_error($sformatf("agent %0d load of line %h returned a stale value", id, line));
+    endfunction
+
+    function void do_store(line_t line);
+      line_data_t value;
+      int word;
+      if (!is_unique(state(line))) begin
+        tb_error($sformatf("agent %0d store to line %h in %s", id, line, state_name(state(line))));
+        return;
+      end
+      check_alone(line, "store");
+      if (state(line) == ST_E) set_state(line, ST_M);
+      value = data_of[line];
+      word = $urandom_range(7);
+      value[word*64+:64] = {$urandom(), $urandom()};
+      data_of[line] = value;
+      stores++;
+      latest[line] = value;
+      lhn_ref::agent_store(id, line, value);
+    endfunction
+
+    // Single writer or many readers at every instant
+    function void check_alone(line_t line, string what);
+      for (int a = 0; a < num_active_agents; a++) begin
+        if (a != id && agents[a].state(line) != ST_I)
+          tb_error($sformatf(
+                   "agent %0d %s on line %h while agent %0d holds it in %s",
+                   id,
+                   what,
+                   line,
+                   a,
+                   state_name(
+                       agents[a].state(line)
+                   )
+                   ));
+      end
+    endfunction
+
+    function void check_no_writer(line_t line);
+      for (int a = 0; a < num_active_agents; a++) begin
+        if (a != id && is_unique(agents[a].state(line)))
+          tb_error($sformatf(
+                   "agent %0d shared fill of line %h while agent %0d holds it in %s",
+                   id,
+                   line,
+                   a,
+                   state_name(
+                       agents[a].state(line)
+                   )
+                   ));
+      end
+    endfunction
+
+    // REQUESTS
+    function bit txn_free(int txn);
+      return !by_txn.exists(txn);
+    endfunction
+
+    function lhn_request make_request(lhn_req_op_e op, line_t line);
+      lhn_request req = new();
+      while (!txn_free(next_txn)) next_txn = (next_txn + 1) % 256;
+      req.op = op;
+      req.line = line;
+      req.txn = TXN_W'(next_txn);
+      req.prio = ($urandom_range(99) < pct_prio);
+      req.port_time = -1;
+      req.created = now;
+      next_txn = (next_txn + 1) % 256;
+      pend[line] = req;
+      by_txn[int'(req.txn)] = req;
+      lhn_ref::agent_request(id, line, op);
+      send_q.push_back(req);
+      if (op == REQ_READ_SHARED || op == REQ_READ_UNIQUE) fills_pending++;
+      return req;
+    endfunction
+
+    function void finish(lhn_request req);
+      if (req.op == REQ_READ_SHARED || req.op == REQ_READ_UNIQUE) fills_pending--;
+      pend.delete(req.line);
+      by_txn.delete(int'(req.txn));
+      completions++;
+    endfunction
+
+    // An eviction takes the line out of the cache when it is issued. A
+    // WriteBack keeps the dirty data in its buffer for a crossing snoop.
+    function lhn_request start_eviction(line_t line);
+      lhn_state_e st = state(line);
+      lhn_request req;
+      if (st == ST_M || st == ST_O) begin
+        req = make_request(REQ_WRITE_BACK, line);
+        req.wb_data = data_of[line];
+      end else if (st == ST_S || st == ST_E) begin
+        req = make_request(REQ_EVICT, line);
+      end else begin
+        return null;
+      end
+      set_state(line, ST_I);
+      return req;
+    endfunction
+
+    function bit can_issue(line_t line);
+      return !pend.exists(line) && outstanding() < MAX_OUTSTANDING;
+    endfunction
+
+    // Directed requests wait in order until their line is free
+    function void request(lhn_req_op_e op, line_t line);
+      lhn_request req = new();
+      req.op   = op;
+      req.line = line;
+      directed_q.push_back(req);
+    endfunction
+
+    function void evict(line_t line);
+      lhn_request req = new();
+      req.op = REQ_EVICT;
+      req.line = line;
+      req.resend = 1;  // marks "WriteBack or Evict by state"
+      directed_q.push_back(req);
+    endfunction
+
+    function void run_directed();
+      lhn_request want;
+      if (directed_q.size() == 0) return;
+      want = directed_q[0];
+      if (!can_issue(want.line)) return;
+      void'(directed_q.pop_front());
+      if (want.op == REQ_EVICT && want.resend) begin
+        if (start_eviction(want.line) == null)
+          tb_error($sformatf(
+                   "agent %0d directed eviction of line %h it does not hold", id, want.line));
+      end else if (want.op == REQ_WRITE_BACK || want.op == REQ_EVICT) begin
+        lhn_request req = start_eviction(want.line);
+        if (req == null || req.op != want.op)
+          tb_error(
+              $sformatf(
+              "agent %0d directed %s of line %h in a wrong state", id, op_name(want.op), want.line
+              ));
+      end else begin
+        void'(make_request(want.op, want.line));
+      end
+    endfunction
+
+    // Local actions and new requests on a random line of the pool
+    function void run_random();
+      line_t line;
+      lhn_state_e st;
+      int roll;
+      if (pool.size() == 0 || $urandom_range(99) >= activity) return;
+      line = pool[$urandom_range(pool.size()-1)];
+      if (pend.exists(line)) return;
+      st   = state(line);
+      roll = $urandom_range(99);
+      case (st)
+        ST_I: begin
+          if (outstanding() >= MAX_OUTSTANDING) return;
+          if (resident() + fills_pending >= capacity) begin
+            make_room();
+            return;
+          end
+          void'(make_request((roll < pct_read_unique) ? REQ_READ_UNIQUE : REQ_READ_SHARED, line));
+        end
+        ST_S: begin
+          if (roll < pct_evict) begin
+            if (outstanding() < MAX_OUTSTANDING) void'(start_eviction(line));
+          end else if (roll < pct_evict + pct_upgrade) begin
+            if (outstanding() < MAX_OUTSTANDING) void'(make_request(REQ_UPGRADE, line));
+          end else begin
+            do_load(line);
+          end
+        end
+        ST_O: begin
+          if (roll < pct_evict) begin
+            if (outstanding() < MAX_OUTSTANDING) void'(start_eviction(line));
+          end else if (roll < pct_evict + pct_upgrade) begin
+            if (outstanding() < MAX_OUTSTANDING) void'(make_request(REQ_UPGRADE, line));
+          end else begin
+            do_load(line);
+          end
+        end
+        default: begin
+          if (roll < pct_evict) begin
+            if (outstanding() < MAX_OUTSTANDING) void'(start_eviction(line));
+          end else if (roll < pct_evict + pct_store) begin
+            do_store(line);
+          end else begin
+            do_load(line);
+          end
+        end
+      endcase
+    endfunction
+
+    function void make_room();
+      line_t lines  [$];
+      line_t victim;
+      if (outstanding() >= MAX_OUTSTANDING) return;
+      foreach (state_of[l]) if (!pend.exists(l)) lines.push_back(l);
+      if (lines.size() == 0) return;
+      victim = lines[$urandom_range(lines.size()-1)];
+      void'(start_eviction(victim));
+    endfunction
+
+    // ReadShared misses to new lines, evicting to make room
+    function void run_stream();
+      if (outstanding() >= MAX_OUTSTANDING) return;
+      if (resident() + fills_pending >= capacity) begin
+        make_room();
+        return;
+      end
+      if (!pend.exists(stream_next)) void'(make_request(REQ_READ_SHARED, stream_next));
+      stream_next = stream_next + line_t'(stream_stride);
+    endfunction
+
+    // One REQ flit a cycle, each on a request credit or, for a resend, on its grant
+    function void send_requests();
+      lhn_request req;
+      lhn_req_flit_t flit;
+      if (send_q.size() == 0) return;
+      if (!send_q[0].resend && credits == 0) return;
+      req = send_q.pop_front();
+      if (!req.resend) credits--;
+      flit = '0;
+      flit.opcode = req.op;
+      flit.src = AGENT_W'(id);
+      flit.txn = req.txn;
+      flit.prio = req.prio;
+      flit.resend = req.resend;
+      flit.addr = {req.line, 6'd0};
+      req_out.push_back(flit);
+      req_out_owner.push_back(req);
+    endfunction
+
+    // Called by the mesh when the flit is on the REQ port
+    function void at_port(lhn_request req, longint cycle);
+      if (req.port_time >= 0) return;
+      req.port_time = cycle;
+      if (watch_valid && req.line == watch_line) begin
+        req.watch_mark = watch_grants;
+        watch_requests++;
+      end
+    endfunction
+
+    // SNOOPS
+    function void recv_snp(lhn_snp_flit_t flit);
+      snoop_job_t job;
+      job.flit = flit;
+      job.due  = now + $urandom_range(snoop_delay_max, snoop_delay_min);
+      snoop_q.push_back(job);
+    endfunction
+
+    function void send_rsp(lhn_rspi_op_e op, logic [TRK_W-1:0] htrk, lhn_state_e st, bit fwd_dirty);
+      lhn_rspi_flit_t flit;
+      flit = '0;
+      flit.opcode = op;
+      flit.src = AGENT_W'(id);
+      flit.htrk = htrk;
+      flit.state = st;
+      flit.fwd_dirty = fwd_dirty;
+      rsp_out.push_back(flit);
+    endfunction
+
+    function void send_data(lhn_dat_op_e op, int target, logic [TXN_W-1:0] txn,
+                            logic [TRK_W-1:0] htrk, lhn_state_e st, bit dirty, bit fwded,
+                            bit cancel, line_data_t value, bit to_agent);
+      dat_msg_t msg;
+      for (int half = 0; half < FLITS_PER_LINE; half++) begin
+        msg.flit = '0;
+        msg.flit.opcode = op;
+        msg.flit.agent = AGENT_W'(target);
+        msg.flit.txn = txn;
+        msg.flit.htrk = htrk;
+        msg.flit.state = st;
+        msg.flit.dirty = dirty;
+        msg.flit.fwded = fwded;
+        msg.flit.cancel = cancel;
+        msg.flit.idx = half[0];
+        msg.flit.data = value[half*FLIT_DATA_W+:FLIT_DATA_W];
+        msg.to_agent = to_agent;
+        dat_out.push_back(msg);
+      end
+    endfunction
+
+    function void forward(lhn_snp_flit_t snp, lhn_state_e granted, line_data_t value);
+      send_data(DAT_COMP_DATA, int'(snp.fwd_agent), snp.fwd_txn, snp.htrk, granted, 0, 0, 0, value,
+                1);
+    endfunction
+
+    function void answer_snoop(lhn_snp_flit_t snp);
+      line_t line = snp.line;
+      lhn_state_e st = state(line);
+      line_data_t value = data(line);
+      bit with_data;
+      answered_snoops++;
+      last_snoop_answer = now;
+
+      // crossing a pending WriteBack
+      if (pend.exists(line) && pend[line].op == REQ_WRITE_BACK && !pend[line].cancelled) begin
+        pend[line].cancelled = 1;
+        if (snp.opcode == SNP_INVALIDATE) send_rsp(RSPI_SNP_RESP, snp.htrk, ST_I, 0);
+        else send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_I, 1, 0, 0, pend[line].wb_data, 0);
+        return;
+      end
+
+      case (snp.opcode)
+        SNP_SHARED: begin
+          case (st)
+            ST_I, ST_S: send_rsp(RSPI_SNP_RESP, snp.htrk, st, 0);
+            ST_E: begin
+              if ($urandom_range(99) < pct_e_data)
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_S, 0, 0, 0, value, 0);
+              else send_rsp(RSPI_SNP_RESP, snp.htrk, ST_S, 0);
+              set_state(line, ST_S);
+            end
+            default: begin
+              if (snp.keep_dirty) begin
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_O, 0, 0, 0, value, 0);
+                set_state(line, ST_O);
+              end else begin
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_S, 1, 0, 0, value, 0);
+                set_state(line, ST_S);
+              end
+            end
+          endcase
+        end
+
+        SNP_SHARED_FWD: begin
+          case (st)
+            ST_I, ST_S: send_rsp(RSPI_SNP_RESP, snp.htrk, st, 0);
+            ST_E: begin
+              forward(snp, ST_S, value);
+              send_rsp(RSPI_SNP_RESP_FWDED, snp.htrk, ST_S, 0);
+              set_state(line, ST_S);
+            end
+            default: begin
+              forward(snp, ST_S, value);
+              if (snp.keep_dirty) begin
+                send_rsp(RSPI_SNP_RESP_FWDED, snp.htrk, ST_O, 0);
+                set_state(line, ST_O);
+              end else begin
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_S, 1, 1, 0, value, 0);
+                set_state(line, ST_S);
+              end
+            end
+          endcase
+        end
+
+        SNP_UNIQUE: begin
+          case (st)
+            ST_I, ST_S: send_rsp(RSPI_SNP_RESP, snp.htrk, ST_I, 0);
+            ST_E: begin
+              if ($urandom_range(99) < pct_e_data)
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_I, 0, 0, 0, value, 0);
+              else send_rsp(RSPI_SNP_RESP, snp.htrk, ST_I, 0);
+            end
+            default: send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_I, 1, 0, 0, value, 0);
+          endcase
+          set_state(line, ST_I);
+        end
+
+        SNP_UNIQUE_FWD: begin
+          case (st)
+            ST_I, ST_S: send_rsp(RSPI_SNP_RESP, snp.htrk, ST_I, 0);
+            ST_E: begin
+              forward(snp, ST_E, value);
+              send_rsp(RSPI_SNP_RESP_FWDED, snp.htrk, ST_I, 0);
+            end
+            default: begin
+              forward(snp, ST_M, value);
+              send_rsp(RSPI_SNP_RESP_FWDED, snp.htrk, ST_I, 1);
+            end
+          endcase
+          set_state(line, ST_I);
+        end
+
+        SNP_INVALIDATE: begin
+          if (is_unique(st))
+            tb_error($sformatf(
+                     "agent %0d got SnpInvalidate for line %h held in %s", id, line, state_name(st)
+                     ));
+          send_rsp(RSPI_SNP_RESP, snp.htrk, ST_I, 0);
+          set_state(line, ST_I);
+        end
+
+        default: begin
+          tb_error($sformatf(
+                   "agent %0d got snoop opcode %0d with no DMA traffic running", id, snp.opcode));
+          with_data = (st != ST_I);
+          if (with_data) send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, st, 0, 0, 0, value, 0);
+          else send_rsp(RSPI_SNP_RESP, snp.htrk, st, 0);
+        end
+      endcase
+    endfunction
+
+    function void run_snoops();
+      int keep[$];
+      if (hold_snoops) return;
+      for (int i = 0; i < snoop_q.size(); i++) begin
+        if (snoop_q[i].due <= now) answer_snoop(snoop_q[i].flit);
+        else keep.push_back(i);
+      end
+      if (keep.size() != snoop_q.size()) begin
+        snoop_job_t rest[$];
+        foreach (keep[k]) rest.push_back(snoop_q[keep[k]]);
+        snoop_q = rest;
+      end
+    endfunction
+
+    // HOME RESPONSES
+    function lhn_request lookup(logic [TXN_W-1:0] txn, string what);
+      if (!by_txn.exists(int'(txn))) begin
+        tb_error($sformatf("agent %0d got %s for unknown txn %0d", id, what, txn));
+        return null;
+      end
+      return by_txn[int'(txn)];
+    endfunction
+
+    function void note_grant(lhn_request req, lhn_state_e granted);
+      if (!watch_valid || req.line != watch_line || !is_unique(granted)) return;
+      if (req.port_time >= 0) begin
+        int transfers = int'(watch_grants - req.watch_mark);
+        if (transfers > watch_max_transfers) watch_max_transfers = transfers;
+      end
+      watch_grants++;
+    endfunction
+
+    function void recv_rsp(lhn_rsp_flit_t flit);
+      lhn_request req = lookup(flit.txn, "a response");
+      if (req == null) return;
+      case (flit.opcode)
+        RSP_COMP: begin
+          case (req.op)
+            REQ_UPGRADE: begin
+              if (state(req.line) != ST_S && state(req.line) != ST_O) begin
+                tb_error($sformatf(
+                         "agent %0d Comp for Upgrade of line %h held in %s",
+                         id,
+                         req.line,
+                         state_name(
+                             state(req.line)
+                         )
+                         ));
+              end else begin
+                if (flit.state != ST_M)
+                  tb_error($sformatf(
+                           "agent %0d Upgrade of line %h granted %s",
+                           id,
+                           req.line,
+                           state_name(
+                               flit.state
+                           )
+                           ));
+                note_grant(req, ST_M);
+                lhn_ref::agent_comp(id, req.line, flit.state);
+                set_state(req.line, ST_M);
+                if (store_after_fill) do_store(req.line);
+              end
+              send_rsp(RSPI_COMP_ACK, flit.htrk, ST_I, 0);
+              slots_draining++;
+              finish(req);
+            end
+            REQ_WRITE_BACK, REQ_EVICT: finish(req);
+            default:
+            tb_error($sformatf("agent %0d Comp for %s of line %h", id, op_name(req.op), req.line));
+          endcase
+        end
+        RSP_GO_WRITE: begin
+          if (req.op != REQ_WRITE_BACK) begin
+            tb_error($sformatf("agent %0d GoWrite for %s of line %h", id, op_name(req.op), req.line
+                     ));
+            return;
+          end
+          send_data(DAT_WRITE_DATA, id, req.txn, flit.htrk, ST_I, !req.cancelled, 0, req.cancelled,
+                    req.cancelled ? '0 : req.wb_data, 0);
+          slots_draining++;
+          finish(req);
+        end
+        RSP_RETRY: begin
+          req.retried = 1;
+          retry_q[flit.prio].push_back(req);
+        end
+        RSP_CREDIT_GRANT: begin
+          lhn_request again;
+          if (retry_q[flit.prio].size() == 0) begin
+            tb_error($sformatf(
+                     "agent %0d CreditGrant class %0d with no retried request", id, flit.prio));
+            return;
+          end
+          again = retry_q[flit.prio].pop_front();
+          again.resend = 1;
+          again.retried = 0;
+          send_q.push_back(again);
+        end
+        RSP_COMP_ERR: begin
+          if (!expect_comp_err)
+            tb_error($sformatf("agent %0d CompErr for %s of line %h", id, op_name(req.op), req.line
+                     ));
+          finish(req);
+        end
+        default: tb_error($sformatf("agent %0d bad RSP opcode %0d", id, flit.opcode));
+      endcase
+    endfunction
+
+    function void recv_dat(lhn_dat_flit_t flit);
+      lhn_request req;
+      if (flit.opcode != DAT_COMP_DATA) begin
+        tb_error($sformatf("agent %0d got DAT opcode %0d", id, flit.opcode));
+        return;
+      end
+      req = lookup(flit.txn, "CompData");
+      if (req == null) return;
+      if (req.op != REQ_READ_SHARED && req.op != REQ_READ_UNIQUE && req.op != REQ_UPGRADE) begin
+        tb_error($sformatf("agent %0d CompData for %s of line %h", id, op_name(req.op), req.line));
+        return;
+      end
+      if (req.flits != int'(flit.idx))
+        tb_error($sformatf(
+                 "agent %0d CompData flit %0d of line %h out of order", id, flit.idx, req.line));
+      if (req.flits == 1 && flit.state != req.grant)
+        tb_error($sformatf(
+                 "agent %0d CompData halves of line %h grant different states", id, req.line));
+      req.data[flit.idx*FLIT_DATA_W+:FLIT_DATA_W] = flit.data;
+      req.poison[flit.idx*WORDS_PER_FLIT+:WORDS_PER_FLIT] = flit.poison;
+      req.grant = flit.state;
+      req.htrk = flit.htrk;
+      req.flits++;
+      if (req.flits == FLITS_PER_LINE) complete_fill(req);
+    endfunction
+
+    function void complete_fill(lhn_request req);
+      lhn_state_e granted = req.grant;
+      bit ok = 1;
+      case (req.op)
+        REQ_READ_SHARED: ok = (granted == ST_S || granted == ST_E);
+        default: ok = is_unique(granted);
+      endcase
+      if (!ok) begin
+        tb_error(
+            $sformatf(
+            "agent %0d %s of line %h granted %s", id, op_name(req.op), req.line, state_name(granted)
+            ));
+      end
+      if (req.op == REQ_UPGRADE && state(req.line) != ST_I)
+        tb_error($sformatf(
+                 "agent %0d CompData for Upgrade of line %h still held in %s",
+                 id,
+                 req.line,
+                 state_name(
+                     state(req.line)
+                 )
+                 ));
+      if (is_unique(granted)) check_alone(req.line, "unique fill");
+      else check_no_writer(req.line);
+      last_poison = req.poison;
+
+      // Poisoned data has no defined value, so the copy takes the model's latest value
+      if (req.poison != 0) begin
+        if (!expect_poison) tb_error($sformatf("agent %0d fill of line %h poisoned", id, req.line));
+        req.data = lhn_ref::latest(req.line);
+      end else if (req.data != expected_value(req.line)) begin
+        tb_error($sformatf("agent %0d fill of line %h has a stale value", id, req.line));
+      end
+      lhn_ref::agent_fill(id, req.line, req.data, granted);
+      data_of[req.line] = req.data;
+      set_state(req.line, granted);
+      last_fill = now;
+      note_grant(req, granted);
+      send_rsp(RSPI_COMP_ACK, req.htrk, ST_I, 0);
+      slots_draining++;
+      finish(req);
+      if (store_after_fill && is_unique(granted)) do_store(req.line);
+    endfunction
+
+    // ONE CYCLE
+    function void step(longint cycle);
+      now = cycle;
+      run_snoops();
+      run_directed();
+      if (random_on) run_random();
+      if (stream_on) run_stream();
+      send_requests();
+    endfunction
+
+  endclass
+
+  function automatic bit any_busy(int num_agents);
+    for (int i = 0; i < num_agents; i++) if (agents[i].busy()) return 1;
+    return 0;
+  endfunction
+
+endpackage
