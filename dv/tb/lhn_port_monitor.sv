@@ -351,6 +351,22 @@ module lhn_port_monitor
       close_request(agent, txn);
   endfunction
 
+  // Requests the agent may still count as outstanding. The port sees the end of
+  // a request only later (CompAck, WriteData, the owner's answer), so a request
+  // counts as finished once its last home message or a Fwd snoop naming it left.
+  function automatic int unsigned unfinished_count(int agent);
+    int unsigned count;
+    count = 0;
+    for (int txn = 0; txn < (1 << TXN_W); txn++) begin
+      request_t r;
+      r = requests[agent][txn];
+      if (r.open && r.home_finals == 0 && !r.fwd_done && !r.fwd_possible && !r.go_write &&
+          !r.comp_err)
+        count++;
+    end
+    return count;
+  endfunction
+
   function automatic void home_final(int agent, int txn, logic [TRK_W-1:0] htrk, string what);
     if (requests[agent][txn].home_finals != 0 || requests[agent][txn].fwd_done)
       fail($sformatf("second final response (%s) to %s", what, req_name(agent, txn)));
@@ -427,7 +443,7 @@ module lhn_port_monitor
     reuse = req_flit.resend && requests[a][t].retried;
     if (req_flit.resend && !reuse)
       bad_input($sformatf("resend from agent %0d txn %0d, which was not retried", a, t));
-    if (!reuse && open_count[a] >= MAX_OUTSTANDING)
+    if (!reuse && unfinished_count(a) >= MAX_OUTSTANDING)
       bad_input($sformatf("agent %0d has more than %0d requests outstanding", a, MAX_OUTSTANDING));
 
     begin
