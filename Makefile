@@ -9,7 +9,7 @@ RTL_F  := rtl/lhn.f
 CHK_F  := rtl/lhn_chk.f
 SV_SRC := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint test elab model synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth mutants clean
 
 all: lint test elab
 
@@ -27,11 +27,20 @@ lint-slang:
 	$(SLANG) --quiet --top lhn_top -f $(RTL_F) -f $(CHK_F)
 
 lint-format:
-	verible-verilog-format --verify $(SV_SRC)
+	@status=0; for file in $(SV_SRC); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # TEST
 test:
-	bash dv/run_tests.sh $(BUILD)/test
+	bash dv/unit/run_unit.sh $(BUILD)/unit; unit=$$?; \
+	bash dv/run_tests.sh $(BUILD)/test; top=$$?; \
+	test $$unit -eq 0 -a $$top -eq 0
+
+# SYNTHESIS AND TIMING (outside CI)
+FILTER_SETS ?= 4096
+synth:
+	bash syn/synth.sh $(FILTER_SETS) $(BUILD)/synth $(SYNTH_FLOW_ARGS)
 
 # ELABORATION
 elab:

@@ -1,0 +1,75 @@
+# Louiseville-HN
+
+Louiseville-HN is one home-node slice of a 32-cluster server processor. It is the point of coherence and serialization for a hashed sixteenth of physical memory. Agents (the cluster L2 caches) reach it over a credited four-channel protocol of our own, memory sits behind a 256-bit AXI4 master, and software configures it over APB. The RTL is hand-written SystemVerilog.
+
+```
+            REQ in                 SNP out   RSP out          RSP in  DAT in      DAT out
+              |                       ^         ^                |       |           ^
+              v                       |         |                |       v           |
+        +-----------+  candidate  +---------------------+  jobs  +--------+   +-------------+
+        |  ingress  |------------>|  tracker (P1..P6)   |------->| snoop  |   | data buffer |
+        | credits,  |             |  128 trackers,      |<-------|        |   | 128 lines,  |
+        | buffers   |             |  decision table,    |  done  +--------+   | SECDED,     |
+        +-----------+             |  victims, RSP out   |---------------------| poison      |
+                                  +---------------------+   CompData, events  +-------------+
+                                   |        |        |                              ^  |
+                           insert, |  read, |        | read/write jobs              |  |
+                           release |  write |        v                              |  v
+                          +--------+  +-----------+  +-----------------------------------+
+                          | hazard |  |  filter   |  |        memory port (AXI4)         |
+                          | CAM,   |  | 4 banks,  |  +-----------------------------------+
+                          | lists  |  | 16 ways   |                   |
+                          +--------+  +-----------+                 memory
+        APB <-> registers (modes, status, error log, irq)
+```
+
+## Features
+
+Built and tested today:
+
+- Inclusive snoop filter of FILTER_SETS sets by 16 ways (4,096 sets and 65,536 entries at full size) in four one-port banks, with a precise 32-agent presence vector, SECDED on the tag and state words, single-error correction with write-back, a reset sweep, and two victim policies.
+- 128 trackers, four of them reserved for back-invalidations, with one active transaction per line, per-line wait lists in arrival order, and the six-stage coherence pipeline that picks a candidate whose bank and set are free.
+- ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict, corrective passes, and victims with back-invalidation and way hand-over.
+- Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding.
+- APB registers: mode, status, error log and interrupt.
+
+Not built yet (the ports exist and are held idle):
+
+- the AXI4 I/O-coherent slave, which is never ready and never responds;
+- far atomics, which get CompErr;
+- Retry and CreditGrant (a request waits in its ingress buffer until a tracker is free);
+- agent removal, filter flush and scrub, and the filter entry read window;
+- the uncorrectable filter error policies (quarantine, held by every agent).
+
+## Documents
+
+| document | content |
+|---|---|
+| doc/interface.rst | ports, messages, decision table, ordering, reset, errors, registers |
+| doc/design.rst | microarchitecture |
+| doc/design_review.rst | review findings and the tests that cover them |
+| doc/protocol_check.rst | the protocol models and what they found |
+| sw/lhn_regs.h | register header |
+
+## Building and testing
+
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc. The test command is:
+
+```
+make lint test elab
+```
+
+| target | what it does |
+|---|---|
+| make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
+| make test | unit tests and top-level tests with assertions on, measured targets printed |
+| make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
+| make model | the rumur protocol models (outside CI) |
+| make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
+| make mutants | planted faults against their tests |
+
+## Measured results
+
+Filled in from the last run of each target.
+
+## Known issues
