@@ -1,0 +1,765 @@
+-- CONSTANTS
+
+const
+  AGENTS: 1;
+  AGENT_MAX_PENDING: 1;         -- requests an agent has outstanding, one per line
+  LINES: 3;                     -- every line maps to the one modelled set
+  WAYS: 2;
+  GENERAL: 3;                   -- general trackers
+  RESERVED: 1;                  -- back-invalidation trackers
+  TRACKERS: GENERAL + RESERVED;
+  DMA_CHAIN: 2;                 -- same-ID full-line writes issued back to back
+  STAGES: 6;
+
+-- TYPES
+
+type
+  Agent: scalarset(AGENTS);
+  LineId: 0..LINES-1;
+  WayId: 0..WAYS-1;
+  TrkId: 0..TRACKERS-1;
+  Stage: 1..STAGES;
+  ChainIdx: 0..DMA_CHAIN-1;
+  ChainCount: 0..DMA_CHAIN;
+
+  Kind: enum { K_READ, K_EVICT, K_DMA_WRITE, K_BACK_INV };
+
+  Entry: record
+    valid: boolean;
+    tag: LineId;
+    evicting: boolean;
+    pres: array[Agent] of boolean;
+  end;
+
+  Row: array[WayId] of Entry;
+
+  Tracker: record
+    busy: boolean;
+    kind: Kind;
+    line: LineId;
+    agent: Agent;               -- K_READ and K_EVICT
+    inserted: boolean;          -- hazard insert done
+    want_pass: boolean;         -- woken, waiting for P1
+    in_pipe: boolean;
+    decided: boolean;           -- active pass done
+    snoops: array[Agent] of boolean;
+    installed: boolean;         -- K_READ: entry is in the filter
+    data_sent: boolean;         -- K_READ: CompData sent
+    chain_pos: ChainIdx;        -- K_DMA_WRITE
+    victim_line: LineId;        -- K_BACK_INV
+    victim_way: WayId;
+    read_trk: TrkId;
+  end;
+
+  Pass: record
+    valid: boolean;
+    trk: TrkId;
+    active: boolean;            -- hazard result, known at P2
+    snap: Row;                  -- row read at P1
+    -- P5 results
+    write: boolean;
+    row: Row;
+    victim: boolean;
+    victim_way: WayId;
+    wake_line: boolean;         -- tombstone written, wake the back-invalidation
+    finish: boolean;            -- pass completes the tracker's work on the line
+    repass: boolean;
+  end;
+
+  WaitList: record
+    active: boolean;
+    act: TrkId;
+    len: 0..TRACKERS;
+    q: array[0..TRACKERS-1] of TrkId;
+  end;
+
+  Ingress: record
+    valid: boolean;
+    kind: Kind;
+    line: LineId;
+  end;
+
+-- STATE
+
+var
+  filter: Row;
+  holds: array[Agent] of array[LineId] of boolean;
+  trk: array[TrkId] of Tracker;
+  wl: array[LineId] of WaitList;
+  pipe: array[Stage] of Pass;
+  ingress: array[Agent] of Ingress;
+  dma_line: array[ChainIdx] of LineId;
+  dma_issued: ChainCount;       -- chain writes taken by P1
+  dma_released: ChainCount;     -- chain writes that released their line
+  dma_len: ChainCount;          -- writes in the current chain
+
+-- HELPERS
+
+function agent_busy(a: Agent; l: LineId): boolean;
+var n: 0..TRACKERS;
+begin
+  if ingress[a].valid then return true; end;
+  n := 0;
+  for t: TrkId do
+    if trk[t].busy & (trk[t].kind = K_READ | trk[t].kind = K_EVICT) then
+      if trk[t].agent = a then
+        if trk[t].line = l then return true; end;
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n >= AGENT_MAX_PENDING;
+end;
+
+-- The set is busy for next cycle's P1 if a pass will sit in P2 to P6.
+function set_in_flight(): boolean;
+begin
+  for s: Stage do
+    if s < STAGES & pipe[s].valid then return true; end;
+  end;
+  return false;
+end;
+
+function free_general(): boolean;
+begin
+  for t: TrkId do
+    if t < GENERAL & !trk[t].busy then return true; end;
+  end;
+  return false;
+end;
+
+function lowest_free_general(): TrkId;
+begin
+  for t: TrkId do
+    if t < GENERAL & !trk[t].busy then return t; end;
+  end;
+  error "no free general tracker";
+end;
+
+function free_reserved(): boolean;
+begin
+  for t: TrkId do
+    if t >= GENERAL & !trk[t].busy then return true; end;
+  end;
+  return false;
+end;
+
+function lowest_free_reserved(): TrkId;
+begin
+  for t: TrkId do
+    if t >= GENERAL & !trk[t].busy then return t; end;
+  end;
+  error "no free reserved tracker";
+end;
+
+function entry_holders(e: Entry): boolean;
+begin
+  return exists a: Agent do e.pres[a] end;
+end;
+
+function holder_count(e: Entry): 0..AGENTS;
+var n: 0..AGENTS;
+begin
+  n := 0;
+  for a: Agent do
+    if e.pres[a] then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function tombstone(e: Entry): boolean;
+begin
+  return e.valid & e.evicting & !entry_holders(e);
+end;
+
+procedure clear_entry(var e: Entry);
+begin
+  undefine e;
+  e.valid := false;
+end;
+
+procedure clear_pass(s: Stage);
+begin
+  undefine pipe[s];
+  pipe[s].valid := false;
+end;
+
+procedure clear_tracker(t: TrkId);
+begin
+  undefine trk[t];
+  trk[t].busy := false;
+end;
+
+-- HAZARD UNIT
+
+procedure hazard_insert(t: TrkId; behind_active: boolean);
+var l: LineId;
+begin
+  l := trk[t].line;
+  trk[t].inserted := true;
+  if !wl[l].active then
+    wl[l].active := true;
+    wl[l].act := t;
+  else
+    if wl[l].len = TRACKERS then error "wait list overflow"; end;
+    if behind_active then
+      cover "back-invalidation queued behind a DMA write" trk[wl[l].act].kind = K_DMA_WRITE;
+      for j: 0..TRACKERS-2 do
+        if TRACKERS - 1 - j <= wl[l].len then
+          wl[l].q[TRACKERS - 1 - j] := wl[l].q[TRACKERS - 2 - j];
+        end;
+      end;
+      wl[l].q[0] := t;
+    else
+      wl[l].q[wl[l].len] := t;
+    end;
+    wl[l].len := wl[l].len + 1;
+  end;
+end;
+
+function is_active(t: TrkId): boolean;
+begin
+  return wl[trk[t].line].active & wl[trk[t].line].act = t;
+end;
+
+-- Removes a waiting tracker from its line's list.
+procedure hazard_unlink(t: TrkId);
+var l: LineId;
+    found: boolean;
+begin
+  l := trk[t].line;
+  found := false;
+  for i: 0..TRACKERS-1 do
+    if i < wl[l].len then
+      if found then
+        wl[l].q[i - 1] := wl[l].q[i];
+      elsif wl[l].q[i] = t then
+        found := true;
+      end;
+    end;
+  end;
+  if !found then error "unlink of a tracker not on the wait list"; end;
+  wl[l].len := wl[l].len - 1;
+  undefine wl[l].q[wl[l].len];
+end;
+
+-- The active tracker leaves; its successor becomes active and is woken.
+procedure hazard_release(t: TrkId);
+var l: LineId;
+    n: TrkId;
+begin
+  l := trk[t].line;
+  if !is_active(t) then error "release by a tracker that is not active"; end;
+  if wl[l].len = 0 then
+    wl[l].active := false;
+    undefine wl[l].act;
+  else
+    n := wl[l].q[0];
+    wl[l].act := n;
+    for i: 0..TRACKERS-2 do
+      if i + 1 < wl[l].len then wl[l].q[i] := wl[l].q[i + 1]; end;
+    end;
+    wl[l].len := wl[l].len - 1;
+    undefine wl[l].q[wl[l].len];
+    trk[n].want_pass := true;
+  end;
+end;
+
+-- P5 DECISION
+
+procedure decide(var p: Pass);
+var t: TrkId;
+    l: LineId;
+    hit: boolean;
+    w: WayId;
+    free: boolean;
+    fw: WayId;
+    r: TrkId;
+    vw: WayId;
+    handover: boolean;
+begin
+  t := p.trk;
+  l := trk[t].line;
+  p.row := p.snap;
+  p.write := false;
+  p.victim := false;
+  p.wake_line := false;
+  p.finish := false;
+  p.repass := false;
+
+  hit := false;
+  free := false;
+  for i: WayId do
+    if p.snap[i].valid & p.snap[i].tag = l then
+      if hit then error "line held in two ways"; end;
+      hit := true;
+      w := i;
+    elsif !p.snap[i].valid then
+      free := true;
+      fw := i;
+    end;
+  end;
+
+  -- back-invalidation: every pass checks its way
+  if trk[t].kind = K_BACK_INV then
+    vw := trk[t].victim_way;
+    r := trk[t].read_trk;
+    handover := !(p.snap[vw].valid & p.snap[vw].tag = trk[t].victim_line) | tombstone(p.snap[vw]);
+    cover "waiting back-invalidation takes a tombstone" handover & !p.active;
+    if handover | p.active then
+      if p.active & !handover then
+        for a: Agent do
+          if p.snap[vw].pres[a] then trk[t].snoops[a] := true; end;
+        end;
+      end;
+      p.row[vw].valid := true;
+      p.row[vw].tag := trk[r].line;
+      p.row[vw].evicting := false;
+      for a: Agent do p.row[vw].pres[a] := a = trk[r].agent; end;
+      p.write := true;
+      p.finish := handover;
+    end;
+    return;
+  end;
+
+  if !p.active then return; end;
+  if trk[t].decided then error "second decision pass for one transaction"; end;
+
+  switch trk[t].kind
+  case K_READ:
+    if hit then
+      for a: Agent do
+        if p.snap[w].pres[a] & a != trk[t].agent then trk[t].snoops[a] := true; end;
+        p.row[w].pres[a] := a = trk[t].agent;
+      end;
+      p.write := true;
+      trk[t].decided := true;
+    elsif free then
+      p.row[fw].valid := true;
+      p.row[fw].tag := l;
+      p.row[fw].evicting := false;
+      for a: Agent do p.row[fw].pres[a] := a = trk[t].agent; end;
+      p.write := true;
+      trk[t].decided := true;
+    elsif free_reserved() & exists i: WayId do !p.snap[i].evicting end then
+      -- fewest holders first, then the lowest way
+      p.victim := true;
+      undefine vw;
+      for i: WayId do
+        if !p.snap[i].evicting then
+          if isundefined(vw) then
+            vw := i;
+          elsif holder_count(p.snap[i]) < holder_count(p.snap[vw]) then
+            vw := i;
+          end;
+        end;
+      end;
+      p.victim_way := vw;
+      trk[t].decided := true;
+    else
+      cover "read re-passes for want of a reserved tracker" true;
+      p.repass := true;
+    end;
+
+  case K_EVICT:
+    if hit then
+      if p.snap[w].pres[trk[t].agent] then
+        p.row[w].pres[trk[t].agent] := false;
+        p.write := true;
+        if !entry_holders(p.row[w]) then
+          if p.row[w].evicting then
+            p.wake_line := true;
+          else
+            clear_entry(p.row[w]);
+          end;
+        end;
+      end;
+    end;
+    trk[t].decided := true;
+    p.finish := true;
+
+  case K_DMA_WRITE:
+    if hit then
+      for a: Agent do
+        if p.snap[w].pres[a] then trk[t].snoops[a] := true; end;
+        p.row[w].pres[a] := false;
+      end;
+      p.write := true;
+      if p.row[w].evicting then
+        p.wake_line := true;
+      else
+        clear_entry(p.row[w]);
+      end;
+    end;
+    trk[t].decided := true;
+  end;
+end;
+
+-- P6 WRITE AND DISPATCH
+
+procedure complete_pass(var p: Pass);
+var t: TrkId;
+    b: TrkId;
+    r: TrkId;
+    k: Kind;
+begin
+  t := p.trk;
+  k := trk[t].kind;
+  trk[t].in_pipe := false;
+
+  if p.write then
+    for i: WayId do filter[i] := p.row[i]; end;
+  end;
+
+  if p.victim then
+    -- P5 saw a free reserved tracker, and only this pass allocates one
+    if !free_reserved() then error "reserved tracker taken between P5 and P6"; end;
+    if filter[p.victim_way].evicting then error "victim way already evicting"; end;
+    b := lowest_free_reserved();
+    trk[b].busy := true;
+    trk[b].kind := K_BACK_INV;
+    trk[b].line := filter[p.victim_way].tag;
+    trk[b].inserted := false;
+    trk[b].want_pass := true;
+    trk[b].in_pipe := false;
+    trk[b].decided := false;
+    for a: Agent do trk[b].snoops[a] := false; end;
+    trk[b].victim_line := filter[p.victim_way].tag;
+    trk[b].victim_way := p.victim_way;
+    trk[b].read_trk := t;
+    filter[p.victim_way].evicting := true;
+  end;
+
+  if p.wake_line then
+    for x: TrkId do
+      if trk[x].busy & trk[x].kind = K_BACK_INV & trk[x].victim_line = trk[t].line then
+        trk[x].want_pass := true;
+      end;
+    end;
+  end;
+
+  if k = K_BACK_INV & p.write then
+    r := trk[t].read_trk;
+    trk[r].installed := true;
+    if p.finish then
+      if is_active(t) then
+        hazard_release(t);
+      elsif trk[t].inserted then
+        hazard_unlink(t);
+      end;
+      clear_tracker(t);
+    else
+      trk[t].decided := true;
+    end;
+  elsif k = K_READ & p.active & !p.repass & !p.victim then
+    trk[t].installed := true;
+  end;
+
+  if p.repass then trk[t].want_pass := true; end;
+
+  if k = K_EVICT & p.finish then
+    hazard_release(t);
+    clear_tracker(t);
+  end;
+end;
+
+-- START
+
+startstate "two lines held, set full"
+begin
+  undefine filter;
+  undefine holds;
+  for a: Agent do
+    for l: LineId do holds[a][l] := false; end;
+    undefine ingress[a];
+    ingress[a].valid := false;
+  end;
+  for i: WayId do
+    filter[i].valid := true;
+    filter[i].tag := LINES - 1 - i;
+    filter[i].evicting := false;
+    for a: Agent do
+      filter[i].pres[a] := true;
+      holds[a][LINES - 1 - i] := true;
+    end;
+  end;
+  for t: TrkId do clear_tracker(t); end;
+  for l: LineId do
+    undefine wl[l];
+    wl[l].active := false;
+    wl[l].len := 0;
+  end;
+  for s: Stage do clear_pass(s); end;
+  undefine dma_line;
+  dma_issued := 0;
+  dma_released := 0;
+  dma_len := 0;
+end;
+
+-- AGENTS AND DMA
+
+ruleset a: Agent; l: LineId do
+
+  rule "agent read"
+    !holds[a][l] & !agent_busy(a, l)
+  ==>
+  begin
+    ingress[a].valid := true;
+    ingress[a].kind := K_READ;
+    ingress[a].line := l;
+  end;
+
+  rule "agent evict"
+    holds[a][l] & !agent_busy(a, l)
+  ==>
+  begin
+    holds[a][l] := false;
+    ingress[a].valid := true;
+    ingress[a].kind := K_EVICT;
+    ingress[a].line := l;
+  end;
+
+end;
+
+ruleset l0: LineId; l1: LineId do
+
+  rule "dma issues a same-ID write pair"
+    dma_len = 0 & l0 != l1
+  ==>
+  begin
+    dma_line[0] := l0;
+    dma_line[1] := l1;
+    dma_len := DMA_CHAIN;
+    dma_issued := 0;
+    dma_released := 0;
+  end;
+
+end;
+
+-- ENVIRONMENT EVENTS
+
+ruleset t: TrkId; a: Agent do
+
+  rule "snoop answer"
+    trk[t].busy & trk[t].snoops[a]
+  ==>
+  begin
+    if holds[a][trk[t].line] then holds[a][trk[t].line] := false; end;
+    trk[t].snoops[a] := false;
+  end;
+
+end;
+
+ruleset t: TrkId do
+
+  -- CompData leaves only once the entry is in the filter
+  rule "read sends CompData"
+    trk[t].busy & trk[t].kind = K_READ & trk[t].installed & !trk[t].data_sent
+  ==>
+  begin
+    trk[t].data_sent := true;
+    holds[trk[t].agent][trk[t].line] := true;
+  end;
+
+  rule "read completes on CompAck"
+    trk[t].busy & trk[t].kind = K_READ & trk[t].data_sent & !trk[t].in_pipe &
+    !(exists a: Agent do trk[t].snoops[a] end)
+  ==>
+  begin
+    hazard_release(t);
+    clear_tracker(t);
+  end;
+
+  -- A same-ID write releases its line only after its predecessor did.
+  rule "dma write completes"
+    trk[t].busy & trk[t].kind = K_DMA_WRITE & trk[t].decided & !trk[t].in_pipe &
+    !(exists a: Agent do trk[t].snoops[a] end) & dma_released = trk[t].chain_pos
+  ==>
+  begin
+    hazard_release(t);
+    clear_tracker(t);
+    dma_released := dma_released + 1;
+    if dma_released = dma_len then
+      dma_len := 0;
+      dma_issued := 0;
+      dma_released := 0;
+      undefine dma_line;
+    end;
+  end;
+
+  rule "back-invalidation completes"
+    trk[t].busy & trk[t].kind = K_BACK_INV & trk[t].decided & !trk[t].in_pipe &
+    !(exists a: Agent do trk[t].snoops[a] end)
+  ==>
+  begin
+    hazard_release(t);
+    clear_tracker(t);
+  end;
+
+end;
+
+-- CLOCK
+-- Each clock rule ends one cycle and picks what enters P1 in the next one.
+
+function repass_ready(t: TrkId): boolean;
+begin
+  return trk[t].busy & trk[t].want_pass & !trk[t].in_pipe;
+end;
+
+function any_repass(): boolean;
+begin
+  return exists t: TrkId do repass_ready(t) end;
+end;
+
+function dma_ready(): boolean;
+begin
+  return dma_len > 0 & dma_issued < dma_len;
+end;
+
+function ingress_ready(): boolean;
+begin
+  return free_general() & (dma_ready() | exists a: Agent do ingress[a].valid end);
+end;
+
+procedure clock_edge();
+begin
+  if pipe[STAGES].valid then
+    complete_pass(pipe[STAGES]);
+  end;
+  for s: Stage do
+    if STAGES + 1 - s >= 2 then
+      pipe[STAGES + 1 - s] := pipe[STAGES - s];
+    end;
+  end;
+  if pipe[5].valid then decide(pipe[5]); end;
+  clear_pass(1);
+end;
+
+procedure enter_p1(t: TrkId);
+begin
+  pipe[1].valid := true;
+  pipe[1].trk := t;
+  trk[t].in_pipe := true;
+  trk[t].want_pass := false;
+  if !trk[t].inserted then
+    hazard_insert(t, trk[t].kind = K_BACK_INV);
+  end;
+  pipe[1].active := is_active(t);
+  pipe[1].snap := filter;
+end;
+
+rule "clock, no pass enters"
+  set_in_flight() | (!any_repass() & !ingress_ready())
+==>
+begin
+  clock_edge();
+end;
+
+ruleset t: TrkId do
+  rule "clock, tracker re-pass enters P1"
+    !set_in_flight() & repass_ready(t)
+  ==>
+  begin
+    clock_edge();
+    enter_p1(t);
+  end;
+end;
+
+ruleset a: Agent do
+  rule "clock, agent request enters P1"
+    !set_in_flight() & !any_repass() & free_general() & ingress[a].valid
+  ==>
+  var t: TrkId;
+  begin
+    clock_edge();
+    t := lowest_free_general();
+    trk[t].busy := true;
+    trk[t].kind := ingress[a].kind;
+    trk[t].line := ingress[a].line;
+    trk[t].agent := a;
+    trk[t].inserted := false;
+    trk[t].in_pipe := false;
+    trk[t].decided := false;
+    trk[t].installed := false;
+    trk[t].data_sent := false;
+    for b: Agent do trk[t].snoops[b] := false; end;
+    undefine ingress[a];
+    ingress[a].valid := false;
+    enter_p1(t);
+  end;
+end;
+
+rule "clock, DMA write enters P1"
+  !set_in_flight() & !any_repass() & free_general() & dma_ready()
+==>
+var t: TrkId;
+begin
+  clock_edge();
+  t := lowest_free_general();
+  trk[t].busy := true;
+  trk[t].kind := K_DMA_WRITE;
+  trk[t].line := dma_line[dma_issued];
+  trk[t].chain_pos := dma_issued;
+  trk[t].inserted := false;
+  trk[t].in_pipe := false;
+  trk[t].decided := false;
+  for b: Agent do trk[t].snoops[b] := false; end;
+  dma_issued := dma_issued + 1;
+  enter_p1(t);
+end;
+
+-- INVARIANTS
+
+invariant "one active transaction per line"
+  forall t: TrkId do
+    (trk[t].busy & trk[t].decided & trk[t].kind != K_EVICT) -> is_active(t)
+  end
+  &
+  forall l: LineId do
+    wl[l].active -> (trk[wl[l].act].busy & trk[wl[l].act].line = l &
+                     forall i: 0..TRACKERS-1 do i < wl[l].len -> wl[l].q[i] != wl[l].act end)
+  end;
+
+invariant "inclusion"
+  forall a: Agent do
+    forall l: LineId do
+      holds[a][l] ->
+        ((exists i: WayId do filter[i].valid & filter[i].tag = l & filter[i].pres[a] end) |
+         (wl[l].active & trk[wl[l].act].snoops[a]))
+    end
+  end;
+
+invariant "a line occupies at most one way"
+  forall i: WayId do
+    forall j: WayId do
+      (i != j & filter[i].valid & filter[j].valid) -> filter[i].tag != filter[j].tag
+    end
+  end;
+
+invariant "at most one pass of a tracker in flight"
+  forall s: Stage do
+    forall u: Stage do
+      (s != u & pipe[s].valid & pipe[u].valid) -> pipe[s].trk != pipe[u].trk
+    end
+  end;
+
+invariant "a tracker in the pipeline is marked"
+  forall s: Stage do pipe[s].valid -> trk[pipe[s].trk].in_pipe end;
+
+invariant "no two passes of one set in P2 to P6"
+  forall s: Stage do
+    forall u: Stage do
+      (s >= 2 & u >= 2 & s != u) -> !(pipe[s].valid & pipe[u].valid)
+    end
+  end;
+
+invariant "an evicting way has its back-invalidation"
+  forall i: WayId do
+    (filter[i].valid & filter[i].evicting) ->
+      exists t: TrkId do trk[t].busy & trk[t].kind = K_BACK_INV & trk[t].victim_way = i end
+  end;
+
+-- PROGRESS
+
+liveness "every tracker drains"
+  forall t: TrkId do !trk[t].busy end & forall s: Stage do !pipe[s].valid end;
