@@ -50,7 +50,7 @@ First review
      - Fairness. A grant is in flight to A when B1 finishes on the line. The freed tracker is not promised, and B1's next request allocates ahead of A's resend, which makes 32 transfers. With a weighted class arbiter, younger high-class retries also overtake an older low-class one.
      - target missed
      - One retry queue of (agent, class) pairs in first-retry order. A grant awaiting its resend blocks fresh allocation like a queued retry. The class sets admission only.
-     - dr7_fairness_classes (planned), with both classes and with trackers held short by background traffic
+     - dr7_fairness_classes, with both classes and background traffic (retry is not built, so trackers are not held short)
    * - DR8
      - Streaming needs 0.45 ReadShared and 0.45 Evict passes a cycle. An in-order P1 that waits for a bank being written saturates near 0.8 passes a cycle, which is 80% of the R channel.
      - target missed
@@ -60,7 +60,7 @@ First review
      - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
      - area
      - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros, and the layout configuration is chosen when layout starts.
-     - make synth cell count at full size and at the layout configuration
+     - make synth cell count at full size and at the layout configuration (not yet obtained, see the known issues)
    * - DR10
      - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
      - minor
@@ -88,7 +88,7 @@ Second review
      - After a tag error, presence is unknown for the lines of the set. A WriteBack whose data an earlier snoop already took could be accepted and overwrite newer data, and an Upgrade from an agent whose copy was invalidated could get Comp and write on a stale copy.
      - data corruption
      - A snooped pending WriteBack is cancelled, and its WriteData carries cancel. Under unknown presence an Upgrade is served as ReadUnique that also snoops the requester, and a WriteBack or Evict snoops every agent, its requester included, and gets Comp.
-     - sr2_tag_error_stale
+     - sr2_tag_error_stale (planned)
    * - SR3
      - Retry lock-in. Once one request is retried, every later request without a grant is retried too until the queue drains, and each resend competes for the agent's request credits. Under streaming load the slice settles near half the read bandwidth.
      - target missed
@@ -98,7 +98,7 @@ Second review
      - With the index line[11:0] XOR line[23:12], the XOR of set bits i, i+4 and i+8 equals slice bit i of the assumed slice hash. One slice uses 256 of its 4,096 sets, so the filter covers a sixteenth of its size and victims back-invalidate live lines.
      - target missed
      - The tag is folded into the index through (1 + x). The index bits and the slice bits are then linearly independent, and one slice sees every set.
-     - sr4_set_spread
+     - unit_set_index
    * - SR5
      - An agent being removed holds a dirty line whose entry is in a quarantined way. The walker cannot find the line, the agent is shown as out and is no longer snooped, and a later reader gets the old data from memory.
      - data corruption

@@ -1,0 +1,92 @@
+============
+Verification
+============
+
+The slice is verified at two levels. The hardest units have testbenches of their own, and the whole slice is tested at its ports against a transaction-level reference model in C. The reference model, the checkers and the top-level tests were written from the interface specification and the top's port list, without reading the RTL bodies. Expected values come from the model or from the agents' own record of what they stored, never from the design.
+
+Testbench
+=========
+
+The top-level testbench (``dv/tb``) contains:
+
+* 32 behavioral caching agents with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data;
+* a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
+* an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
+* the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change;
+* a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck and the AXI rules, and records snoop latency and ownership transfers;
+* an inclusion checker that reads the filter through its verification view at quiescence and checks inclusion and precision;
+* a cycle watchdog.
+
+Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
+
+Tests
+=====
+
+``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - unit_filter, unit_filter_256
+     - filter lookup, free way, both victim policies, reset sweep, single- and double-bit errors injected into the RAM, against an independent model of the filter contents
+   * - unit_hazard
+     - wait-list order, back-invalidation insertion behind the active tracker, release, unlink and wake, same-cycle insert and release on one line
+   * - unit_ingress
+     - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes
+   * - unit_snoop
+     - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
+   * - unit_databuf, unit_mempath
+     - buffer banks, read-after-event ordering, SECDED injection, memory port outstanding limits and R-channel fill
+   * - unit_set_index
+     - set index against the assumed slice hash (GF(2) rank and sweep), tag rebuild
+   * - miss, rs_*, ru_*, upgrade*, writeback*, evict*
+     - every decision-table row for ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct transfer on and off
+   * - dr1_owned_readunique
+     - ReadUnique of an Owned line with sharers and delayed answers
+   * - dr2_moesi_readshared
+     - MOESI ReadShared crossing a pending WriteBack, memory ends with the dirty data
+   * - upgrade_lost_*
+     - Upgrade from an agent whose copy an earlier transaction invalidated
+   * - dr3_victim_race, victim_wait_*
+     - a victim chosen while a request for the victim line waits
+   * - dr4_handover_writeback, victim_handover_*
+     - the way handed over by a WriteBack or Evict of the victim's last holder
+   * - dr10_snoop_latency, snoop_latency_*
+     - first snoop flit on an idle slice, target 8 cycles
+   * - dr8_bandwidth
+     - 32 agents streaming ReadShared misses with evictions, R-channel fill target 90%
+   * - fairness, dr7_fairness_classes
+     - 32 agents asking ownership of one line, with both classes and background traffic, target 31 transfers
+   * - registers, axi_error
+     - register access, PSLVERR, error log capture, memory error responses and poison
+   * - random_*
+     - all agents, mixed traffic on a small address pool, 16-set and 4,096-set filters, both modes, reset in mid-traffic with a request in the first cycle the home allows
+
+Planned
+=======
+
+These cases belong to features that are not built yet. Their rules are in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - dr2_dmaread
+     - DMA read crossing a pending WriteBack, memory written by the read
+   * - dr4_dma_cycle, sr1_dma_backinval
+     - back-invalidations behind same-ID DMA writes, including all reserved trackers held
+   * - dr5_removal_retry
+     - agent removal with retried requests pending
+   * - dr6_ue_removal, sr5_removal_quarantine
+     - uncorrectable filter words during agent removal
+   * - sr2_tag_error_stale
+     - stale WriteBack and Upgrade under unknown presence after a tag error
+   * - sr3_retry_bandwidth
+     - read bandwidth with trackers held short, most requests crossing REQ once
+   * - DMA partial write, atomics
+     - a DMA partial write to a line modified in an agent, every atomic operation and size, misaligned atomics
