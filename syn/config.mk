@@ -1,0 +1,56 @@
+export PLATFORM    = asap7
+export DESIGN_NAME = lhn_top
+
+# The repository root is found from this file, so DESIGN_CONFIG must be an absolute path.
+LHN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+# FILTER SIZE
+FILTER_SETS ?= 4096
+export FILTER_SETS
+export FLOW_VARIANT ?= sets$(FILTER_SETS)
+export VERILOG_TOP_PARAMS = FILTER_SETS $(FILTER_SETS)
+
+# SOURCES
+ifneq ($(wildcard $(LHN_ROOT)/rtl/lhn.f),)
+  LHN_SOURCES := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(LHN_ROOT)/rtl/lhn.f)
+  export VERILOG_FILES := $(addprefix $(LHN_ROOT)/,$(LHN_SOURCES))
+else
+  LHN_ALL := $(filter-out %_chk.sv %_bind.sv,$(sort $(shell find $(LHN_ROOT)/rtl -name '*.sv')))
+  LHN_PKGS := $(LHN_ROOT)/rtl/common/lhn_pkg.sv
+  LHN_PKGS += $(filter-out $(LHN_PKGS),$(filter %_pkg.sv,$(LHN_ALL)))
+  LHN_IFS := $(filter $(LHN_ROOT)/rtl/common/lhn_%_if.sv,$(LHN_ALL))
+  export VERILOG_FILES := $(LHN_PKGS) $(LHN_IFS) $(filter-out $(LHN_PKGS) $(LHN_IFS),$(LHN_ALL))
+endif
+
+export SDC_FILE = $(LHN_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES    = -DLHN_FAKERAM
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# An empty adder map keeps Yosys from building ripple chains of full-adder cells.
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+LHN_MACROS = fakeram7_256x256 \
+             fakeram7_64x256 \
+             fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(LHN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# The fake RAMs have LEF and Liberty views only.
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
