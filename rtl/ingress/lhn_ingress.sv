@@ -87,8 +87,10 @@ module lhn_ingress
   end
 
   // AGENT STATE
-  lhn_ingress_req_t slot_q[NUM_AGENTS][SLOTS];
-  logic [LATER_W-1:0] slot_later_q[NUM_AGENTS][SLOTS];  // set equals P3..P6
+  // Packed so synthesis keeps the slots as flops. They are all read at once,
+  // and the unpacked form was inferred as a RAM.
+  lhn_ingress_req_t [NUM_AGENTS-1:0][SLOTS-1:0] slot_q;
+  logic [NUM_AGENTS-1:0][SLOTS-1:0][LATER_W-1:0] slot_later_q;  // set equals P3..P6
   logic [CNT_W-1:0] count_q[NUM_AGENTS];
   logic [CNT_W-1:0] held_q[NUM_AGENTS];  // credits the agent holds
   logic [CNT_W-1:0] owed_q[NUM_AGENTS];  // credits waiting for return
