@@ -16,7 +16,10 @@ mkdir -p "$BUILD/logs"
 sizes=$(grep -v '^\s*#' "$LIST" | grep -o '+sets=[0-9]*' | sort -u | cut -d= -f2)
 for sets in $sizes; do
   echo "building testbench with FILTER_SETS=$sets"
+  # The generated C++ is compiled without optimization: the build then takes
+  # under a minute instead of several, for slower but still short test runs.
   if ! verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
       --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
       -Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
       -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f > "$BUILD/logs/build_$sets.log" 2>&1; then

@@ -5,6 +5,8 @@ cd "$(dirname "$0")/../.."
 build=$(realpath -m "$1")
 shift
 mkdir -p "$build"
+jobs=${LHN_JOBS:-2}
+time_limit=${LHN_UNIT_TIMEOUT:-600}
 
 common=$(echo rtl/common/lhn_pkg.sv rtl/common/lhn_*_if.sv rtl/common/lhn_fifo.sv rtl/common/lhn_rr_arb.sv \
   rtl/common/lhn_secded_enc.sv rtl/common/lhn_secded_dec.sv rtl/common/lhn_ram_1p.sv rtl/common/lhn_ram_1r1w.sv \
@@ -20,6 +22,7 @@ tests=(
   "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"
   "unit_databuf|tb_databuf|$common $(echo rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
   "unit_mempath|tb_mempath|$common $(echo rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
+  "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"
 )
 
 passed=0
@@ -31,8 +34,10 @@ for entry in "${tests[@]}"; do
   mkdir -p "$dir"
 
   # BUILD
+  # The unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $dir/build.log)"
     echo "TEST $name FAIL build"
@@ -42,9 +47,12 @@ for entry in "${tests[@]}"; do
 
   # RUN
   # shellcheck disable=SC2086
-  timeout 600 "$dir/obj/sim" $run_args >"$dir/run.log" 2>&1
+  timeout "$time_limit" "$dir/obj/sim" $run_args >"$dir/run.log" 2>&1
   status=$?
-  if ((status == 0)) && grep -qE '^(TEST [a-z_]+ )?PASS' "$dir/run.log" && ! grep -qE '^(TEST [a-z_]+ )?FAIL|%Error' "$dir/run.log"; then
+  if ((status == 124)); then
+    echo "TEST $name TIMEOUT after ${time_limit}s (see $dir/run.log)"
+    failed=$((failed + 1))
+  elif ((status == 0)) && grep -qE '^(TEST [a-z_]+ )?PASS' "$dir/run.log" && ! grep -qE '^(TEST [a-z_]+ )?FAIL|%Error' "$dir/run.log"; then
     echo "TEST $name PASS"
     passed=$((passed + 1))
   else
