@@ -1,0 +1,584 @@
+module tb_regs;
+  import lhn_pkg::*;
+
+  localparam int unsigned UNITS = 6;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned WATCHDOG = 200000;
+
+  // REGISTER MAP, FROM THE REGISTER DESCRIPTION
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] MODE = 12'h004;
+  localparam logic [11:0] AGENT_EN = 12'h008;
+  localparam logic [11:0] STATUS = 12'h00C;
+  localparam logic [11:0] ERR_STATUS = 12'h010;
+  localparam logic [11:0] ERR_INFO0 = 12'h014;
+  localparam logic [11:0] ERR_LINE_LO = 12'h018;
+  localparam logic [11:0] ERR_LINE_HI = 12'h01C;
+  localparam logic [11:0] ERR_COUNT = 12'h020;
+  localparam logic [11:0] IRQ_EN = 12'h024;
+  localparam logic [31:0] ID_VALUE = 32'h4C48_4E01;
+  localparam logic [31:0] COUNT_MAX = 32'h0000_FFFF;
+
+  // CLOCK, RESET AND DUT
+  logic clk;
+  logic rst_n;
+  logic [11:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  lhn_csr_if csr ();
+
+  lhn_regs dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr.regs),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq)
+  );
+
+  // ERROR PORTS, IN LOGGING ORDER
+  lhn_err_evt_t events[UNITS];
+
+  always_comb begin
+    csr.err_ingress = events[0];
+    csr.err_filter  = events[1];
+    csr.err_tracker = events[2];
+    csr.err_snoop   = events[3];
+    csr.err_databuf = events[4];
+    csr.err_memport = events[5];
+  end
+
+  // REFERENCE MODEL
+  logic [31:0] model_mode;
+  logic [31:0] model_irq_en;
+  logic model_valid;
+  logic model_overflow;
+  lhn_err_evt_t model_logged;
+  logic [31:0] model_count;
+
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned seed;
+
+  // COVERAGE COUNTS
+  int unsigned n_captured;
+  int unsigned n_lost_busy;
+  int unsigned n_lost_same_cycle;
+  int unsigned n_clear_and_capture;
+  int unsigned n_clear_and_lost;
+  int unsigned n_saturated;
+  int unsigned n_irq;
+  int unsigned n_slverr;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic mapped(input logic [11:0] addr);
+    return addr inside {ID, MODE, AGENT_EN, STATUS, ERR_STATUS, ERR_INFO0, ERR_LINE_LO,
+                        ERR_LINE_HI, ERR_COUNT, IRQ_EN};
+  endfunction
+
+  function automatic logic writable(input logic [11:0] addr);
+    return addr inside {MODE, ERR_STATUS, IRQ_EN};
+  endfunction
+
+  function automatic logic [31:0] expected_read(input logic [11:0] addr);
+    case (addr)
+      ID:          return ID_VALUE;
+      MODE:        return model_mode;
+      AGENT_EN:    return 32'hFFFF_FFFF;
+      STATUS:      return {16'b0, 8'(csr.trk_busy), 7'b0, csr.init_done};
+      ERR_STATUS:  return {30'b0, model_overflow, model_valid};
+      ERR_INFO0: begin
+        return {16'b0, 7'(model_logged.trk), 5'(model_logged.agent), 4'(model_logged.code)};
+      end
+      ERR_LINE_LO: return model_logged.line[31:0];
+      ERR_LINE_HI: return {22'b0, model_logged.line[41:32]};
+      ERR_COUNT:   return model_count;
+      IRQ_EN:      return model_irq_en;
+      default:     return 32'b0;
+    endcase
+  endfunction
+
+  task automatic model_reset();
+    model_mode     = '0;
+    model_irq_en   = '0;
+    model_valid    = 1'b0;
+    model_overflow = 1'b0;
+    model_logged   = '0;
+    model_count    = '0;
+  endtask
+
+  // Updates at every rising edge from the APB access and the error ports as
+  // they stand just before the edge.
+  always @(posedge clk) begin
+    int unsigned fired;
+    int first;
+    logic write;
+    logic clear_valid;
+    logic clear_overflow;
+    logic lost;
+    logic was_valid;
+
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      write = psel && penable && pwrite && writable(paddr) && pstrb[0];
+      clear_valid = write && paddr == ERR_STATUS && pwdata[0];
+      clear_overflow = write && paddr == ERR_STATUS && pwdata[1];
+
+      fired = 0;
+      first = -1;
+      for (int u = 0; u < int'(UNITS); u++) begin
+        if (events[u].valid) begin
+          fired++;
+          if (first < 0) first = u;
+        end
+      end
+
+      lost = 1'b0;
+      was_valid = model_valid;
+      if (first >= 0 && (!model_valid || clear_valid)) begin
+        model_logged = events[first];
+        model_valid  = 1'b1;
+        n_captured++;
+        if (clear_valid && was_valid) n_clear_and_capture++;
+        if (fired > 1) begin
+          lost = 1'b1;
+          n_lost_same_cycle++;
+        end
+      end else if (first >= 0) begin
+        lost = 1'b1;
+        n_lost_busy++;
+      end else if (clear_valid) begin
+        model_valid = 1'b0;
+      end
+      if (lost && clear_overflow) n_clear_and_lost++;
+      model_overflow = lost || (model_overflow && !clear_overflow);
+
+      model_count = model_count + fired;
+      if (model_count > COUNT_MAX) begin
+        model_count = COUNT_MAX;
+        n_saturated++;
+      end
+
+      if (write && paddr == MODE) model_mode = {28'b0, pwdata[3:0]};
+      if (write && paddr == IRQ_EN) model_irq_en = {31'b0, pwdata[0]};
+    end
+  end
+
+  // IRQ AND MODE OUTPUTS, CHECKED EVERY CYCLE
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (irq !== (model_valid && model_irq_en[0]))
+        fail($sformatf("irq %b, expected %b", irq, model_valid && model_irq_en[0]));
+      if (irq) n_irq++;
+      if (csr.mode.moesi !== model_mode[0] || csr.mode.direct_transfer !== model_mode[1] ||
+          csr.mode.victim_policy !== model_mode[3:2] || csr.mode.agent_enable !== '1)
+        fail($sformatf("mode output %h, register %h", csr.mode, model_mode));
+      if (psel && penable && pready !== 1'b1) fail("pready low in an access cycle");
+    end
+  end
+
+  // Sampled at the rising edge, where the DUT outputs still hold the values
+  // of the ending cycle.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pslverr && !(psel && penable)) fail("pslverr outside an access cycle");
+    end
+  end
+
+  // APB TRANSFERS
+  // Inputs change at the falling edge. Every transfer is a setup cycle and one
+  // access cycle, and the next one may start right after.
+  task automatic idle();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'($urandom());
+    pwdata  = $urandom();
+    pstrb   = 4'($urandom());
+    pprot   = 3'($urandom());
+  endtask
+
+  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    logic [31:0] want;
+    logic want_err;
+
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    pprot   = 3'($urandom());
+    want    = expected_read(addr);
+    want_err = !mapped(addr) || (write && !writable(addr));
+    @(negedge clk);
+
+    penable = 1'b1;
+    rdata   = prdata;
+    err     = pslverr;
+    if (err !== want_err)
+      fail($sformatf("%s %h: pslverr %b, expected %b", write ? "write" : "read", addr, err, want_err
+           ));
+    if (want_err) n_slverr++;
+    if (!write && rdata !== (want_err ? 32'b0 : want))
+      fail($sformatf("read %h: %h, expected %h", addr, rdata, want_err ? 32'b0 : want));
+    @(negedge clk);
+    idle();
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    transfer(1'b0, addr, '0, 4'($urandom()), data, err);
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    logic err;
+    transfer(1'b1, addr, data, 4'b0001 | 4'($urandom()), unused, err);
+  endtask
+
+  task automatic read_expect(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    read(addr, data);
+    if (data !== want) fail($sformatf("read %h: %h, expected %h (directed)", addr, data, want));
+  endtask
+
+  // ERROR EVENTS
+  function automatic lhn_err_evt_t random_event();
+    lhn_err_evt_t evt;
+    evt.valid = 1'b1;
+    evt.code  = lhn_err_code_e'(4'(1 + $urandom_range(10)));
+    evt.agent = AGENT_W'($urandom());
+    evt.trk   = TRK_W'($urandom());
+    evt.line  = LINE_W'({$urandom(), $urandom()});
+    return evt;
+  endfunction
+
+  task automatic drive_events(input logic [UNITS-1:0] fire);
+    for (int u = 0; u < int'(UNITS); u++) events[u] = fire[u] ? random_event() : '0;
+  endtask
+
+  task automatic pulse_events(input logic [UNITS-1:0] fire);
+    drive_events(fire);
+    @(negedge clk);
+    drive_events('0);
+  endtask
+
+  // Write ERR_STATUS with events on the ports in its access cycle.
+  task automatic clear_with_events(input logic [31:0] data, input logic [UNITS-1:0] fire);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = ERR_STATUS;
+    pwdata  = data;
+    pstrb   = 4'b0001;
+    @(negedge clk);
+    penable = 1'b1;
+    drive_events(fire);
+    @(negedge clk);
+    drive_events('0);
+    idle();
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    idle();
+    drive_events('0);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // DIRECTED CASES
+  task automatic check_reset_values();
+    read_expect(ID, ID_VALUE);
+    read_expect(MODE, 32'h0);
+    read_expect(AGENT_EN, 32'hFFFF_FFFF);
+    read_expect(ERR_STATUS, 32'h0);
+    read_expect(ERR_INFO0, 32'h0);
+    read_expect(ERR_LINE_LO, 32'h0);
+    read_expect(ERR_LINE_HI, 32'h0);
+    read_expect(ERR_COUNT, 32'h0);
+    read_expect(IRQ_EN, 32'h0);
+  endtask
+
+  task automatic check_mode();
+    logic [31:0] data;
+    logic err;
+
+    for (int value = 0; value < 8; value++) begin
+      write(MODE, 32'(value));
+      read_expect(MODE, 32'(value));
+    end
+    write(MODE, 32'hFFFF_FFF3);
+    read_expect(MODE, 32'h3);
+
+    // byte lane 0 off: no change
+    transfer(1'b1, MODE, 32'h0, 4'b1110, data, err);
+    read_expect(MODE, 32'h3);
+    write(MODE, 32'h0);
+    read_expect(MODE, 32'h0);
+
+    write(IRQ_EN, 32'hFFFF_FFFF);
+    read_expect(IRQ_EN, 32'h1);
+    write(IRQ_EN, 32'h0);
+  endtask
+
+  task automatic check_status();
+    csr.init_done = 1'b0;
+    csr.trk_busy  = 8'd0;
+    @(negedge clk);
+    read_expect(STATUS, 32'h0);
+    csr.init_done = 1'b1;
+    csr.trk_busy  = 8'd128;
+    @(negedge clk);
+    read_expect(STATUS, 32'h0000_8001);
+    csr.trk_busy = 8'd37;
+    @(negedge clk);
+    read_expect(STATUS, 32'h0000_2501);
+  endtask
+
+  task automatic check_slverr();
+    logic [31:0] data;
+    logic err;
+    logic [11:0] unmapped[12] = '{
+        12'h028,
+        12'h02C,
+        12'h100,
+        12'h7FC,
+        12'hFFC,
+        12'h001,
+        12'h002,
+        12'h003,
+        12'h005,
+        12'h006,
+        12'h013,
+        12'h025
+    };
+    logic [11:0] read_only[7] = '{
+        ID,
+        AGENT_EN,
+        STATUS,
+        ERR_INFO0,
+        ERR_LINE_LO,
+        ERR_LINE_HI,
+        ERR_COUNT
+    };
+
+    foreach (unmapped[i]) begin
+      transfer(1'b0, unmapped[i], '0, 4'hF, data, err);
+      transfer(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, err);
+    end
+    foreach (read_only[i]) begin
+      transfer(1'b1, read_only[i], 32'hFFFF_FFFF, 4'hF, data, err);
+    end
+
+    // unaligned addresses next to writable registers change nothing
+    transfer(1'b1, MODE + 12'h1, 32'hF, 4'hF, data, err);
+    transfer(1'b1, IRQ_EN + 12'h2, 32'h1, 4'hF, data, err);
+    read_expect(MODE, 32'h0);
+    read_expect(IRQ_EN, 32'h0);
+  endtask
+
+  task automatic check_order();
+    logic [31:0] data;
+
+    // every set of ports firing together
+    for (int fire = 1; fire < (1 << UNITS); fire++) begin
+      pulse_events(UNITS'(fire));
+      read(ERR_INFO0, data);
+      read(ERR_LINE_LO, data);
+      read(ERR_LINE_HI, data);
+      read_expect(ERR_STATUS, $countones(fire) > 1 ? 32'h3 : 32'h1);
+      write(ERR_STATUS, 32'h3);
+      read_expect(ERR_STATUS, 32'h0);
+    end
+
+    // one port while the log is full
+    for (int u = 0; u < int'(UNITS); u++) begin
+      pulse_events(UNITS'(1 << u));
+      pulse_events(UNITS'(1 << ((u + 1) % UNITS)));
+      read_expect(ERR_STATUS, 32'h3);
+      read(ERR_INFO0, data);
+      write(ERR_STATUS, 32'h1);
+      read_expect(ERR_STATUS, 32'h2);
+      write(ERR_STATUS, 32'h2);
+      read_expect(ERR_STATUS, 32'h0);
+    end
+  endtask
+
+  task automatic check_clear_races();
+    logic [31:0] data;
+    logic err;
+
+    // a new event in the cycle that clears valid is logged
+    pulse_events(6'b000001);
+    clear_with_events(32'h1, 6'b001000);
+    read_expect(ERR_STATUS, 32'h1);
+    read(ERR_INFO0, data);
+
+    // a lost event in the cycle that clears overflow keeps it set
+    pulse_events(6'b000010);
+    clear_with_events(32'h2, 6'b100000);
+    read_expect(ERR_STATUS, 32'h3);
+
+    // clearing both with two new events: one logged, overflow stays
+    clear_with_events(32'h3, 6'b010100);
+    read_expect(ERR_STATUS, 32'h3);
+    read(ERR_INFO0, data);
+
+    // write with byte lane 0 off clears nothing
+    transfer(1'b1, ERR_STATUS, 32'h3, 4'b1110, data, err);
+    read_expect(ERR_STATUS, 32'h3);
+    write(ERR_STATUS, 32'h3);
+    read_expect(ERR_STATUS, 32'h0);
+  endtask
+
+  task automatic check_irq();
+    write(IRQ_EN, 32'h1);
+    pulse_events(6'b000100);
+    @(negedge clk);
+    write(ERR_STATUS, 32'h1);
+    @(negedge clk);
+    pulse_events(6'b010000);
+    write(IRQ_EN, 32'h0);
+    @(negedge clk);
+    write(IRQ_EN, 32'h1);
+    write(ERR_STATUS, 32'h3);
+    write(IRQ_EN, 32'h0);
+  endtask
+
+  task automatic check_saturation();
+    logic [31:0] data;
+
+    // From reset, 10,922 cycles of six events reach 65,532, then a few more
+    // events cross the top.
+    apply_reset();
+    drive_events('1);
+    repeat (10922) @(negedge clk);
+    drive_events('0);
+    read_expect(ERR_COUNT, 32'd65532);
+    pulse_events(6'b000001);
+    pulse_events(6'b000011);
+    read_expect(ERR_COUNT, 32'd65535);
+    pulse_events(6'b111111);
+    read_expect(ERR_COUNT, 32'hFFFF);
+    read(ERR_STATUS, data);
+    write(ERR_STATUS, 32'h3);
+    read_expect(ERR_COUNT, 32'hFFFF);
+  endtask
+
+  // RANDOM TRAFFIC AGAINST THE MODEL
+  task automatic random_traffic();
+    logic [31:0] data;
+    logic err;
+    logic [11:0] addr;
+    logic [3:0] strb;
+
+    for (int n = 0; n < int'(RANDOM_CYCLES) / 3; n++) begin
+      csr.init_done = 1'(($urandom() % 8) != 0);
+      csr.trk_busy  = 8'($urandom_range(128));
+      if ($urandom() % 4 == 0) drive_events(UNITS'($urandom() & $urandom()));
+      else drive_events('0);
+
+      case ($urandom() % 8)
+        0: addr = 12'($urandom()) & 12'h03F;
+        1, 2: addr = ERR_STATUS;
+        3: addr = MODE;
+        4: addr = IRQ_EN;
+        default: addr = 12'($urandom_range(9) * 4);
+      endcase
+      strb = ($urandom() % 5 == 0) ? 4'($urandom()) : 4'($urandom()) | 4'b0001;
+      data = $urandom();
+      if (addr == MODE) data[3] = 1'b0;  // victim policy values 2 and 3 are reserved
+
+      if ($urandom() % 3 == 0) begin
+        @(negedge clk);
+        drive_events('0);
+      end else begin
+        transfer(1'($urandom()), addr, data, strb, data, err);
+        drive_events('0);
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    csr.init_done = 1'b0;
+    csr.trk_busy = '0;
+    apply_reset();
+
+    check_reset_values();
+    check_mode();
+    check_status();
+    check_slverr();
+    check_order();
+    check_clear_races();
+    check_irq();
+    check_saturation();
+
+    // a later reset puts every register back
+    write(MODE, 32'h7);
+    write(IRQ_EN, 32'h1);
+    pulse_events(6'b110000);
+    apply_reset();
+    check_reset_values();
+
+    random_traffic();
+
+    $display("captured %0d, lost while full %0d, lost in a busy cycle %0d", n_captured,
+             n_lost_busy, n_lost_same_cycle);
+    $display(
+        "clear with capture %0d, clear with loss %0d, saturated %0d, irq cycles %0d, pslverr %0d",
+        n_clear_and_capture, n_clear_and_lost, n_saturated, n_irq, n_slverr);
+    if (n_clear_and_capture == 0 || n_clear_and_lost == 0 || n_saturated == 0 || n_irq == 0 ||
+        n_lost_busy == 0 || n_lost_same_cycle == 0 || n_slverr == 0)
+      fail("a scenario was never reached");
+
+    if (errors == 0) begin
+      $display("PASS tb_regs");
+      $finish;
+    end else begin
+      $display("FAIL tb_regs: %0d errors", errors);
+      $fatal(1, "tb_regs failed");
+    end
+  end
+
+  // CYCLE WATCHDOG
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL tb_regs: watchdog");
+    $fatal(1);
+  end
+
+endmodule
