@@ -52,5 +52,9 @@ elab:
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
 
+# PLANTED FAULTS (deliberate test bugs, applied to copies)
+mutants:
+	bash dv/mutants/run.sh -j 2 $(BUILD)/mutants
+
 clean:
 	rm -rf $(BUILD)

@@ -2,7 +2,7 @@ Registers
 =========
 
 The register block is an APB4 slave on ``clk`` with 32-bit registers and a 12-bit address.
-Every transfer takes the setup cycle and one access cycle, because PREADY is always high.
+Every transfer takes the setup cycle and one access cycle. PREADY is low while reset is asserted and high from the second cycle after reset on.
 We sample the read data and the error response in the setup cycle and hold them through the access cycle.
 A write takes effect at the end of its access cycle, so a read that follows it back to back returns the new value.
 

@@ -1,32 +1,85 @@
 #!/usr/bin/env bash
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-[[ $# -ge 1 ]] || { echo "usage: run.sh BUILD_DIR [ID ...]"; exit 2; }
+root=$(pwd)
+
+usage() {
+  echo "usage: run.sh [-j JOBS] BUILD_DIR [ID ...]"
+  exit 2
+}
+
+jobs=2
+while getopts "j:" option; do
+  case $option in
+    j) jobs=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[[ $# -ge 1 ]] || usage
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || usage
 build=$(realpath -m "$1")
 shift
 table=dv/mutants/table.tsv
+waivers=dv/mutants/waivers.tsv
 [[ -s $table ]] || { echo "mutant table missing or empty"; exit 1; }
 mkdir -p "$build"
 
-killed=0
-survived=0
-broken=0
-waived=0
-while IFS=$'\t' read -r id file old new test_name; do
-  [[ -z $id || $id == \#* ]] && continue
-  if (($# > 0)) && [[ " $* " != *" $id "* ]]; then continue; fi
-  if grep -q "^$id	" dv/mutants/waivers.tsv 2>/dev/null; then
-    echo "$id waived"
-    waived=$((waived + 1))
-    continue
+# TEST RUNNER
+# Unit tests go through the unit runner, the others through the top-level list.
+# A kill needs a failure reported by the testbench itself: its own checks, an
+# assertion or its cycle watchdog. A build error, a wall-clock time-out or a
+# crash without such a report is not a kill.
+run_test() {
+  local tree=$1 test_name=$2 out=$3
+  if [[ $test_name == unit_* ]]; then
+    (cd "$tree" && LHN_JOBS=1 bash dv/unit/run_unit.sh "$tree/build" "$test_name") >"$out" 2>&1
+    if grep -q "^BUILD FAILED" "$out"; then
+      echo "build-error"
+    elif grep -q "^TEST $test_name PASS" "$out"; then
+      echo "pass"
+    elif grep -q "^TEST $test_name TIMEOUT" "$out"; then
+      echo "timeout"
+    elif grep -qE '^(FAIL|ERROR)|[[:space:]]ERROR |Assertion failed|%Fatal|\$fatal|watchdog' \
+      "$tree/build/$test_name/run.log" 2>/dev/null; then
+      echo "fail"
+    else
+      echo "crash"
+    fi
+  else
+    grep -E "^$test_name[[:space:]]" "$tree/dv/tests/cases/testlist" >"$tree/testlist.one"
+    if [[ ! -s $tree/testlist.one ]]; then
+      echo "no-test"
+      return
+    fi
+    (cd "$tree" && LHN_JOBS=1 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
+    if grep -q "^build with FILTER_SETS=.* failed" "$out"; then
+      echo "build-error"
+    elif grep -q "^PASS  $test_name$" "$out"; then
+      echo "pass"
+    elif grep -q "^FAIL  $test_name: time-out" "$out"; then
+      echo "timeout"
+    elif grep -qE "^TEST $test_name FAIL|Assertion failed|watchdog" "$tree/build/logs/$test_name.log" 2>/dev/null; then
+      echo "fail"
+    else
+      echo "crash"
+    fi
   fi
+}
 
-  # MUTATED COPY
-  copy=$build/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
-  if ! python3 - "$copy/$file" "$old" "$new" <<'PY'
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$1"/
+}
+
+# ONE MUTANT
+run_mutant() {
+  local id=$1 file=$2 old=$3 new=$4 test_name=$5
+  local copy=$build/$id outcome
+
+  copy_tree "$copy"
+  if ! python3 - "$copy/$file" "$old" "$new" <<'PY'; then
 import sys
 path, old, new = sys.argv[1:4]
 lines = open(path).read().split('\n')
@@ -36,27 +89,96 @@ if len(hits) != 1:
 lines[hits[0]] = new
 open(path, 'w').write('\n'.join(lines))
 PY
-  then
-    echo "$id line gone or not unique in $file"
-    broken=$((broken + 1))
+    printf '%s\tline-gone\t%s\n' "$id" "$test_name" >"$copy/outcome"
+    return
+  fi
+
+  outcome=$(run_test "$copy" "$test_name" "$copy/run.log")
+  case $outcome in
+    fail) outcome=killed ;;
+    pass) outcome=survived ;;
+  esac
+  printf '%s\t%s\t%s\n' "$id" "$outcome" "$test_name" >"$copy/outcome"
+}
+
+# SELECTED ROWS
+ids=()
+declare -A row_file row_old row_new row_test
+while IFS=$'\t' read -r id file old new test_name _; do
+  [[ -z $id || $id == \#* ]] && continue
+  if (($# > 0)) && [[ " $* " != *" $id "* ]]; then continue; fi
+  ids+=("$id")
+  row_file[$id]=$file
+  row_old[$id]=$old
+  row_new[$id]=$new
+  row_test[$id]=$test_name
+done <"$table"
+((${#ids[@]} > 0)) || { echo "no rows selected"; exit 1; }
+
+# BASELINE AND MUTANTS, JOBS AT A TIME
+# Every named test must also pass on the unmutated RTL, or a failure says
+# nothing. The baseline runs share the pool with the mutants and are checked
+# before any result is reported.
+mapfile -t tests < <(printf '%s\n' "${row_test[@]}" | sort -u)
+copy_tree "$build/base"
+running=0
+throttle() {
+  running=$((running + 1))
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+}
+
+for test_name in "${tests[@]}"; do
+  run_test "$build/base" "$test_name" "$build/base/$test_name.log" >"$build/base/$test_name.result" &
+  throttle
+done
+
+for id in "${ids[@]}"; do
+  if grep -q "^$id	" "$waivers" 2>/dev/null; then
+    printf '%s\twaived\t%s\n' "$id" "${row_test[$id]}" >"$build/$id.waived"
     continue
   fi
+  run_mutant "$id" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}" "${row_test[$id]}" &
+  throttle
+done
+wait
 
-  # RUN ITS TEST
-  log=$copy/run.log
-  (cd "$copy" && bash dv/run_tests.sh "$copy/build" "$test_name") >"$log" 2>&1
-  status=$?
-  if grep -q "^BUILD FAILED" "$log"; then
-    echo "$id build error (not a kill)"
-    broken=$((broken + 1))
-  elif ((status != 0)) && grep -q "^TEST $test_name FAIL" "$log"; then
-    echo "$id killed by $test_name"
-    killed=$((killed + 1))
+baseline_ok=1
+for test_name in "${tests[@]}"; do
+  result=$(cat "$build/base/$test_name.result")
+  echo "baseline $test_name: $result"
+  [[ $result == pass ]] || baseline_ok=0
+done
+((baseline_ok)) || { echo "baseline failed, mutant results are not valid"; exit 1; }
+
+# REPORT
+results=$build/results.tsv
+: >"$results"
+for id in "${ids[@]}"; do
+  if [[ -f $build/$id.waived ]]; then
+    cat "$build/$id.waived" >>"$results"
+    rm -f "$build/$id.waived"
+  elif [[ -f $build/$id/outcome ]]; then
+    cat "$build/$id/outcome" >>"$results"
   else
-    echo "$id SURVIVED $test_name"
-    survived=$((survived + 1))
+    printf '%s\tno-result\t%s\n' "$id" "${row_test[$id]}" >>"$results"
   fi
-done <"$table"
+done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built"
-((survived == 0 && broken == 0))
+while IFS=$'\t' read -r id outcome test_name; do
+  case $outcome in
+    killed) echo "$id killed by $test_name" ;;
+    survived) echo "$id SURVIVED $test_name" ;;
+    waived) echo "$id waived" ;;
+    *) echo "$id not decided ($outcome, not a kill), see $build/$id/run.log" ;;
+  esac
+done <"$results"
+
+killed=$(grep -c '	killed	' "$results")
+survived=$(grep -c '	survived	' "$results")
+waived=$(grep -c '	waived	' "$results")
+other=$((${#ids[@]} - killed - survived - waived))
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided"
+((survived == 0 && other == 0))

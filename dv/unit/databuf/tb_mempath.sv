@@ -569,6 +569,10 @@ module tb_mempath;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    // The first cycle out of reset is checked too, because a consumer leaving
+    // reset with us takes any valid output in it.
+    check_outputs();
+
     // FUNCTIONAL PHASE: random readiness, jitter, interleaved R, errors, writes
     while ((ops < FUNC_OPS || !all_idle()) && cycle < WATCHDOG) step();
     if (err_rd_expected != 0 || err_wr_expected != 0) fail("AXI error events missing");
