@@ -53,7 +53,7 @@ Not built yet (the ports exist and are held idle):
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc. The test command is:
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc. make model also needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command is:
 
 ```
 make lint test elab
@@ -70,6 +70,21 @@ make lint test elab
 
 ## Measured results
 
-Filled in from the last run of each target.
+| target | requirement | measured | measured by |
+|---|---|---|---|
+| Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
+| Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
+| Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness, dr7_fairness_classes) |
+| Clock | 333 MHz on ASAP7 | not measured, synthesis does not finish | make synth |
+
+Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst. The planted-fault table (dv/mutants/table.tsv) holds 21 deliberate test bugs for the hazard, ingress, filter, snoop, data buffer, memory port and register units; 20 were killed by their unit tests in three partial runs of dv/mutants/run.sh, one survives (see below). A complete make mutants run has not been timed.
 
 ## Known issues
+
+- make synth does not finish. Synthesis stops making progress in ABC's mapping of the hazard unit (about 42,000 generic gates, a line CAM and list-pointer updates in one cycle) at both 4,096 and 256 sets, so there is no cell count, area or timing figure yet, and 333 MHz is not shown. A restructured hazard unit passed its unit test but broke the top-level assertions and was not taken.
+- The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
+- make mutants is not part of CI yet. Mutant M14 (data buffer urgent DAT-in priority) survives because no test fills the DAT-in FIFO to its urgent level while other ports use the bank.
+- make model takes longer than the five-minute budget for three of the four message-model configurations (up to 15 minutes on a loaded machine). The models leave out what doc/protocol_check.rst lists, and the pipeline model does not reach the tombstone wake or the re-pass for want of a reserved tracker.
+- CI takes longer than ten minutes, mostly in Verilator builds of the testbenches.
+- The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
+- The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
