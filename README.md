@@ -85,6 +85,6 @@ Both rumur models pass under make model (message model in four mode configuratio
 - The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
 - make mutants is not part of CI yet. Mutant M14 (data buffer urgent DAT-in priority) survives because no test fills the DAT-in FIFO to its urgent level while other ports use the bank.
 - make model takes longer than the five-minute budget for three of the four message-model configurations (up to 15 minutes on a loaded machine). The models leave out what doc/protocol_check.rst lists, and the pipeline model does not reach the tombstone wake or the re-pass for want of a reserved tracker.
-- CI (make lint test elab) takes about 15 minutes on this 8-core machine, above the ten-minute aim, mostly in Verilator builds of the unit testbenches.
+- CI (make lint test elab) took 15 minutes on an 8-core machine, above the ten-minute aim, mostly in Verilator builds of the unit testbenches.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
