@@ -120,6 +120,9 @@ package lhn_agent_pkg;
     int pct_e_data;  // E answers SnpShared and SnpUnique with clean data
     bit hold_snoops;
     bit store_after_fill;  // store once right after a unique grant
+    longint request_hold_until;  // directed requests start from this cycle
+    longint answer_hold_until;  // snoop answers leave from this cycle
+    longint ack_hold_until;  // CompAcks leave from this cycle
     line_t pool[$];
 
     // state
@@ -132,6 +135,7 @@ package lhn_agent_pkg;
     lhn_request retry_q[2][$];
     lhn_request directed_q[$];
     snoop_job_t snoop_q[$];
+    lhn_rspi_flit_t held_acks[$];
     int fills_pending;
     int slots_draining;  // finished requests whose CompAck or WriteData is still in the mesh
     int next_txn;
@@ -140,6 +144,7 @@ package lhn_agent_pkg;
     longint answered_snoops;
     longint last_snoop_answer;
     longint last_fill;
+    longint data_flits;  // CompData flits received, from the home or forwarded
     logic [2*WORDS_PER_FLIT-1:0] last_poison;
     bit stream_on;
     line_t stream_next;
@@ -182,6 +187,7 @@ package lhn_agent_pkg;
       retry_q[1].delete();
       directed_q.delete();
       snoop_q.delete();
+      held_acks.delete();
       req_out.delete();
       req_out_owner.delete();
       rsp_out.delete();
@@ -190,6 +196,7 @@ package lhn_agent_pkg;
       slots_draining = 0;
       next_txn = 0;
       hold_snoops = 0;
+      release_holds();
       last_snoop_answer = 0;
       last_fill = 0;
       last_poison = '0;
@@ -216,7 +223,7 @@ package lhn_agent_pkg;
 
     function bit busy();
       return pend.num() != 0 || slots_draining != 0 || directed_q.size() != 0 || snoop_q.size() != 0 ||
-          req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0;
+          held_acks.size() != 0 || req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0;
     endfunction
 
     function int resident();
@@ -361,7 +368,7 @@ package lhn_agent_pkg;
 
     function void run_directed();
       lhn_request want;
-      if (directed_q.size() == 0) return;
+      if (directed_q.size() == 0 || now < request_hold_until) return;
       want = directed_q[0];
       if (!can_issue(want.line)) return;
       void'(directed_q.pop_front());
@@ -499,6 +506,24 @@ package lhn_agent_pkg;
       rsp_out.push_back(flit);
     endfunction
 
+    // CompAcks keep their order, so one held CompAck holds the later ones
+    function void send_ack(logic [TRK_W-1:0] htrk);
+      send_rsp(RSPI_COMP_ACK, htrk, ST_I, 0);
+      if (now < ack_hold_until || held_acks.size() != 0) held_acks.push_back(rsp_out.pop_back());
+    endfunction
+
+    function void run_acks();
+      while (held_acks.size() != 0 && now >= ack_hold_until)
+      rsp_out.push_back(held_acks.pop_front());
+    endfunction
+
+    // Holds for timed tests, each released at the cycle that the test sets
+    function void release_holds();
+      request_hold_until = 0;
+      answer_hold_until = 0;
+      ack_hold_until = 0;
+    endfunction
+
     function void send_data(lhn_dat_op_e op, int target, logic [TXN_W-1:0] txn,
                             logic [TRK_W-1:0] htrk, lhn_state_e st, bit dirty, bit fwded,
                             bit cancel, line_data_t value, bit to_agent);
@@ -633,7 +658,7 @@ package lhn_agent_pkg;
 
     function void run_snoops();
       int keep[$];
-      if (hold_snoops) return;
+      if (hold_snoops || now < answer_hold_until) return;
       for (int i = 0; i < snoop_q.size(); i++) begin
         if (snoop_q[i].due <= now) answer_snoop(snoop_q[i].flit);
         else keep.push_back(i);
@@ -694,7 +719,7 @@ package lhn_agent_pkg;
                 set_state(req.line, ST_M);
                 if (store_after_fill) do_store(req.line);
               end
-              send_rsp(RSPI_COMP_ACK, flit.htrk, ST_I, 0);
+              send_ack(flit.htrk);
               slots_draining++;
               finish(req);
             end
@@ -746,6 +771,7 @@ package lhn_agent_pkg;
         tb_error($sformatf("agent %0d got DAT opcode %0d", id, flit.opcode));
         return;
       end
+      data_flits++;
       req = lookup(flit.txn, "CompData");
       if (req == null) return;
       if (req.op != REQ_READ_SHARED && req.op != REQ_READ_UNIQUE && req.op != REQ_UPGRADE) begin
@@ -804,7 +830,7 @@ package lhn_agent_pkg;
       set_state(req.line, granted);
       last_fill = now;
       note_grant(req, granted);
-      send_rsp(RSPI_COMP_ACK, req.htrk, ST_I, 0);
+      send_ack(req.htrk);
       slots_draining++;
       finish(req);
       if (store_after_fill && is_unique(granted)) do_store(req.line);
@@ -813,6 +839,7 @@ package lhn_agent_pkg;
     // ONE CYCLE
     function void step(longint cycle);
       now = cycle;
+      run_acks();
       run_snoops();
       run_directed();
       if (random_on) run_random();

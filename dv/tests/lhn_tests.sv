@@ -152,6 +152,7 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
     agents[a].random_on   = 0;
     agents[a].stream_on   = 0;
     agents[a].hold_snoops = 0;
+    agents[a].release_holds();
   end
   wait_idle();
   if (flush) flush_caches();
@@ -734,6 +735,8 @@ task automatic t_random();
   $display("random: %0d requests completed by cycle %0d", completions, cycle);
 endtask
 
+`include "lhn_tests_hazard.sv"
+
 // DISPATCH
 task automatic run_test(string name);
 
@@ -772,6 +775,9 @@ task automatic run_test(string name);
     "registers": t_registers();
     "axi_error": t_axi_error();
     "random": t_random();
+    "hr1_request": t_hr1_request();
+    "hr1_backinval": t_hr1_backinval();
+    "hr1_backinval_wait": t_hr1_backinval_wait();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
   finish_test(1, end_errors_expected);
