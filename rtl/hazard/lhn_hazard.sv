@@ -1,4 +1,4 @@
-// Line CAM over the trackers with one ordered wait list per line.
+// Line CAM over the trackers with one ordered wait list per line, in three stages.
 module lhn_hazard
   import lhn_pkg::*;
 #(
@@ -37,11 +37,9 @@ module lhn_hazard
   // TRACKER NUMBERS
   // Numbers at or above NUM_TRACKERS are never sent, so only the low bits
   // take part.
-  idx_t ins_idx;
   idx_t rel_idx;
   idx_t unl_idx;
 
-  assign ins_idx = hzd.ins_trk[IDX_W-1:0];
   assign rel_idx = hzd.rel_trk[IDX_W-1:0];
   assign unl_idx = hzd.unl_trk[IDX_W-1:0];
 
@@ -53,29 +51,90 @@ module lhn_hazard
   end
 
   // ENTRIES
-  trk_vec_t                                valid_q;
+  trk_vec_t                                valid_q;  // linked on its line
   trk_vec_t                                active_q;  // owns its line
   trk_vec_t                                tail_q;  // last on its line, next_q unused
   trk_ptr_t                                next_q;
   trk_ptr_t                                prev_q;
   logic     [NUM_TRACKERS-1:0][LINE_W-1:0] line_q;
 
+  // P1 INSERT REGISTER
+  logic                                    cmp_valid;
+  idx_t                                    cmp_idx;
+  logic     [      LINE_W-1:0]             cmp_line;
+  logic                                    cmp_behind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid  <= 1'b0;
+      cmp_idx    <= '0;
+      cmp_behind <= 1'b0;
+    end else begin
+      cmp_valid  <= hzd.ins_valid;
+      cmp_idx    <= hzd.ins_trk[IDX_W-1:0];
+      cmp_behind <= hzd.ins_behind_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmp_line <= hzd.ins_line;
+  end
+
+  // P2 LINE COMPARE
+  // The match is taken against the linked entries only. The same-set
+  // interlock keeps any other insert on the line out of P1 until this one
+  // has left P6, so no insert on the line is in flight and none is bypassed.
+  trk_vec_t cmp_hit;
+  logic     link_valid;
+  idx_t     link_idx;
+  logic     link_behind;
+  trk_vec_t link_hit;
+
+  always_comb begin
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
+      cmp_hit[t] = valid_q[t] && (line_q[t] == cmp_line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid  <= 1'b0;
+      link_idx    <= '0;
+      link_behind <= 1'b0;
+    end else begin
+      link_valid  <= cmp_valid;
+      link_idx    <= cmp_idx;
+      link_behind <= cmp_behind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    link_hit <= cmp_hit;
+  end
+
+  // The line is stored now. The entry stays invalid until P3 links it.
+  always_ff @(posedge clk) begin
+    if (cmp_valid) line_q[cmp_idx] <= cmp_line;
+  end
+
   // RELEASE AND UNLINK
-  // Release and unlink are applied first, and the insert works on the list as
-  // they leave it. An insert behind a tracker released in the same cycle then
-  // links behind its successor, or becomes active if the line empties.
-  trk_vec_t                                rel_onehot;
-  trk_vec_t                                unl_onehot;
-  logic                                    rel_wakes;
-  idx_t                                    rel_next;
-  idx_t                                    unl_prev;
-  idx_t                                    unl_next;
-  logic                                    unl_tail;
-  trk_vec_t                                view_valid;
-  trk_vec_t                                view_active;
-  trk_vec_t                                view_tail;
-  trk_ptr_t                                view_next;
-  trk_ptr_t                                view_prev;
+  // Release and unlink are applied first, and the P3 link works on the list
+  // as they leave it. Trackers released or unlinked since the compare drop
+  // out of the match through view_valid, so an insert behind a tracker
+  // released in P2 or P3 links behind its successor, or becomes active if
+  // the line empties.
+  trk_vec_t rel_onehot;
+  trk_vec_t unl_onehot;
+  logic     rel_wakes;
+  idx_t     rel_next;
+  idx_t     unl_prev;
+  idx_t     unl_next;
+  logic     unl_tail;
+  trk_vec_t view_valid;
+  trk_vec_t view_active;
+  trk_vec_t view_tail;
+  trk_ptr_t view_next;
+  trk_ptr_t view_prev;
 
   always_comb begin
     rel_onehot  = hzd.rel_valid ? decode(rel_idx) : '0;
@@ -104,7 +163,7 @@ module lhn_hazard
     end
   end
 
-  // INSERT
+  // P3 LINK
   trk_vec_t hit;
   trk_vec_t pred_onehot;  // tracker the insert links behind
   logic     line_free;
@@ -114,10 +173,8 @@ module lhn_hazard
   trk_vec_t ins_onehot;
 
   always_comb begin
-    for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
-      hit[t] = view_valid[t] && (line_q[t] == hzd.ins_line);
-    end
-    pred_onehot = hit & (hzd.ins_behind_active ? view_active : view_tail);
+    hit         = link_hit & view_valid;
+    pred_onehot = hit & (link_behind ? view_active : view_tail);
     line_free   = !(|hit);
     pred        = encode(pred_onehot);
     pred_next   = '0;
@@ -125,7 +182,7 @@ module lhn_hazard
       if (pred_onehot[t]) pred_next = pred_next | view_next[t];
     end
     pred_tail  = |(pred_onehot & view_tail);
-    ins_onehot = hzd.ins_valid ? decode(ins_idx) : '0;
+    ins_onehot = link_valid ? decode(link_idx) : '0;
   end
 
   // NEXT STATE
@@ -142,18 +199,18 @@ module lhn_hazard
     next_d   = view_next;
     prev_d   = view_prev;
 
-    if (hzd.ins_valid) begin
+    if (link_valid) begin
       if (line_free) begin
-        active_d[ins_idx] = 1'b1;
-        tail_d[ins_idx]   = 1'b1;
+        active_d[link_idx] = 1'b1;
+        tail_d[link_idx]   = 1'b1;
       end else begin
-        next_d[ins_idx] = pred_next;
-        tail_d[ins_idx] = pred_tail;
-        prev_d[ins_idx] = pred;
-        if (!pred_tail) prev_d[pred_next] = ins_idx;
+        next_d[link_idx] = pred_next;
+        tail_d[link_idx] = pred_tail;
+        prev_d[link_idx] = pred;
+        if (!pred_tail) prev_d[pred_next] = link_idx;
         for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
           if (pred_onehot[t]) begin
-            next_d[t] = ins_idx;
+            next_d[t] = link_idx;
             tail_d[t] = 1'b0;
           end
         end
@@ -177,10 +234,6 @@ module lhn_hazard
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (hzd.ins_valid) line_q[ins_idx] <= hzd.ins_line;
-  end
-
   // RESULTS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,8 +244,8 @@ module lhn_hazard
       hzd.wake_valid     <= 1'b0;
       hzd.wake_trk       <= '0;
     end else begin
-      hzd.ins_rsp_valid  <= hzd.ins_valid;
-      hzd.ins_rsp_trk    <= hzd.ins_trk;
+      hzd.ins_rsp_valid  <= link_valid;
+      hzd.ins_rsp_trk    <= TRK_W'(link_idx);
       hzd.ins_rsp_active <= line_free;
       hzd.ins_rsp_pred   <= TRK_W'(pred);
       hzd.wake_valid     <= rel_wakes;

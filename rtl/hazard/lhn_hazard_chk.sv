@@ -9,6 +9,11 @@ module lhn_hazard_chk
     input logic                                rst_n,
     input logic                                ins_valid,
     input logic [       TRK_W-1:0]             ins_trk,
+    input logic [      LINE_W-1:0]             ins_line,
+    input logic                                cmp_valid,
+    input logic [       IDX_W-1:0]             cmp_idx,
+    input logic                                link_valid,
+    input logic [       IDX_W-1:0]             link_idx,
     input logic                                ins_rsp_valid,
     input logic [       TRK_W-1:0]             ins_rsp_trk,
     input logic                                ins_rsp_active,
@@ -85,6 +90,49 @@ module lhn_hazard_chk
 
   a_unl_range :
   assert property (@(posedge clk) disable iff (!rst_n) unl_valid |-> 32'(unl_trk) < NUM_TRACKERS);
+
+  // SAME-LINE INSERTS
+  // Every insert also looks up its set, so the set interlock keeps a second
+  // insert on the line out of P1 while the first is in P2 to P6. The unit
+  // relies on this, because its compare does not see an insert still in
+  // flight.
+  localparam int unsigned INTERLOCK_CYCLES = 5;
+
+  logic [INTERLOCK_CYCLES-1:0]             recent_valid;
+  logic [INTERLOCK_CYCLES-1:0][LINE_W-1:0] recent_line;
+  logic                                    line_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+      recent_line  <= '0;
+    end else begin
+      recent_valid <= {recent_valid[INTERLOCK_CYCLES-2:0], ins_valid};
+      recent_line  <= {recent_line[INTERLOCK_CYCLES-2:0], ins_line};
+    end
+  end
+
+  always_comb begin
+    line_in_flight = 1'b0;
+    for (int c = 0; c < int'(INTERLOCK_CYCLES); c++) begin
+      if (recent_valid[c] && (recent_line[c] == ins_line)) line_in_flight = 1'b1;
+    end
+  end
+
+  a_ins_line_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> !line_in_flight);
+
+  // INSERTS IN FLIGHT
+  a_ins_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_valid
+      |-> !(cmp_valid && (cmp_idx == ins_idx)) && !(link_valid && (link_idx == ins_idx)));
+
+  a_cmp_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> !valid_q[cmp_idx]);
+
+  a_link_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !valid_q[link_idx]);
 
   // A tracker may be inserted again in the cycle that releases it.
   a_ins_free :

@@ -305,7 +305,7 @@ module lhn_tracker_decide
       PASS_BINV: begin
         if (pass.valid && !binv.installed) begin
           // The victim is gone when its way no longer holds it with holders.
-          if (!(live && lk_hit_way == binv.way) || binv.active) begin
+          if (!(live && lk_hit_way == binv.way) || pass.active) begin
             act.wr_a_valid     = 1'b1;
             act.wr_a_way       = binv.way;
             act.wr_a_line      = binv.new_line;

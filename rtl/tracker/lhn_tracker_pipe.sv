@@ -162,7 +162,7 @@ module lhn_tracker_pipe
   lhn_pass_t                 p3;
   lhn_pass_t                 p4;
   lhn_pass_t                 p5;
-  lhn_pass_t                 p3_next;
+  lhn_pass_t                 p5_next;
 
   // P1 TRACKER CANDIDATE
   logic      [   RSVD_W-1:0] cq_rsvd;
@@ -227,7 +227,8 @@ module lhn_tracker_pipe
       p1.kind        = cq_kind;
       p1.lookup      = 1'b1;
       p1.inserted    = cq_is_binv && !rsvd_inserted[cq_rsvd];
-      p1.active      = !cq_is_binv;
+      // A back-invalidation woken after this read gets another pass.
+      p1.active      = cq_is_binv ? rsvd_active[cq_rsvd] : 1'b1;
       p1.line        = cq_line;
       p1.set         = cq_set;
       p1.agent       = static_rd.agent;
@@ -263,14 +264,17 @@ module lhn_tracker_pipe
   assign ins_line          = p1.line;
   assign ins_behind_active = take_trk;
 
-  // P2 HAZARD RESULT
+  // P4 HAZARD RESULT
+  // P5 decides on the result carried with the pass, never on a flag read
+  // again there. A tracker that becomes active after its link is woken and
+  // decides in a new pass, so it is never decided twice.
   always_comb begin
-    p3_next = p2;
-    if (p2.inserted) p3_next.active = ins_rsp_active;
+    p5_next = p4;
+    if (p4.inserted) p5_next.active = ins_rsp_active;
   end
 
-  assign ins_event_valid  = p2.valid && p2.inserted;
-  assign ins_event_trk    = p2.trk;
+  assign ins_event_valid  = p4.valid && p4.inserted;
+  assign ins_event_trk    = p4.trk;
   assign ins_event_active = ins_rsp_active;
   assign ins_event_pred   = ins_rsp_pred;
 
@@ -282,7 +286,6 @@ module lhn_tracker_pipe
 
   assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
   assign binv_view.installed = rsvd_installed[p5_rsvd];
-  assign binv_view.active = rsvd_active[p5_rsvd];
   assign binv_view.way = rsvd_way[p5_rsvd];
   assign binv_view.new_line = rsvd_new_line[p5_rsvd];
   assign binv_view.new_word = rsvd_new_word[p5_rsvd];
@@ -321,9 +324,9 @@ module lhn_tracker_pipe
       act <= '0;
     end else begin
       p2  <= p1;
-      p3  <= p3_next;
+      p3  <= p2;
       p4  <= p3;
-      p5  <= p4;
+      p5  <= p5_next;
       act <= act_next;
     end
   end

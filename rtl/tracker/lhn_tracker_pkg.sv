@@ -40,7 +40,6 @@ package lhn_tracker_pkg;
   // BACK-INVALIDATION RECORD AS SEEN BY P5
   typedef struct packed {
     logic              installed;
-    logic              active;
     logic [WAY_W-1:0]  way;
     logic [LINE_W-1:0] new_line;
     lhn_fword_t        new_word;

@@ -243,8 +243,6 @@ module lhn_tracker_table
   logic [RSVD_TRACKERS-1:0] binv_unl;
   logic                     rel_q_valid;
   logic [        TRK_W-1:0] rel_q_trk;
-  logic                     rel_d1_valid;
-  logic [        TRK_W-1:0] rel_d1_trk;
   logic                     unl_q_valid;
   logic [        TRK_W-1:0] unl_q_trk;
 
@@ -302,19 +300,15 @@ module lhn_tracker_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rel_q_valid  <= 1'b0;
-      rel_q_trk    <= '0;
-      rel_d1_valid <= 1'b0;
-      rel_d1_trk   <= '0;
-      unl_q_valid  <= 1'b0;
-      unl_q_trk    <= '0;
+      rel_q_valid <= 1'b0;
+      rel_q_trk   <= '0;
+      unl_q_valid <= 1'b0;
+      unl_q_trk   <= '0;
     end else begin
-      rel_q_valid  <= rel_issue;
-      rel_q_trk    <= TRK_W'(rel_arb_idx);
-      rel_d1_valid <= rel_q_valid;
-      rel_d1_trk   <= rel_q_trk;
-      unl_q_valid  <= unl_pick_valid;
-      unl_q_trk    <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
+      rel_q_valid <= rel_issue;
+      rel_q_trk   <= TRK_W'(rel_arb_idx);
+      unl_q_valid <= unl_pick_valid;
+      unl_q_trk   <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
     end
   end
 
@@ -484,13 +478,13 @@ module lhn_tracker_table
           if (binv_insert_valid && binv_insert_idx == RSVD_W'(b)) rsvd_inserted[b] <= 1'b1;
           if (act.valid && act.binv_install && act.trk == trk) rsvd_installed[b] <= 1'b1;
 
-          // A release of the predecessor presented with the insert or one cycle
-          // later may not be reflected in its result, so the wake is awaited instead.
+          // The record takes the result carried by the pass. Releases up to
+          // the link in P3 are folded into that result, so only a release of
+          // the predecessor presented with the result at P4 is looked back for.
           if (ins_event_valid && ins_event_trk == trk) begin
             rsvd_active[b] <= ins_event_active;
             rsvd_pred[b] <= ins_event_pred;
-            rsvd_pred_rel[b] <= (rel_q_valid && rel_q_trk == ins_event_pred) ||
-                (rel_d1_valid && rel_d1_trk == ins_event_pred);
+            rsvd_pred_rel[b] <= rel_q_valid && rel_q_trk == ins_event_pred;
           end else if (rel_q_valid && rel_q_trk == rsvd_pred[b]) begin
             rsvd_pred_rel[b] <= 1'b1;
           end
