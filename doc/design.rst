@@ -85,7 +85,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - One candidate request a cycle, with its set and bank. Back from P1: take, the bank written by P6, the sets in P2 to P6, and whether a general tracker is free.
    * - lhn_hazard_if
      - tracker, hazard
-     - Insert at P1 (result at P2), release of the active tracker, unlink of a waiting back-invalidation, wake of the successor.
+     - Insert at P1 (result at P4), release of the active tracker, unlink of a waiting back-invalidation, wake of the successor.
    * - lhn_filter_if
      - tracker, filter
      - Read at P1, lookup result registered at the end of P4, row write at P6 (way A installs or updates a line, way B changes a state word).
@@ -119,17 +119,17 @@ Coherence pipeline
      - tracker
      - Select one pass. Allocate the tracker and its buffer line for a new request. Hazard insert. Filter read to the set's bank.
    * - P2
-     - filter
-     - RAM read. The hazard insert result (active or waiting) reaches the tracker.
+     - filter, hazard
+     - RAM read. Hazard line compare.
    * - P3
-     - filter
-     - RAM output register.
+     - filter, hazard
+     - RAM output register. Hazard list update.
    * - P4
      - filter
-     - SECDED decode of 16 tag words and 16 state words, tag compare, free way, victim candidate. The lk_* results are registered.
+     - SECDED decode of 16 tag words and 16 state words, tag compare, free way, victim candidate. The lk_* results are registered. The hazard insert result (active or waiting, predecessor) reaches the tracker and travels on with the pass.
    * - P5
      - tracker
-     - Decision from the request, the lookup and the modes: snoop targets, memory jobs, responses, new entry, victim. A pass whose tracker waits on the line is dropped here.
+     - Decision from the request, the lookup, the modes and the hazard result carried with the pass: snoop targets, memory jobs, responses, new entry, victim. A pass whose tracker waits on the line is dropped here.
    * - P6
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
@@ -152,7 +152,35 @@ Victim choice runs in P4 over the non-evicting, non-quarantined ways with a good
 Hazard unit
 ===========
 
-The hazard unit holds the line address of every allocated tracker in a 128-entry CAM, with an active flag, a next pointer and a tail flag per tracker. An insert at P1 compares the line against every valid entry, including the allocation of the previous cycle, and its result reaches the tracker at P2. A line with no tracker makes the new one active. Otherwise the new tracker is linked behind the tail and waits. A back-invalidation is inserted with ins_behind_active: it is linked right behind the active tracker and in front of the waiting ones. A release makes the successor active and wakes it for a new pass. A waiting back-invalidation that finishes without becoming active is unlinked. It always sits right behind the active tracker, so its predecessor is known.
+The hazard unit holds the line address of every allocated tracker in a 128-entry CAM, with an active flag, a next pointer, a previous pointer and a tail flag per tracker. The entries of one line form a list in arrival order, headed by the active tracker. An insert on a line with no tracker makes the new one active. Otherwise the new tracker is linked behind the tail and waits. A back-invalidation is inserted with ins_behind_active: it is linked right behind the active tracker and in front of the waiting ones. A release makes the successor active and wakes it for a new pass. A waiting back-invalidation that finishes without becoming active is unlinked. It always sits right behind the active tracker, so its predecessor is known.
+
+An insert goes through three stages, so that no stage holds more than one of the wide steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Stage
+     - Work
+     - Expected depth
+   * - P1
+     - The insert (tracker, line, ins_behind_active) is registered.
+     - none
+   * - P2
+     - The line is compared with the 128 linked entries and the match vector is registered. The line is written into the tracker's entry, which stays unlinked.
+     - 42-bit equality, about 10 two-input gate levels
+   * - P3
+     - Releases and unlinks of the cycle are applied. The match, less every tracker released or unlinked since the compare, selects the predecessor: the tail, or the active tracker for a back-invalidation. The predecessor is encoded, its next pointer read, and the lists written. The result is registered.
+     - about 40 two-input gate levels
+   * - P4
+     - The result (ins_rsp_active, ins_rsp_pred) reaches the tracker.
+     - none
+
+A release or an unlink presented while the insert is in P1, P2 or P3 is folded into its result, as if it had come before the insert. The insert then links behind the released tracker's successor, or becomes active if the line empties. A release of the predecessor from P4 on is not in the result. The new tracker gets the wake one cycle after that release, at P5 at the earliest.
+
+The compare sees linked entries only. Every insert (agent request, back-invalidation, and later DMA, atomic and walker work) also looks up its filter set, so the set interlock of P1 keeps a second insert on the line out of P1 until the first has left P6. Two inserts on one line are therefore never in the unit together, and no bypass between inserts is needed. The hazard checker asserts this spacing. It holds for the line lists only. Same-ID order of DMA writes is kept by the I/O port (finding HR2 of the design review).
+
+P5 acts only on the result carried with the pass, never on a flag read again at P5. A tracker that becomes active after its link does so through its wake and a new pass, so it is decided exactly once (finding HR1). A back-invalidation record takes the same result when it arrives at P4. It also notes a release of its predecessor in that cycle, because that release is not in the result and the wake follows a cycle later, and the back-invalidation must not unlink in between. A back-invalidation pass that made no insert carries the active flag of its record, read at P1. A wake that comes later sets a new pass.
 
 Trackers
 ========
@@ -168,7 +196,7 @@ Victims and back-invalidation
 
 A read that misses in a set with no free way takes a victim in P5 when a reserved tracker is free. P6 marks the victim evicting with a way B write, records the way in the read's tracker, and allocates reserved tracker B with the victim line, set, way, the read's tracker R and R's new entry. R starts its memory read at once and holds its CompData until B reports that the entry is installed. Without a reserved tracker, or without a way that may be taken, R re-passes later.
 
-B enters P1 through its own pass, like any re-pass, and inserts itself behind the victim line's active tracker. It never shares the allocation cycle with a request on the victim line, so the two always see each other in the CAM. In every pass, active or not, B checks its way:
+B enters P1 through its own pass, like any re-pass, and inserts itself behind the victim line's active tracker. It looks up the victim's set, which is the set of every request on the victim line, so the set interlock spaces it from those requests and each sees the other in the CAM. In every pass, active or not, B checks its way:
 
 * When the way no longer holds the victim line, or holds a tombstone, B writes R's entry into the way (way A), tells R, unlinks itself (or releases the line if it is active) and frees its tracker.
 * When B is active and the victim has holders, B sends SnpUnique to every holder and writes R's entry in the same pass. It keeps the victim line until the answers are in and any dirty data has its memory B response.
@@ -228,7 +256,7 @@ The walker (not built yet) will visit one set a pass, with at least one P1 slot 
 Later units
 ===========
 
-The atomic unit will take the target flit from the buffer and the operand flit from DAT in, and compute in a three-stage pipeline: operand alignment, a 64-bit add in two 32-bit halves with the logic operations, and the 128-bit compare with the result select. It writes the result flit back to the buffer and returns the old value. The I/O port will keep a predecessor link per tracker for same-ID order: a write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
+The atomic unit will take the target flit from the buffer and the operand flit from DAT in, and compute in a three-stage pipeline: operand alignment, a 64-bit add in two 32-bit halves with the logic operations, and the 128-bit compare with the result select. It writes the result flit back to the buffer and returns the old value. The I/O port will keep same-ID order itself, outside the line lists. It holds a tail register per AXI ID with the last tracker of that ID, and a predecessor link per tracker taken from it at allocation, so no search is needed. A write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
 
 Sizes and budgets
 =================
@@ -247,7 +275,7 @@ Sizes and budgets
      - 4 x 64 flits x 292 bits (256 data, 32 check, 4 poison)
      - same
    * - Hazard CAM
-     - 128 x 42-bit line, next pointer, flags
+     - 128 x 42-bit line, next and previous pointers, flags
      - same
    * - Ingress buffers
      - 32 agents x 2 credited requests, later 4 resend slots more

@@ -33,7 +33,7 @@ Tests
    * - unit_filter, unit_filter_256
      - filter lookup, free way, both victim policies, reset sweep, single- and double-bit errors injected into the RAM, against an independent model of the filter contents
    * - unit_hazard
-     - wait-list order, back-invalidation insertion behind the active tracker, release, unlink and wake, same-cycle insert and release on one line
+     - wait-list order against an arrival-order model, with every list walked each cycle, back-invalidation insertion behind the active tracker, release, unlink and wake in every cycle from an insert's P1 to the cycle after its link, inserts on one line at the set-interlock spacing, tracker reuse in its release cycle
    * - unit_ingress
      - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes
    * - unit_snoop
@@ -84,6 +84,8 @@ These cases belong to features that are not built yet. Their rules are in the in
      - DMA read crossing a pending WriteBack, memory written by the read
    * - dr4_dma_cycle, sr1_dma_backinval
      - back-invalidations behind same-ID DMA writes, including all reserved trackers held
+   * - hr2_dma_same_id
+     - DMA writes of one AXI ID to different sets in consecutive cycles, released and answered in issue order
    * - dr5_removal_retry
      - agent removal with retried requests pending
    * - dr6_ue_removal, sr5_removal_quarantine
