@@ -123,7 +123,7 @@ The hazard unit was split into three stages (insert register, line compare, list
      - A is active on L with no waiters. X inserts at P1 in cycle 0, compares in cycle 1 and links behind A in cycle 2. A releases in cycle 3, so X's wake arrives in cycle 4 while X is in P5. If P5 reads the live active flag, X decides in cycle 4, the wake sets a new pass because X is not yet decided, and X decides again in cycle 6. X's requester gets a second CompData or is snooped for its own request. A back-invalidation that reads its flag before its link result has landed reads 0 and never acts, and the read waiting for its way hangs.
      - data corruption or hang
      - P5 acts only on the hazard result carried with the pass. Back-invalidation records take the same result, and the look-back for a released predecessor covers every cycle from the link up to the record. A tracker that becomes active after its link does so through its wake and a new pass.
-     - unit_hazard (release, unlink and wake in every cycle from insert to link, release of the predecessor right after the link), top-level hr1 tests
+     - unit_hazard (release, unlink and wake in every cycle from insert to link, release of the predecessor right after the link), hr1_request_*, hr1_backinval_*, hr1_backinval_wait_*
    * - HR2
      - DMA writes W1 and W2 with one AXI ID go to different sets and enter P1 in consecutive cycles, which the set interlock allows. If same-ID order were kept by linking W2 behind W1 in the hazard unit, W2's compare would not see W1's link, which lands a cycle later.
      - data corruption
