@@ -75,13 +75,13 @@ make lint test elab
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness, dr7_fairness_classes) |
-| Clock | 333 MHz on ASAP7 | not measured, synthesis does not finish | make synth |
+| Clock | 333 MHz on ASAP7 | not measured, make synth not rerun since the hazard unit was pipelined | make synth |
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst. The planted-fault table (dv/mutants/table.tsv) holds 21 deliberate test bugs for the hazard, ingress, filter, snoop, data buffer, memory port and register units; 20 were killed by their unit tests in three partial runs of dv/mutants/run.sh, one survives (see below). A complete make mutants run has not been timed.
 
 ## Known issues
 
-- make synth does not finish. Synthesis stops making progress in ABC's mapping of the hazard unit (about 42,000 generic gates, a line CAM and list-pointer updates in one cycle) at both 4,096 and 256 sets, so there is no cell count, area or timing figure yet, and 333 MHz is not shown. A restructured hazard unit passed its unit test but broke the top-level assertions and was not taken.
+- make synth has not been rerun since the hazard unit was split into three stages (insert register, line compare, list update). Before that, synthesis stopped making progress in ABC's mapping of the one-cycle hazard unit at both 4,096 and 256 sets. There is therefore no cell count, area or timing figure for the slice yet, and 333 MHz is not shown.
 - The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
 - make mutants is not part of CI yet. Mutant M14 (data buffer urgent DAT-in priority) survives because no test fills the DAT-in FIFO to its urgent level while other ports use the bank.
 - make model takes longer than the five-minute budget for three of the four message-model configurations (up to 15 minutes on a loaded machine). The models leave out what doc/protocol_check.rst lists, and the pipeline model does not reach the tombstone wake or the re-pass for want of a reserved tracker.
