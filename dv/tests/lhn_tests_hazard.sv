@@ -229,10 +229,13 @@ endtask
 // BACK-INVALIDATION BEHIND A REQUEST
 // Y holds the CompAck of its ReadUnique of victim line V. R misses in the full set and
 // takes V as victim, and Y's CompAck reaches the port a set number of cycles after R's
-// REQ flit, around the back-invalidation's own pass.
+// REQ flit, around the back-invalidation's own pass. W asks for V once the
+// back-invalidation has snooped, and Y answers 40 cycles later. W must wait for that
+// answer, because the back-invalidation holds V until its snoops are answered.
 task automatic t_hr1_backinval();
   int holder = 28;
   int reader = 29;
+  int follower = 30;
   int first, last;
   int cases = 0;
   if (!$value$plusargs("first=%d", first)) first = -4;
@@ -245,6 +248,8 @@ task automatic t_hr1_backinval();
     line_t incoming = set_line(group, WAYS);
     lhn_req_op_e op_r = (cases % 2) ? REQ_READ_UNIQUE : REQ_READ_SHARED;
     string what = $sformatf("back-invalidation, %s miss, CompAck at %0d", op_name(op_r), offset);
+    int waited = 0;
+    longint follower_flits;
     hr1_fill_set(group);
 
     agents[holder].ack_hold_until = HOLD_ALWAYS;
@@ -253,7 +258,12 @@ task automatic t_hr1_backinval();
     hr1_wait_quiet();
 
     hr1_arm(reader, incoming, holder, victim);
+    agents[holder].answer_hold_until = HOLD_ALWAYS;
     hr1_launch(reader, op_r, incoming, holder, 0, offset);
+    while (hr1_snoop_at < 0 && waited++ < 5000) @(posedge clk);
+    follower_flits = agents[follower].data_flits;
+    agents[follower].request(REQ_READ_SHARED, victim);
+    agents[holder].answer_hold_until = u_mesh.now + 40;
     wait_idle();
     hr1_on = 0;
     $display("hr1_backinval: %s, %s", what, hr1_note());
@@ -261,8 +271,16 @@ task automatic t_hr1_backinval();
     hr1_check_case(what, offset, 1, 1);
     check(hr1_snoop_op == SNP_UNIQUE, $sformatf(
           "%s: victim snooped with opcode %0d", what, hr1_snoop_op));
-    expect_state(reader, incoming, ST_E, what);
+    // W's miss in the full set may take R's line as its victim
     expect_state(holder, victim, ST_I, what);
+    expect_state(follower, victim, ST_E, what);
+    check(agents[follower].data_flits - follower_flits == 2, $sformatf(
+          "%s: the request behind it got %0d CompData flits",
+          what,
+          agents[follower].data_flits - follower_flits
+          ));
+    check(agents[follower].last_fill > agents[holder].last_snoop_answer, $sformatf(
+          "%s: the request behind it filled before the victim's holder answered", what));
     u_incl.check_inclusion();
 
     agents[holder].release_holds();
