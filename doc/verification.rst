@@ -57,7 +57,7 @@ Tests
    * - hr1_request_*
      - a ReadShared or ReadUnique waiting behind an active ReadShared or ReadUnique whose CompAck reaches the port from 6 cycles before to 12 cycles after the waiter's REQ flit, so that the release meets every stage of the waiter's pass, in MESI and MOESI with direct transfer on and off. The waiter gets one CompData and no snoop, and the holder one snoop.
    * - hr1_backinval_*, hr1_backinval_wait_*
-     - a read miss whose victim line has an active ReadUnique, released from 4 cycles before to 20 cycles after the read's REQ flit around the back-invalidation's pass, and a request waiting behind a back-invalidation that its last snoop answer releases. The read completes and inclusion holds.
+     - a read miss whose victim line has an active ReadUnique, released from 4 cycles before to 20 cycles after the read's REQ flit around the back-invalidation's pass, and a request waiting behind a back-invalidation that its last snoop answer releases. The read completes, a later request for the victim line fills only after the victim's holder has answered, and inclusion holds.
    * - dr10_snoop_latency, snoop_latency_*
      - first snoop flit on an idle slice, target 8 cycles
    * - dr8_bandwidth
