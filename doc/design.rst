@@ -180,7 +180,7 @@ A release or an unlink presented while the insert is in P1, P2 or P3 is folded i
 
 The compare sees linked entries only. Every insert (agent request, back-invalidation, and later DMA, atomic and walker work) also looks up its filter set, so the set interlock of P1 keeps a second insert on the line out of P1 until the first has left P6. Two inserts on one line are therefore never in the unit together, and no bypass between inserts is needed. The hazard checker asserts this spacing. It holds for the line lists only. Same-ID order of DMA writes is kept by the I/O port (finding HR2 of the design review).
 
-P5 acts only on the result carried with the pass, never on a flag read again at P5. A tracker that becomes active after its link does so through its wake and a new pass, so it is decided exactly once (finding HR1). A back-invalidation record takes the same result when it arrives at P4. It also notes a release of its predecessor in that cycle, because that release is not in the result and the wake follows a cycle later, and the back-invalidation must not unlink in between. A back-invalidation pass that made no insert carries the active flag of its record, read at P1. A wake that comes later sets a new pass.
+P5 acts only on the result carried with the pass, never on a flag read again at P5. A tracker that becomes active after its link does so through its wake and a new pass, so it is decided exactly once (finding HR1). A back-invalidation record takes the same result when it arrives at P4. It also notes a release of its predecessor in that cycle, because that release is not in the result and the wake follows a cycle later, and the back-invalidation must not unlink in between. A back-invalidation pass that made no insert carries the active flag of its record, read at P1. A wake that comes later sets a new pass if the entry is not installed yet, and otherwise lets the back-invalidation release the line.
 
 Trackers
 ========
