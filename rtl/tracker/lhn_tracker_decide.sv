@@ -327,6 +327,12 @@ module lhn_tracker_decide
     // KeepDirty is defined for SnpShared and SnpSharedFwd only.
     act.snp_keep_dirty = act.snp_keep_dirty &&
         (act.snp_op == SNP_SHARED || act.snp_op == SNP_SHARED_FWD);
+
+    // Only forwarding snoops name the requester, other snoops send zero.
+    if (!(act.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD})) begin
+      act.fwd_agent = '0;
+      act.fwd_txn   = '0;
+    end
   end
 
   // UNUSED MODE FIELDS
