@@ -315,6 +315,7 @@ void lhn_model_configure(int num_agents, int moesi, int direct_transfer, int fil
   model.moesi = moesi != 0;
   model.direct_transfer = direct_transfer != 0;
   model.filter_sets = filter_sets;
+  lhn_home_configure(num_agents, filter_sets);
   model.moesi_seen |= model.moesi;
   model.direct_transfer_seen |= model.direct_transfer;
 }

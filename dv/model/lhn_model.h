@@ -32,6 +32,21 @@ enum {
   LHN_REQ_ATOMIC = 5
 };
 
+enum {
+  LHN_SNP_SHARED = 0,
+  LHN_SNP_SHARED_FWD = 1,
+  LHN_SNP_UNIQUE = 2,
+  LHN_SNP_UNIQUE_FWD = 3,
+  LHN_SNP_DATA = 4,
+  LHN_SNP_INVALIDATE = 5
+};
+
+enum { LHN_RSP_COMP = 0, LHN_RSP_GO_WRITE = 1, LHN_RSP_RETRY = 2, LHN_RSP_CREDIT_GRANT = 3, LHN_RSP_COMP_ERR = 4 };
+
+enum { LHN_FS_INVALID = 0, LHN_FS_SHARED = 1, LHN_FS_UNIQUE = 2, LHN_FS_OWNED = 3 };
+
+enum { LHN_ANSWER_RESP = 0, LHN_ANSWER_FWDED = 1, LHN_ANSWER_DATA = 2 };
+
 /* SETUP */
 void lhn_model_configure(int num_agents, int moesi, int direct_transfer, int filter_sets);
 void lhn_model_reset(void);
@@ -64,6 +79,27 @@ int lhn_model_line_count(void);
 void lhn_model_line_get(int index, long long *line, int *holders);
 void lhn_model_latest(long long line, uint32_t *value);
 void lhn_model_initial(long long line, uint32_t *value);
+
+/* HOME MODEL, FED BY THE PORT MONITOR */
+void lhn_home_configure(int num_agents, int filter_sets);
+void lhn_home_reset(void);
+void lhn_home_cycle(long long cycle);
+void lhn_home_mode(int moesi, int direct_transfer);
+void lhn_home_request(int agent, int txn, int op, long long line);
+void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);
+void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded);
+void lhn_home_response(int tgt, int txn, int htrk, int op, int state);
+void lhn_home_data(int tgt, int txn, int htrk, int state, int idx);
+void lhn_home_comp_ack(int src, int htrk);
+void lhn_home_write_data(int src, int htrk, int cancel);
+void lhn_home_mem_read(int id, long long line);
+void lhn_home_mem_write(int id, long long line);
+void lhn_home_mem_b(int id);
+int lhn_home_check_due(long long *line, int all);
+void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence);
+int lhn_home_final_check(void);
+void lhn_home_cover_report(void);
+int lhn_home_errors(void);
 
 #ifdef __cplusplus
 }

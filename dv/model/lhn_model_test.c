@@ -435,6 +435,410 @@ static void never_answered(void) {
   expect("request never answered", 1);
 }
 
+/* HOME MODEL */
+static void home_start(int moesi, int direct) {
+  start(moesi);
+  lhn_home_reset();
+  lhn_home_mode(moesi, direct);
+}
+
+static void port(void) { lhn_home_cycle(++now); }
+
+/* Both CompData flits and the CompAck. */
+static void comp_data(int agent, int txn, int htrk, int state) {
+  port();
+  lhn_home_data(agent, txn, htrk, state, 0);
+  lhn_home_data(agent, txn, htrk, state, 1);
+  port();
+  lhn_home_comp_ack(agent, htrk);
+}
+
+/* ReadShared or ReadUnique served from memory without snoops. */
+static void home_read_miss(int agent, int txn, int htrk, long long line, int op, int state) {
+  port();
+  lhn_home_request(agent, txn, op, line);
+  port();
+  lhn_home_mem_read(htrk, line);
+  comp_data(agent, txn, htrk, state);
+}
+
+/* Show the model a view of the line's entry at its next due check, or at once when drain is set. */
+static void show(long long line, int drain, int found, int fstate, int owner, long long presence) {
+  long long due;
+  for (int i = 0; i < 500 && !drain; i++) port();
+  while (lhn_home_check_due(&due, drain))
+    if (due == line) lhn_home_filter(line, found, 0, fstate, owner, presence);
+}
+
+/* Idle the line past the check delay, then drain its checks with the same view. */
+static void view(long long line, int found, int fstate, int owner, long long presence) {
+  show(line, 0, found, fstate, owner, presence);
+  show(line, 1, found, fstate, owner, presence);
+}
+
+static void home_legal_reads(void) {
+  long long line = 0x5000;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
+
+  /* MESI: the E owner answers S without data, the reader gets S from memory */
+  port();
+  lhn_home_request(1, 2, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 2, 4, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x3);
+
+  /* ReadUnique on Shared: SnpUnique to both sharers, memory read with the snoops */
+  port();
+  lhn_home_request(2, 7, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(9, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_mem_read(9, line);
+  port();
+  lhn_home_snoop(9, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(1, 9, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_answer(0, 9, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  comp_data(2, 7, 9, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 2, 0x4);
+  lhn_home_final_check();
+  expect("home: miss, MESI share, ReadUnique on Shared", 0);
+}
+
+static void home_legal_owner(void) {
+  long long line = 0x5100;
+  home_start(1, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+
+  /* MOESI: a dirty owner keeps the line in O and hands a clean copy */
+  port();
+  lhn_home_request(1, 5, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(6, 0, LHN_SNP_SHARED, line, 1, 0, 0);
+  port();
+  lhn_home_answer(0, 6, LHN_ANSWER_DATA, LHN_ST_O, 0, 0);
+  comp_data(1, 5, 6, LHN_ST_S);
+  view(line, 1, LHN_FS_OWNED, 0, 0x3);
+
+  /* Upgrade from the sharer: the owner is only invalidated */
+  port();
+  lhn_home_request(1, 6, LHN_REQ_UPGRADE, line);
+  port();
+  lhn_home_snoop(8, 0, LHN_SNP_INVALIDATE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 8, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_response(1, 6, 8, LHN_RSP_COMP, LHN_ST_M);
+  port();
+  lhn_home_comp_ack(1, 8);
+  view(line, 1, LHN_FS_UNIQUE, 1, 0x2);
+
+  /* WriteBack of the new owner */
+  port();
+  lhn_home_request(1, 9, LHN_REQ_WRITE_BACK, line);
+  port();
+  lhn_home_response(1, 9, 10, LHN_RSP_GO_WRITE, LHN_ST_I);
+  port();
+  lhn_home_write_data(1, 10, 0);
+  port();
+  lhn_home_mem_write(10, line);
+  port();
+  lhn_home_mem_b(10);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect("home: MOESI owner, Upgrade under Owned, WriteBack", 0);
+}
+
+/* The owner's WriteBack waits behind a ReadShared, which takes the dirty data. */
+static void home_legal_crossing(void) {
+  long long line = 0x5200;
+  home_start(0, 1);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 4, LHN_REQ_READ_SHARED, line);
+  lhn_home_request(0, 2, LHN_REQ_WRITE_BACK, line);
+  port();
+  lhn_home_snoop(5, 0, LHN_SNP_SHARED_FWD, line, 0, 1, 4);
+  port();
+  lhn_home_answer(0, 5, LHN_ANSWER_DATA, LHN_ST_I, 1, 0);
+  port();
+  lhn_home_mem_write(5, line);
+  comp_data(1, 4, 5, LHN_ST_S);
+  port();
+  lhn_home_mem_b(5);
+  view(line, 1, LHN_FS_SHARED, 0, 0x2);
+  port();
+  lhn_home_response(0, 2, 0, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 1, LHN_FS_SHARED, 0, 0x2);
+
+  /* A victim of another line's read: snoops from a reserved tracker */
+  port();
+  lhn_home_snoop(125, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(1, 125, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect("home: WriteBack crossing, stale WriteBack, back-invalidation", 0);
+}
+
+/* MESI with direct transfer: the M owner forwards S and hands its dirty data home. */
+static void home_legal_forward(void) {
+  long long line = 0x5300;
+  home_start(0, 1);
+  home_read_miss(2, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(3, 8, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(7, 2, LHN_SNP_SHARED_FWD, line, 0, 3, 8);
+  port();
+  lhn_home_answer(2, 7, LHN_ANSWER_DATA, LHN_ST_S, 1, 1);
+  lhn_home_comp_ack(3, 7);
+  port();
+  lhn_home_mem_write(7, line);
+  port();
+  lhn_home_mem_b(7);
+  view(line, 1, LHN_FS_SHARED, 0, 0xc);
+  lhn_home_final_check();
+  expect("home: MESI forward with dirty data to memory", 0);
+}
+
+/* ILLEGAL HOME BEHAVIOUR */
+static void home_wrong_opcode(void) {
+  long long line = 0x6000;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_DATA, LHN_ST_I, 1, 0);
+  comp_data(1, 2, 4, LHN_ST_M);
+  expect("home: SnpShared where SnpUnique is due", 1);
+}
+
+static void home_missing_target(void) {
+  long long line = 0x6100;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  port();
+  lhn_home_request(2, 1, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(5, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_mem_read(5, line);
+  port();
+  lhn_home_answer(0, 5, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  comp_data(2, 1, 5, LHN_ST_E);
+  expect("home: ReadUnique without the snoop to one sharer", 1);
+}
+
+static void home_wrong_grant(void) {
+  long long line = 0x6200;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_E);
+  expect("home: CompData(E) where S is due", 1);
+}
+
+static void home_extra_write(void) {
+  long long line = 0x6300;
+  home_start(0, 0);
+  port();
+  lhn_home_request(0, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_mem_read(3, line);
+  port();
+  lhn_home_mem_write(3, line);
+  comp_data(0, 1, 3, LHN_ST_E);
+  port();
+  lhn_home_mem_b(3);
+  expect("home: memory write on a ReadShared miss", 1);
+}
+
+static void home_missing_write(void) {
+  long long line = 0x6400;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_DATA, LHN_ST_S, 1, 0);
+  comp_data(1, 1, 4, LHN_ST_S);
+  lhn_home_final_check();
+  expect("home: MESI dirty data never written to memory", 1);
+}
+
+static void home_wrong_entry(void) {
+  long long line = 0x6500;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  view(line, 1, LHN_FS_SHARED, 0, 0x1);
+  expect("home: filter entry Shared where Unique is due", 1);
+}
+
+/* The first view misses a corrective write that lands before the second. */
+static void home_late_view(void) {
+  long long line = 0x5400;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  show(line, 0, 1, LHN_FS_SHARED, 0, 0x1);
+  show(line, 0, 1, LHN_FS_UNIQUE, 0, 0x1);
+  show(line, 1, 1, LHN_FS_UNIQUE, 0, 0x1);
+  expect("home: a differing view that matches later", 0);
+}
+
+/* The next request's pass is in the row before its first message leaves. */
+static void home_view_ahead(void) {
+  long long line = 0x5500;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  show(line, 0, 1, LHN_FS_SHARED, 0, 0x3);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x3);
+  expect("home: a view taken after the next request's pass", 0);
+}
+
+static void home_wrong_view_ahead(void) {
+  long long line = 0x6a00;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  show(line, 0, 1, LHN_FS_SHARED, 0, 0x1);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  expect("home: a differing view that no pass explains", 1);
+}
+
+/* MOESI ReadShared of a clean E owner: the first pass writes Owned, the corrective pass Shared. */
+static void corrected_read(long long line) {
+  home_start(1, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 1, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  show(line, 0, 1, LHN_FS_OWNED, 0, 0x3);
+}
+
+static void home_late_corrective(void) {
+  long long line = 0x5600;
+  corrected_read(line);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_EVICT, line);
+  port();
+  lhn_home_response(1, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 1, LHN_FS_SHARED, 0, 0x1);
+  expect("home: corrective pass after the last port message", 0);
+}
+
+static void home_missing_corrective(void) {
+  corrected_read(0x6b00);
+  view(0x6b00, 1, LHN_FS_OWNED, 0, 0x3);
+  expect("home: corrective pass never made", 1);
+}
+
+static void home_stale_go_write(void) {
+  long long line = 0x6600;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_WRITE_BACK, line);
+  port();
+  lhn_home_response(1, 1, 4, LHN_RSP_GO_WRITE, LHN_ST_I);
+  expect("home: GoWrite to an agent that owns nothing", 1);
+}
+
+static void home_keep_dirty(void) {
+  long long line = 0x6700;
+  home_start(1, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_DATA, LHN_ST_O, 0, 0);
+  comp_data(1, 1, 4, LHN_ST_S);
+  expect("home: MOESI SnpShared without KeepDirty", 1);
+}
+
+static void home_early_read(void) {
+  long long line = 0x6800;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_mem_read(4, line);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  comp_data(1, 1, 4, LHN_ST_E);
+  expect("home: memory read ahead of the owner's answer", 1);
+}
+
+static void home_extra_target(void) {
+  long long line = 0x6900;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_UPGRADE, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_snoop(4, 2, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(2, 4, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_E);
+  expect("home: snoop to an agent without a copy", 1);
+}
+
 int main(void) {
   lhn_model_max_prints(1000);
 
@@ -467,6 +871,26 @@ int main(void) {
   never_answered();
   owned_fill_without_requests();
   invalid_to_m_without_requests();
+
+  home_legal_reads();
+  home_legal_owner();
+  home_legal_crossing();
+  home_legal_forward();
+  home_late_view();
+  home_view_ahead();
+  home_late_corrective();
+  home_wrong_opcode();
+  home_missing_target();
+  home_wrong_grant();
+  home_extra_write();
+  home_missing_write();
+  home_wrong_entry();
+  home_wrong_view_ahead();
+  home_missing_corrective();
+  home_stale_go_write();
+  home_keep_dirty();
+  home_early_read();
+  home_extra_target();
 
   printf("%d cases, %d failed\n", cases, failures);
   return failures ? 1 : 0;

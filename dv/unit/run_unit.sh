@@ -61,5 +61,22 @@ for entry in "${tests[@]}"; do
   fi
 done
 
+# REFERENCE MODEL SELF-TEST
+if (($# == 0)) || [[ " $* " == *" unit_model "* ]]; then
+  dir=$build/unit_model
+  mkdir -p "$dir"
+  if ! cc -std=c99 -Wall -Wextra -Werror -O1 -I dv/model -o "$dir/model_test" dv/model/lhn_model_test.c \
+    dv/model/lhn_model.c dv/model/lhn_home.c >"$dir/build.log" 2>&1; then
+    echo "TEST unit_model FAIL build (see $dir/build.log)"
+    failed=$((failed + 1))
+  elif timeout "$time_limit" "$dir/model_test" >"$dir/run.log" 2>&1 && grep -q '^[0-9]* cases, 0 failed$' "$dir/run.log"; then
+    echo "TEST unit_model PASS"
+    passed=$((passed + 1))
+  else
+    echo "TEST unit_model FAIL (see $dir/run.log)"
+    failed=$((failed + 1))
+  fi
+fi
+
 echo "unit tests: $passed passed, $failed failed"
 ((failed == 0))

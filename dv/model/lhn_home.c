@@ -1,0 +1,1153 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lhn_model.h"
+
+#define AGENTS LHN_MODEL_AGENTS
+#define TRACKERS 128
+#define BACK_INVAL_FIRST 124 /* trackers 124 to 127 serve back-invalidations only */
+#define TXNS 256
+#define FILTER_CHECK_DELAY 32    /* cycles after release, for a corrective pass to reach the row */
+#define FILTER_RECHECK_DELAY 400 /* a differing view is read again while the line stays idle */
+#define CHECK_QUEUE 8192
+#define NO_AGENT (-1)
+
+/* TYPES */
+typedef struct {
+  int fstate;
+  int owner;
+  uint32_t presence;
+  int evicting;
+} entry_t;
+
+typedef struct {
+  uint64_t line;
+  entry_t entry;
+  int active;       /* tracker of the active transaction, or -1 */
+  int generation;   /* counts starts, so queued checks of an older idle period are dropped */
+  int recheck;       /* the last view differed */
+  entry_t view;      /* that view */
+  entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
+  int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
+} home_line_t;
+
+typedef struct {
+  home_line_t *record;
+  int generation;
+  int recheck;
+  long long due;
+} check_t;
+
+typedef struct {
+  check_t slot[CHECK_QUEUE];
+  int head;
+  int count;
+} check_queue_t;
+
+enum { EXPECT_NONE, EXPECT_DATA, EXPECT_COMP_M, EXPECT_GO_WRITE, EXPECT_COMP_I };
+enum { READ_NONE, READ_ALWAYS, READ_IF_NO_DATA };
+
+typedef struct {
+  int tgt;
+  int op;
+  int keep_dirty;
+  int fwd_agent;
+  int fwd_txn;
+} snoop_seen_t;
+
+typedef struct {
+  int active;
+  int bound;
+  int back_inval;
+  int agent;
+  int txn;
+  int op;
+  uint64_t line;
+  int moesi;
+  int direct;
+  long long start_cycle;
+  entry_t start;
+
+  /* prediction */
+  int row;
+  uint32_t targets;
+  int snoop_op;
+  int keep_dirty;
+  int response;
+  int read_rule;
+  int grant_shared; /* ReadShared: S when the entry showed another holder */
+
+  /* seen at the ports */
+  uint32_t snooped;
+  uint32_t answered;
+  uint8_t answer_state[AGENTS];
+  int answer_owner; /* agent that answered O */
+  int data_answers;
+  int dirty_answers;
+  int forwarded;
+  int reads;
+  uint32_t answered_at_read;
+  int writes;
+  int write_acks;
+  int response_seen;
+  int data_flits;
+  int granted;
+  int acked;
+  int write_data;
+  int cancelled;
+  int early_count;
+  snoop_seen_t early[AGENTS];
+  int ahead;         /* the view differed just before the start */
+  entry_t ahead_view;
+  entry_t ahead_prior; /* first-pass entry of the transaction before */
+} trk_t;
+
+typedef struct {
+  int open;
+  int op;
+  uint64_t line;
+} request_t;
+
+/* COVER POINTS */
+enum {
+  COV_RS_MISS,
+  COV_RS_SHARED,
+  COV_RS_OWNER, /* four of these, one per mode */
+  COV_RU_MISS = COV_RS_OWNER + 4,
+  COV_RU_SHARED,
+  COV_RU_OWNER_ONLY, /* two, direct transfer off and on */
+  COV_RU_OWNED_SHARERS = COV_RU_OWNER_ONLY + 2,
+  COV_UP_SHARER,
+  COV_UP_UNIQUE,
+  COV_UP_LOST,
+  COV_WB_UNIQUE,
+  COV_WB_OWNED,
+  COV_WB_STALE_PRESENT,
+  COV_WB_STALE_ABSENT,
+  COV_EV_SHARED,
+  COV_EV_UNIQUE,
+  COV_EV_OWNED_SHARER,
+  COV_EV_OWNED_OWNER,
+  COV_EV_STALE,
+  COV_CROSS_WRITEBACK, /* a snoop answered from a pending WriteBack */
+  COV_CROSS_EVICT,     /* a snoop found a pending Evict */
+  COV_CORRECTIVE,
+  COV_FORWARDED,
+  COV_WRITE_CANCEL,
+  COV_BACK_INVAL_SNOOP,
+  COV_BACK_INVAL_DIRTY,
+  COV_VICTIM_MARKED,
+  COV_TOMBSTONE,
+  COV_COUNT
+};
+
+static const char *cover_name[COV_COUNT] = {
+    "ReadShared miss",
+    "ReadShared Shared",
+    "ReadShared owner, MESI",
+    "ReadShared owner, MOESI",
+    "ReadShared owner, MESI DCT",
+    "ReadShared owner, MOESI DCT",
+    "ReadUnique miss",
+    "ReadUnique Shared",
+    "ReadUnique only owner",
+    "ReadUnique only owner, DCT",
+    "ReadUnique Owned with sharers",
+    "Upgrade from a sharer",
+    "Upgrade from Unique",
+    "Upgrade after invalidation",
+    "WriteBack from Unique",
+    "WriteBack from Owned",
+    "WriteBack stale, still present",
+    "WriteBack stale, absent",
+    "Evict from Shared",
+    "Evict from Unique",
+    "Evict of a sharer under Owned",
+    "Evict of the Owned owner",
+    "Evict stale",
+    "crossing: snoop answered from a WriteBack",
+    "crossing: snoop found an Evict",
+    "corrective pass",
+    "owner forwarded CompData",
+    "WriteData cancelled",
+    "back-invalidation with snoops",
+    "back-invalidation with dirty data",
+    "victim marked evicting",
+    "tombstone",
+};
+
+/* MODEL STATE */
+typedef struct {
+  int num_agents;
+  int filter_sets;
+  int moesi;
+  int direct;
+  long long cycle;
+  int errors;
+  trk_t trk[TRACKERS];
+  request_t req[AGENTS][TXNS];
+  home_line_t **lines;
+  int line_count;
+  int line_cap;
+  int *table;
+  uint32_t table_cap;
+  long long cover[COV_COUNT];
+  check_queue_t checks;
+  check_queue_t rechecks;
+  long long filter_checks;
+  long long filter_skips;
+  long long views_ahead; /* differing views taken after the next transaction's pass */
+  int draining;
+} home_t;
+
+static home_t home = {.num_agents = AGENTS, .filter_sets = 4096};
+
+static const char *state_name[] = {"I", "S", "E", "M", "O", "?", "?", "?"};
+static const char *fstate_name[] = {"Invalid", "Shared", "Unique", "Owned"};
+static const char *op_name[] = {"ReadShared", "ReadUnique", "Upgrade", "WriteBack", "Evict", "Atomic", "?", "?"};
+static const char *snoop_name[] = {"SnpShared", "SnpSharedFwd", "SnpUnique", "SnpUniqueFwd",
+                                   "SnpData", "SnpInvalidate", "?", "?"};
+
+/* REPORTING */
+static void describe(const trk_t *t, char *text, size_t size) {
+  if (t->back_inval)
+    snprintf(text, size, "back-invalidation line 0x%011llx", (unsigned long long)t->line);
+  else if (t->bound)
+    snprintf(text, size, "agent %d txn %d %s line 0x%011llx", t->agent, t->txn, op_name[t->op & 7],
+             (unsigned long long)t->line);
+  else
+    snprintf(text, size, "transaction on line 0x%011llx", (unsigned long long)t->line);
+}
+
+static void fail(const trk_t *t, const char *format, ...) {
+  char text[512];
+  char name[128];
+  va_list args;
+  int used;
+  home.errors++;
+  name[0] = 0;
+  if (t) describe(t, name, sizeof(name));
+  used = snprintf(text, sizeof(text), "home cycle %lld", home.cycle);
+  if (t >= home.trk && t < home.trk + TRACKERS)
+    used += snprintf(text + used, sizeof(text) - used, " tracker %d %s", (int)(t - home.trk), name);
+  else if (t)
+    used += snprintf(text + used, sizeof(text) - used, " %s", name);
+  used += snprintf(text + used, sizeof(text) - used, ": ");
+  va_start(args, format);
+  vsnprintf(text + used, sizeof(text) - used, format, args);
+  va_end(args);
+  lhn_model_error(text);
+}
+
+static void entry_text(const entry_t *e, char *text, size_t size) {
+  if (e->fstate == LHN_FS_INVALID)
+    snprintf(text, size, "%s", e->evicting ? "tombstone" : "Invalid");
+  else if (e->fstate == LHN_FS_SHARED)
+    snprintf(text, size, "Shared(0x%08x)%s", e->presence, e->evicting ? " evicting" : "");
+  else
+    snprintf(text, size, "%s(%d, 0x%08x)%s", fstate_name[e->fstate & 3], e->owner, e->presence,
+             e->evicting ? " evicting" : "");
+}
+
+/* LINE TABLE */
+static uint32_t hash_line(uint64_t line) {
+  line ^= line >> 29;
+  line *= 0xBF58476D1CE4E5B9ULL;
+  line ^= line >> 32;
+  return (uint32_t)line;
+}
+
+static void table_insert(int index) {
+  uint32_t slot = hash_line(home.lines[index]->line) & (home.table_cap - 1);
+  while (home.table[slot] >= 0) slot = (slot + 1) & (home.table_cap - 1);
+  home.table[slot] = index;
+}
+
+static home_line_t *find_line(uint64_t line) {
+  if (!home.table_cap) return NULL;
+  uint32_t slot = hash_line(line) & (home.table_cap - 1);
+  while (home.table[slot] >= 0) {
+    if (home.lines[home.table[slot]]->line == line) return home.lines[home.table[slot]];
+    slot = (slot + 1) & (home.table_cap - 1);
+  }
+  return NULL;
+}
+
+static home_line_t *get_line(uint64_t line) {
+  line &= (1ULL << 42) - 1;
+  home_line_t *record = find_line(line);
+  if (record) return record;
+
+  record = (home_line_t *)calloc(1, sizeof(home_line_t));
+  record->line = line;
+  record->active = -1;
+  if (home.line_count == home.line_cap) {
+    home.line_cap = home.line_cap ? home.line_cap * 2 : 1024;
+    home.lines = (home_line_t **)realloc(home.lines, sizeof(home_line_t *) * home.line_cap);
+  }
+  home.lines[home.line_count++] = record;
+  if ((uint32_t)home.line_count * 2 > home.table_cap) {
+    free(home.table);
+    home.table_cap = home.table_cap ? home.table_cap * 2 : 4096;
+    home.table = (int *)malloc(sizeof(int) * home.table_cap);
+    for (uint32_t i = 0; i < home.table_cap; i++) home.table[i] = -1;
+    for (int i = 0; i < home.line_count; i++) table_insert(i);
+  } else {
+    table_insert(home.line_count - 1);
+  }
+  return record;
+}
+
+/* ENTRY HELPERS */
+static uint32_t holders_of(const entry_t *e) { return e->fstate == LHN_FS_INVALID ? 0 : e->presence; }
+
+static int owned_by_other(const entry_t *e, int agent) {
+  return (e->fstate == LHN_FS_UNIQUE || e->fstate == LHN_FS_OWNED) && e->owner != agent;
+}
+
+static int entries_equal(const entry_t *a, const entry_t *b) {
+  if (a->fstate != b->fstate || a->evicting != b->evicting) return 0;
+  if (a->fstate == LHN_FS_INVALID) return 1;
+  if (a->presence != b->presence) return 0;
+  return a->fstate == LHN_FS_SHARED || a->owner == b->owner;
+}
+
+/* Entry from a presence vector and an owner, keeping the evicting flag. */
+static entry_t make_entry(uint32_t presence, int owner, int unique, int evicting) {
+  entry_t e = {LHN_FS_INVALID, 0, 0, evicting};
+  if (!presence) return e;
+  e.presence = presence;
+  if (unique) {
+    e.fstate = LHN_FS_UNIQUE;
+    e.owner = owner;
+  } else if (owner != NO_AGENT) {
+    e.fstate = LHN_FS_OWNED;
+    e.owner = owner;
+  } else {
+    e.fstate = LHN_FS_SHARED;
+  }
+  return e;
+}
+
+static void cover(int point) { home.cover[point]++; }
+
+/* DECISION TABLE */
+static void predict(trk_t *t) {
+  const entry_t *e = &t->start;
+  uint32_t q = 1u << t->agent;
+  uint32_t holders = holders_of(e);
+  uint32_t others = holders & ~q;
+  int owner_other = owned_by_other(e, t->agent);
+
+  t->targets = 0;
+  t->snoop_op = -1;
+  t->keep_dirty = 0;
+  t->read_rule = READ_NONE;
+  t->grant_shared = others != 0;
+
+  switch (t->op) {
+    case LHN_REQ_READ_SHARED:
+      t->response = EXPECT_DATA;
+      if (owner_other) {
+        t->targets = 1u << e->owner;
+        t->snoop_op = t->direct ? LHN_SNP_SHARED_FWD : LHN_SNP_SHARED;
+        t->keep_dirty = t->moesi;
+        t->read_rule = READ_IF_NO_DATA;
+        t->row = COV_RS_OWNER + t->moesi + 2 * t->direct;
+      } else {
+        t->read_rule = READ_ALWAYS;
+        t->row = others ? COV_RS_SHARED : COV_RS_MISS;
+      }
+      break;
+
+    case LHN_REQ_UPGRADE:
+      if ((holders & q) && (e->fstate == LHN_FS_SHARED || e->fstate == LHN_FS_OWNED)) {
+        t->response = EXPECT_COMP_M;
+        t->targets = others;
+        t->snoop_op = LHN_SNP_INVALIDATE;
+        t->row = COV_UP_SHARER;
+        break;
+      }
+      if (e->fstate == LHN_FS_UNIQUE && e->owner == t->agent) {
+        t->response = EXPECT_COMP_M;
+        t->row = COV_UP_UNIQUE;
+        break;
+      }
+      /* served as ReadUnique */
+      /* fall through */
+    case LHN_REQ_READ_UNIQUE:
+      t->response = EXPECT_DATA;
+      if (!others) {
+        t->read_rule = READ_ALWAYS;
+        t->row = COV_RU_MISS;
+      } else if (!owner_other) {
+        t->targets = others;
+        t->snoop_op = LHN_SNP_UNIQUE;
+        t->read_rule = READ_ALWAYS;
+        t->row = COV_RU_SHARED;
+      } else if (others == (1u << e->owner)) {
+        t->targets = others;
+        t->snoop_op = t->direct ? LHN_SNP_UNIQUE_FWD : LHN_SNP_UNIQUE;
+        t->read_rule = READ_IF_NO_DATA;
+        t->row = COV_RU_OWNER_ONLY + t->direct;
+      } else {
+        t->targets = others;
+        t->snoop_op = LHN_SNP_UNIQUE;
+        t->read_rule = READ_IF_NO_DATA;
+        t->row = COV_RU_OWNED_SHARERS;
+      }
+      if (t->op == LHN_REQ_UPGRADE) t->row = COV_UP_LOST;
+      break;
+
+    case LHN_REQ_WRITE_BACK:
+      if ((e->fstate == LHN_FS_UNIQUE || e->fstate == LHN_FS_OWNED) && e->owner == t->agent) {
+        t->response = EXPECT_GO_WRITE;
+        t->row = e->fstate == LHN_FS_UNIQUE ? COV_WB_UNIQUE : COV_WB_OWNED;
+      } else {
+        t->response = EXPECT_COMP_I;
+        t->row = (holders & q) ? COV_WB_STALE_PRESENT : COV_WB_STALE_ABSENT;
+      }
+      break;
+
+    case LHN_REQ_EVICT:
+      t->response = EXPECT_COMP_I;
+      if (!(holders & q))
+        t->row = COV_EV_STALE;
+      else if (e->fstate == LHN_FS_SHARED)
+        t->row = COV_EV_SHARED;
+      else if (e->fstate == LHN_FS_UNIQUE)
+        t->row = COV_EV_UNIQUE;
+      else
+        t->row = e->owner == t->agent ? COV_EV_OWNED_OWNER : COV_EV_OWNED_SHARER;
+      break;
+
+    default:
+      t->response = EXPECT_NONE;
+      fail(t, "%s is not modelled at the home", op_name[t->op & 7]);
+  }
+}
+
+/* Entry the first pass writes, from the table. */
+static entry_t table_entry(const trk_t *t) {
+  const entry_t *e = &t->start;
+  uint32_t q = 1u << t->agent;
+  uint32_t holders = holders_of(e);
+
+  switch (t->op) {
+    case LHN_REQ_READ_SHARED:
+      if (!(holders & ~q)) return make_entry(q, t->agent, 1, e->evicting);
+      if (owned_by_other(e, t->agent) && t->moesi) return make_entry(holders | q, e->owner, 0, e->evicting);
+      return make_entry(holders | q, NO_AGENT, 0, e->evicting);
+    case LHN_REQ_READ_UNIQUE:
+    case LHN_REQ_UPGRADE:
+      return make_entry(q, t->agent, 1, e->evicting);
+    case LHN_REQ_WRITE_BACK:
+      if (t->response == EXPECT_GO_WRITE) return make_entry(holders & ~q, NO_AGENT, 0, e->evicting);
+      if (!(holders & q)) return *e;
+      break;
+    case LHN_REQ_EVICT:
+      if (!(holders & q)) return *e;
+      break;
+    default:
+      return *e;
+  }
+
+  /* WriteBack or Evict of a present agent */
+  holders &= ~q;
+  if (e->fstate == LHN_FS_OWNED && e->owner != t->agent) return make_entry(holders, e->owner, 0, e->evicting);
+  return make_entry(holders, NO_AGENT, 0, e->evicting);
+}
+
+/* Entry after the answers, as the corrective pass rewrites it. */
+static entry_t final_entry(const trk_t *t) {
+  const entry_t *e = &t->start;
+  if (t->back_inval) {
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    return gone;
+  }
+  if (!t->targets) return table_entry(t);
+
+  uint32_t q = 1u << t->agent;
+  uint32_t presence = holders_of(e);
+  for (int a = 0; a < AGENTS; a++)
+    if ((t->answered >> a & 1) && t->answer_state[a] == LHN_ST_I) presence &= ~(1u << a);
+
+  int requester_unique = t->op != LHN_REQ_READ_SHARED || !t->grant_shared;
+  if (requester_unique) return make_entry(q, t->agent, 1, e->evicting);
+  return make_entry(presence | q, t->answer_owner, 0, e->evicting);
+}
+
+/* SNOOP CHECK */
+static void check_snoop(trk_t *t, const snoop_seen_t *s) {
+  uint32_t bit = 1u << s->tgt;
+  int fwd = s->op == LHN_SNP_SHARED_FWD || s->op == LHN_SNP_UNIQUE_FWD;
+
+  if (!(t->targets & bit)) {
+    char text[64];
+    entry_text(&t->start, text, sizeof(text));
+    fail(t, "%s to agent %d, which is not a target (entry %s, targets 0x%08x)", snoop_name[s->op & 7], s->tgt,
+         text, t->targets);
+    return;
+  }
+  if (s->op != t->snoop_op)
+    fail(t, "%s to agent %d, %s due", snoop_name[s->op & 7], s->tgt, snoop_name[t->snoop_op & 7]);
+  if (s->keep_dirty != t->keep_dirty)
+    fail(t, "%s to agent %d with KeepDirty %d, %d due", snoop_name[s->op & 7], s->tgt, s->keep_dirty,
+         t->keep_dirty);
+  if (fwd && (s->fwd_agent != t->agent || s->fwd_txn != t->txn))
+    fail(t, "%s names agent %d txn %d", snoop_name[s->op & 7], s->fwd_agent, s->fwd_txn);
+}
+
+/* MEMORY CHECKS */
+static int write_allowed(const trk_t *t) {
+  if (t->back_inval) return t->dirty_answers > 0;
+  switch (t->op) {
+    case LHN_REQ_READ_SHARED:
+      return t->dirty_answers > 0;
+    case LHN_REQ_WRITE_BACK:
+      return t->response == EXPECT_GO_WRITE && t->write_data && !t->cancelled;
+    default:
+      return 0;
+  }
+}
+
+static void check_write(trk_t *t) {
+  if (t->writes > 1) fail(t, "memory write %d, one at most is due", t->writes);
+  else if (t->writes && !write_allowed(t))
+    fail(t, "memory write that is not due (%d dirty answers%s)", t->dirty_answers,
+         t->op == LHN_REQ_WRITE_BACK && !t->back_inval ? ", no WriteData with data" : "");
+}
+
+static void check_read(trk_t *t) {
+  if (t->back_inval) {
+    if (t->reads) fail(t, "memory read by a back-invalidation");
+    return;
+  }
+  if (t->reads > 1) fail(t, "memory read %d, one at most is due", t->reads);
+  switch (t->read_rule) {
+    case READ_NONE:
+      if (t->reads) fail(t, "memory read that is not due");
+      break;
+    case READ_IF_NO_DATA:
+      if (t->reads && (t->data_answers || t->forwarded))
+        fail(t, "memory read although %s", t->forwarded ? "the owner forwarded" : "snoop data came");
+      else if (t->reads && (t->answered_at_read & t->targets) != t->targets)
+        fail(t, "memory read issued before the answers of agents 0x%08x",
+             t->targets & ~t->answered_at_read);
+      break;
+    default:
+      break;
+  }
+}
+
+/* All predicted snoops sent and answered before the home completes. */
+static void check_answers_in(trk_t *t, const char *what) {
+  uint32_t missing = t->targets & ~t->snooped;
+  uint32_t waiting = t->snooped & ~t->answered;
+  if (missing) fail(t, "%s sent without the %s to agents 0x%08x", what, snoop_name[t->snoop_op & 7], missing);
+  else if (waiting) fail(t, "%s sent before the answers of agents 0x%08x", what, waiting);
+}
+
+/* RELEASE */
+static void queue_check(check_queue_t *queue, home_line_t *record, long long delay) {
+  if (queue->count == CHECK_QUEUE) {
+    home.filter_skips++;
+    return;
+  }
+  check_t *c = &queue->slot[(queue->head + queue->count++) % CHECK_QUEUE];
+  c->record = record;
+  c->generation = record->generation;
+  c->recheck = record->recheck;
+  c->due = home.cycle + delay;
+}
+
+static void schedule_filter_check(home_line_t *record) {
+  record->recheck = 0;
+  queue_check(&home.checks, record, FILTER_CHECK_DELAY);
+}
+
+static void release(trk_t *t, int forced, const char *when) {
+  home_line_t *record = get_line(t->line);
+  entry_t expected = final_entry(t);
+
+  if (forced) {
+    char what[160] = "";
+    int used = 0;
+    if ((t->targets & ~t->snooped) && (t->bound || t->back_inval))
+      used += snprintf(what + used, sizeof(what) - used, " snoops to 0x%08x", t->targets & ~t->snooped);
+    if (t->snooped & ~t->answered)
+      used += snprintf(what + used, sizeof(what) - used, " answers from 0x%08x", t->snooped & ~t->answered);
+    if (!t->bound && !t->back_inval) used += snprintf(what + used, sizeof(what) - used, " a response naming the request");
+    if (t->response == EXPECT_DATA && !t->forwarded && t->data_flits < 2)
+      used += snprintf(what + used, sizeof(what) - used, " CompData");
+    if ((t->response == EXPECT_COMP_M || t->response == EXPECT_COMP_I || t->response == EXPECT_GO_WRITE) &&
+        !t->response_seen)
+      used += snprintf(what + used, sizeof(what) - used, " the response");
+    if ((t->response == EXPECT_DATA || t->response == EXPECT_COMP_M) && !t->acked)
+      used += snprintf(what + used, sizeof(what) - used, " CompAck");
+    if (t->response == EXPECT_GO_WRITE && !t->write_data)
+      used += snprintf(what + used, sizeof(what) - used, " WriteData");
+    if (write_allowed(t) && !t->writes) used += snprintf(what + used, sizeof(what) - used, " a memory write");
+    else if (t->writes > t->write_acks) used += snprintf(what + used, sizeof(what) - used, " the B response");
+    if (t->read_rule == READ_ALWAYS && !t->reads)
+      used += snprintf(what + used, sizeof(what) - used, " a memory read");
+    fail(t, "not complete %s, still waiting for%s", when, what);
+  }
+  if (t->bound && t->read_rule == READ_IF_NO_DATA && !t->reads && !t->data_answers && !t->forwarded &&
+      t->response == EXPECT_DATA)
+    fail(t, "CompData without snoop data or a memory read");
+
+  record->first_pass = expected;
+  if (t->bound && !t->back_inval) {
+    entry_t planned = table_entry(t);
+    if (!entries_equal(&planned, &expected)) cover(COV_CORRECTIVE);
+    record->first_pass = planned;
+  }
+  record->entry = expected;
+  record->active = -1;
+  schedule_filter_check(record);
+  t->active = 0;
+}
+
+static void try_release(trk_t *t) {
+  if (!t->active) return;
+  if (!t->bound && !t->back_inval) return;
+  if ((t->snooped & t->targets) != t->targets || t->answered != t->snooped) return;
+  if (write_allowed(t) && t->write_acks < 1) return;
+  if (t->writes > t->write_acks) return;
+  if (!t->back_inval) {
+    switch (t->response) {
+      case EXPECT_DATA:
+        if (!(t->forwarded || t->data_flits >= 2) || !t->acked) return;
+        break;
+      case EXPECT_COMP_M:
+        if (!t->response_seen || !t->acked) return;
+        break;
+      case EXPECT_GO_WRITE:
+        if (!t->write_data) return;
+        break;
+      case EXPECT_COMP_I:
+        if (!t->response_seen) return;
+        break;
+      default:
+        return;
+    }
+  }
+  release(t, 0, NULL);
+}
+
+/* A view that differed while the line looked idle must be the row the next transaction's first pass wrote. */
+static void check_ahead(trk_t *t) {
+  if (!t->ahead) return;
+  entry_t planned = t->back_inval ? final_entry(t) : table_entry(t);
+  entry_t seen = t->ahead_view;
+  entry_t prior = t->ahead_prior;
+  planned.evicting = 0;
+  seen.evicting = 0;
+  prior.evicting = 0;
+  home.views_ahead++;
+  if (!entries_equal(&seen, &planned) && !entries_equal(&seen, &prior)) {
+    char expected[64];
+    char text[64];
+    char before[64];
+    entry_text(&seen, text, sizeof(text));
+    entry_text(&planned, expected, sizeof(expected));
+    entry_text(&t->start, before, sizeof(before));
+    fail(t, "filter entry was %s before the first message, %s left by the last transaction, %s by this one's "
+         "first pass", text, before, expected);
+  }
+  t->ahead = 0;
+}
+
+static void take_view(trk_t *t, home_line_t *record) {
+  t->ahead = record->recheck;
+  t->ahead_view = record->view;
+  t->ahead_prior = record->first_pass;
+  record->recheck = 0;
+}
+
+/* TRANSACTION START */
+static trk_t *tracker(int htrk) {
+  if (htrk < 0 || htrk >= TRACKERS) {
+    fail(NULL, "tracker number %d", htrk);
+    return NULL;
+  }
+  return &home.trk[htrk];
+}
+
+/* The transaction of tracker h on a line, started by its first home message. */
+static trk_t *touch(int htrk, uint64_t line, const char *what) {
+  trk_t *t = tracker(htrk);
+  if (!t) return NULL;
+  line &= (1ULL << 42) - 1;
+  if (t->active && t->line == line) return t;
+  if (t->active) {
+    fail(t, "tracker sends %s for line 0x%011llx before it released", what, (unsigned long long)line);
+    release(t, 1, "when its tracker was reused");
+  }
+
+  home_line_t *record = get_line(line);
+  if (record->active >= 0) {
+    trk_t *old = &home.trk[record->active];
+    char text[128];
+    describe(old, text, sizeof(text));
+    fail(NULL, "tracker %d sends %s for line 0x%011llx while tracker %d (%s) is active there", htrk, what,
+         (unsigned long long)line, record->active, text);
+    release(old, 1, "when the next transaction started");
+  }
+
+  memset(t, 0, sizeof(*t));
+  t->active = 1;
+  t->line = line;
+  t->agent = NO_AGENT;
+  t->answer_owner = NO_AGENT;
+  t->moesi = home.moesi;
+  t->direct = home.direct;
+  t->start_cycle = home.cycle;
+  t->start = record->entry;
+  t->back_inval = htrk >= BACK_INVAL_FIRST;
+  record->active = htrk;
+  record->generation++;
+  take_view(t, record);
+  if (record->entry.fstate == LHN_FS_INVALID && record->entry.evicting) record->evicting_open = 1;
+
+  if (t->back_inval) {
+    t->targets = holders_of(&t->start);
+    t->snoop_op = LHN_SNP_UNIQUE;
+    t->response = EXPECT_NONE;
+    cover(COV_BACK_INVAL_SNOOP);
+    if (!t->start.evicting) cover(COV_VICTIM_MARKED);
+    /* The snoop pass writes the reading transaction's entry into the way. */
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    record->entry = gone;
+    check_ahead(t);
+  }
+  return t;
+}
+
+static void bind(trk_t *t, int agent, int txn, const char *what) {
+  if (t->back_inval) {
+    fail(t, "%s to agent %d txn %d from a back-invalidation tracker", what, agent, txn);
+    return;
+  }
+  if (t->bound) {
+    if (t->agent != agent || t->txn != txn)
+      fail(t, "%s to agent %d txn %d, another request", what, agent, txn);
+    return;
+  }
+  request_t *r = &home.req[agent][txn];
+  if (!r->open) {
+    fail(t, "%s to agent %d txn %d, which has no request", what, agent, txn);
+    return;
+  }
+  if (r->line != t->line) {
+    fail(t, "%s to agent %d txn %d, whose request is for line 0x%011llx", what, agent, txn,
+         (unsigned long long)r->line);
+    return;
+  }
+  t->bound = 1;
+  t->agent = agent;
+  t->txn = txn;
+  t->op = r->op;
+  r->open = 0;
+  predict(t);
+  cover(t->row);
+  check_ahead(t);
+  for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
+  check_read(t);
+  check_write(t);
+}
+
+/* A request ends at a home message that no snoop or memory job of its own precedes. */
+static trk_t *start_request(int htrk, int agent, int txn, const char *what) {
+  if (agent < 0 || agent >= AGENTS || txn < 0 || txn >= TXNS) {
+    fail(NULL, "%s to agent %d txn %d", what, agent, txn);
+    return NULL;
+  }
+  trk_t *t = tracker(htrk);
+  if (t && t->active && t->bound && t->agent == agent && t->txn == txn) return t;
+  request_t *r = &home.req[agent][txn];
+  if (!r->open) {
+    fail(NULL, "%s to agent %d txn %d, which has no request waiting", what, agent, txn);
+    return NULL;
+  }
+  t = touch(htrk, r->line, what);
+  if (t) bind(t, agent, txn, what);
+  return t;
+}
+
+/* SETUP */
+void lhn_home_configure(int num_agents, int filter_sets) {
+  home.num_agents = num_agents;
+  home.filter_sets = filter_sets;
+}
+
+void lhn_home_reset(void) {
+  for (int i = 0; i < home.line_count; i++) free(home.lines[i]);
+  free(home.lines);
+  free(home.table);
+  home.lines = NULL;
+  home.table = NULL;
+  home.line_count = 0;
+  home.line_cap = 0;
+  home.table_cap = 0;
+  memset(home.trk, 0, sizeof(home.trk));
+  memset(home.req, 0, sizeof(home.req));
+  home.moesi = 0;
+  home.direct = 0;
+}
+
+void lhn_home_cycle(long long cycle) { home.cycle = cycle; }
+
+void lhn_home_mode(int moesi, int direct_transfer) {
+  home.moesi = moesi != 0;
+  home.direct = direct_transfer != 0;
+}
+
+/* REQUESTS */
+void lhn_home_request(int agent, int txn, int op, long long line) {
+  if (agent < 0 || agent >= AGENTS || txn < 0 || txn >= TXNS) return;
+  request_t *r = &home.req[agent][txn];
+  r->open = 1;
+  r->op = op;
+  r->line = (uint64_t)line & ((1ULL << 42) - 1);
+}
+
+/* SNOOPS */
+void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn) {
+  trk_t *t = touch(htrk, (uint64_t)line, snoop_name[op & 7]);
+  if (!t) return;
+  snoop_seen_t s = {tgt, op, keep_dirty, fwd_agent, fwd_txn};
+  uint32_t bit = 1u << (tgt & 31);
+
+  if (t->snooped & bit) fail(t, "second snoop to agent %d", tgt);
+  t->snooped |= bit;
+
+  for (int x = 0; x < TXNS; x++) {
+    request_t *r = &home.req[tgt & 31][x];
+    if (!r->open || r->line != t->line) continue;
+    if (r->op == LHN_REQ_WRITE_BACK) cover(COV_CROSS_WRITEBACK);
+    if (r->op == LHN_REQ_EVICT) cover(COV_CROSS_EVICT);
+  }
+
+  if (op == LHN_SNP_SHARED_FWD || op == LHN_SNP_UNIQUE_FWD) {
+    if (fwd_agent >= 0 && fwd_agent < AGENTS && fwd_txn >= 0 && fwd_txn < TXNS) bind(t, fwd_agent, fwd_txn, snoop_name[op & 7]);
+  }
+  if (t->bound || t->back_inval)
+    check_snoop(t, &s);
+  else if (t->early_count < AGENTS) {
+    t->early[t->early_count++] = s;
+  }
+}
+
+/* Answers: kind 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData (both flits in). */
+void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded) {
+  trk_t *t = tracker(htrk);
+  if (!t) return;
+  uint32_t bit = 1u << (src & 31);
+  if (!t->active || !(t->snooped & bit) || (t->answered & bit)) {
+    fail(t->active ? t : NULL, "answer from agent %d to tracker %d, which has no snoop waiting", src, htrk);
+    return;
+  }
+  t->answered |= bit;
+  t->answer_state[src & 31] = (uint8_t)state;
+  if (state == LHN_ST_O) t->answer_owner = src;
+  if (kind == LHN_ANSWER_DATA) {
+    t->data_answers++;
+    if (dirty) t->dirty_answers++;
+  }
+  if (kind == LHN_ANSWER_FWDED || (kind == LHN_ANSWER_DATA && fwded)) {
+    t->forwarded = 1;
+    cover(COV_FORWARDED);
+  }
+  if (t->back_inval && dirty) cover(COV_BACK_INVAL_DIRTY);
+  if (t->bound || t->back_inval) {
+    check_read(t);
+    try_release(t);
+  }
+}
+
+/* HOME RESPONSES */
+void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
+  switch (op) {
+    case LHN_RSP_COMP:
+    case LHN_RSP_GO_WRITE:
+      break;
+    default:
+      fail(NULL, "response opcode %d to agent %d txn %d is not modelled", op, tgt, txn);
+      return;
+  }
+  if (tgt < 0 || tgt >= AGENTS || txn < 0 || txn >= TXNS) return;
+  request_t *r = &home.req[tgt][txn];
+  trk_t *bound = tracker(htrk);
+  if (bound && bound->active && bound->bound && bound->agent == tgt && bound->txn == txn) r = NULL;
+  if (r && !r->open) {
+    fail(NULL, "%s to agent %d txn %d, which has no request waiting", op == LHN_RSP_COMP ? "Comp" : "GoWrite", tgt,
+         txn);
+    return;
+  }
+
+  /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */
+  trk_t instant;
+  trk_t *t;
+  if (r && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
+    home_line_t *record = get_line(r->line);
+    if (record->active >= 0) {
+      trk_t *old = &home.trk[record->active];
+      char text[128];
+      describe(old, text, sizeof(text));
+      fail(NULL, "Comp to agent %d txn %d %s line 0x%011llx while tracker %d (%s) is active there", tgt, txn,
+           op_name[r->op & 7], (unsigned long long)r->line, record->active, text);
+      release(old, 1, "when the next transaction started");
+    }
+    memset(&instant, 0, sizeof(instant));
+    t = &instant;
+    t->line = r->line;
+    t->start = record->entry;
+    record->generation++;
+    if (record->entry.fstate == LHN_FS_INVALID && record->entry.evicting) record->evicting_open = 1;
+    t->moesi = home.moesi;
+    t->direct = home.direct;
+    t->answer_owner = NO_AGENT;
+    t->bound = 1;
+    t->agent = tgt;
+    t->txn = txn;
+    t->op = r->op;
+    t->active = 1;
+    take_view(t, record);
+    predict(t);
+    cover(t->row);
+    check_ahead(t);
+  } else {
+    t = start_request(htrk, tgt, txn, op == LHN_RSP_COMP ? "Comp" : "GoWrite");
+    if (!t || !t->bound) return;
+  }
+
+  if (op == LHN_RSP_GO_WRITE) {
+    if (t->response != EXPECT_GO_WRITE)
+      fail(t, "GoWrite, %s due", t->response == EXPECT_COMP_I ? "Comp(I) as a stale WriteBack" : "another response");
+  } else if (t->response == EXPECT_COMP_M) {
+    if (state != LHN_ST_M) fail(t, "Comp(%s), Comp(M) due", state_name[state & 7]);
+    check_answers_in(t, "Comp(M)");
+  } else if (t->response == EXPECT_COMP_I) {
+    if (state != LHN_ST_I) fail(t, "Comp(%s), Comp(I) due", state_name[state & 7]);
+  } else {
+    fail(t, "Comp(%s), %s due", state_name[state & 7],
+         t->response == EXPECT_DATA ? "CompData" : t->response == EXPECT_GO_WRITE ? "GoWrite" : "nothing");
+  }
+  if (t->response_seen) fail(t, "second response");
+  t->response_seen = 1;
+  t->granted = state;
+
+  if (t == &instant) {
+    home_line_t *record = get_line(t->line);
+    record->entry = table_entry(t);
+    record->first_pass = record->entry;
+    schedule_filter_check(record);
+    r->open = 0;
+  } else {
+    try_release(t);
+  }
+}
+
+/* CompData flits from the home. */
+void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
+  trk_t *t = start_request(htrk, tgt, txn, "CompData");
+  if (!t || !t->bound) return;
+
+  if (idx == 0) {
+    if (t->response != EXPECT_DATA) {
+      fail(t, "CompData(%s), %s due", state_name[state & 7],
+           t->response == EXPECT_COMP_M ? "Comp(M)" : t->response == EXPECT_GO_WRITE ? "GoWrite" : "Comp(I)");
+    } else {
+      int due;
+      if (t->op == LHN_REQ_READ_SHARED)
+        due = t->grant_shared ? LHN_ST_S : LHN_ST_E;
+      else
+        due = t->dirty_answers ? LHN_ST_M : LHN_ST_E;
+      if (state != due) fail(t, "CompData(%s), CompData(%s) due", state_name[state & 7], state_name[due]);
+      if (t->forwarded) fail(t, "CompData from the home after the owner forwarded");
+      check_answers_in(t, "CompData");
+      if (t->read_rule == READ_ALWAYS && !t->reads) fail(t, "CompData before its memory read");
+    }
+    if (t->response_seen) fail(t, "second CompData");
+    t->response_seen = 1;
+    t->granted = state;
+  }
+  t->data_flits++;
+  try_release(t);
+}
+
+/* AGENT MESSAGES TO THE HOME */
+void lhn_home_comp_ack(int src, int htrk) {
+  trk_t *t = tracker(htrk);
+  if (!t) return;
+  if (!t->active || !t->bound || t->agent != src) {
+    fail(t->active ? t : NULL, "CompAck from agent %d to tracker %d, which waits for none from it", src, htrk);
+    return;
+  }
+  if (t->response != EXPECT_DATA && t->response != EXPECT_COMP_M) fail(t, "CompAck after a response that takes none");
+  if (t->acked) fail(t, "second CompAck");
+  t->acked = 1;
+  try_release(t);
+}
+
+void lhn_home_write_data(int src, int htrk, int cancel) {
+  trk_t *t = tracker(htrk);
+  if (!t) return;
+  if (!t->active || !t->bound || t->agent != src || t->response != EXPECT_GO_WRITE || !t->response_seen) {
+    fail(t->active ? t : NULL, "WriteData from agent %d to tracker %d, which sent it no GoWrite", src, htrk);
+    return;
+  }
+  t->write_data = 1;
+  t->cancelled = cancel != 0;
+  if (t->cancelled) cover(COV_WRITE_CANCEL);
+  check_write(t);
+  try_release(t);
+}
+
+/* MEMORY PORT */
+void lhn_home_mem_read(int id, long long line) {
+  trk_t *t = touch(id, (uint64_t)line, "a memory read");
+  if (!t) return;
+  if (!t->reads) t->answered_at_read = t->answered;
+  t->reads++;
+  if (t->bound || t->back_inval) check_read(t);
+}
+
+void lhn_home_mem_write(int id, long long line) {
+  trk_t *t = tracker(id);
+  if (!t) return;
+  line = (long long)((uint64_t)line & ((1ULL << 42) - 1));
+  if (!t->active || t->line != (uint64_t)line) {
+    fail(NULL, "memory write by tracker %d for line 0x%011llx, which has no transaction there", id,
+         (unsigned long long)line);
+    return;
+  }
+  t->writes++;
+  if (t->bound || t->back_inval) check_write(t);
+}
+
+void lhn_home_mem_b(int id) {
+  trk_t *t = tracker(id);
+  if (!t || !t->active) return;
+  t->write_acks++;
+  try_release(t);
+}
+
+/* FILTER VIEW */
+static int pop_due(check_queue_t *queue, int all, home_line_t **record) {
+  while (queue->count) {
+    check_t *c = &queue->slot[queue->head];
+    if (!all && c->due > home.cycle) return 0;
+    queue->head = (queue->head + 1) % CHECK_QUEUE;
+    queue->count--;
+    if (c->generation != c->record->generation || c->record->active >= 0) {
+      home.filter_skips++;
+      continue;
+    }
+    *record = c->record;
+    return 1;
+  }
+  return 0;
+}
+
+/* Next idle line whose view is due, or 0. With all set, every queued line is due. */
+int lhn_home_check_due(long long *line, int all) {
+  home_line_t *record;
+  home.draining = all;
+  if (pop_due(&home.rechecks, all, &record) || pop_due(&home.checks, all, &record)) {
+    *line = (long long)record->line;
+    return 1;
+  }
+  return 0;
+}
+
+/* Compare the view of one idle line with the model's entry. found is 0 when no way holds the line. */
+void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence) {
+  home_line_t *record = get_line((uint64_t)line);
+  entry_t seen = {LHN_FS_INVALID, 0, 0, 0};
+  if (record->active >= 0) {
+    home.filter_skips++;
+    return;
+  }
+  if (found) {
+    seen.fstate = fstate;
+    seen.owner = owner;
+    seen.presence = (uint32_t)presence;
+    seen.evicting = evicting;
+  }
+  home.filter_checks++;
+
+  /* The victim choice is left to the policy, so a flag set by another line's read is learned here. A
+   * transaction that started on a tombstone may have found the way handed over or not. */
+  if (record->evicting_open) {
+    record->entry.evicting = seen.evicting;
+    record->evicting_open = 0;
+  }
+  if (seen.evicting && !record->entry.evicting) {
+    record->entry.evicting = 1;
+    cover(COV_VICTIM_MARKED);
+  }
+  if (seen.evicting && seen.fstate == LHN_FS_INVALID) cover(COV_TOMBSTONE);
+
+  /* A tombstone's way may already have been handed over. */
+  if (!found && record->entry.fstate == LHN_FS_INVALID && record->entry.evicting) {
+    record->entry.evicting = 0;
+    return;
+  }
+  if (entries_equal(&seen, &record->entry)) {
+    record->recheck = 0;
+    return;
+  }
+
+  /* A new pass writes the row before its first message leaves, which can take long under link-credit and
+   * read backpressure, and a corrective pass may land after the last message the ports show. A differing
+   * view is read again until it matches, the line becomes active, or the test ends. */
+  if (!home.draining) {
+    record->recheck = 1;
+    record->view = seen;
+    queue_check(&home.rechecks, record, FILTER_RECHECK_DELAY);
+    return;
+  }
+  char expected[64];
+  char text[64];
+  entry_text(&record->entry, expected, sizeof(expected));
+  entry_text(&seen, text, sizeof(text));
+  fail(NULL, "filter entry of idle line 0x%011llx is %s, %s due%s", (unsigned long long)line, text, expected,
+       entries_equal(&seen, &record->first_pass) ? " (the corrective pass never came)" : "");
+  record->recheck = 0;
+  record->entry = seen;
+}
+
+/* RESULTS */
+int lhn_home_final_check(void) {
+  int start = home.errors;
+  for (int h = 0; h < TRACKERS; h++) {
+    trk_t *t = &home.trk[h];
+    if (t->active) release(t, 1, "at the end of the test");
+  }
+  for (int a = 0; a < AGENTS; a++)
+    for (int x = 0; x < TXNS; x++)
+      if (home.req[a][x].open)
+        fail(NULL, "agent %d txn %d %s line 0x%011llx never served", a, x, op_name[home.req[a][x].op & 7],
+             (unsigned long long)home.req[a][x].line);
+  printf("LHN-HOME final check: %lld filter entries compared, %lld checks skipped on active lines, %lld differing "
+         "views matched the next transaction's first pass, %d errors\n",
+         home.filter_checks, home.filter_skips, home.views_ahead, home.errors - start);
+  fflush(stdout);
+  return home.errors - start;
+}
+
+void lhn_home_cover_report(void) {
+  int hit = 0;
+  for (int i = 0; i < COV_COUNT; i++) hit += home.cover[i] != 0;
+  printf("LHN-HOME cover: %d of %d points hit\n", hit, COV_COUNT);
+  for (int i = 0; i < COV_COUNT; i++)
+    printf("LHN-HOME cover %-44s %s %lld\n", cover_name[i], home.cover[i] ? "hit " : "miss", home.cover[i]);
+  fflush(stdout);
+}
+
+int lhn_home_errors(void) { return home.errors; }
