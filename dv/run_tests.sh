@@ -90,5 +90,21 @@ while read -r name args; do
   grep -E '^(snoop latency|read bandwidth|fairness):' "$log" | sed 's/^/      /'
 done < "$LIST"
 
+# COVER POINTS OF THE RANDOM TESTS
+random_logs=$(grep -v '^\s*#' "$LIST" | awk '$1 ~ /^random_/ { print $1 }' | sed "s#.*#$BUILD/logs/&.log#")
+if [ -n "$random_logs" ]; then
+  echo "home model cover points over the random tests (hits):"
+  # shellcheck disable=SC2086
+  cat $random_logs 2>/dev/null | awk '/^LHN-HOME cover [^:]/ {
+      name = substr($0, 16, 44); sub(/ +$/, "", name)
+      if (!(name in hits)) order[n++] = name
+      hits[name] += $NF
+    }
+    END {
+      if (n == 0) print "      none printed"
+      for (i = 0; i < n; i++) printf "      %-44s %s\n", order[i], hits[order[i]] ? hits[order[i]] : "not hit"
+    }'
+fi
+
 echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]

@@ -4,6 +4,9 @@ module lhn_inclusion_chk
 #(
     parameter int unsigned FILTER_SETS = 4096,
     parameter int unsigned NUM_AGENTS  = 32
+) (
+    input logic clk,
+    input logic rst_n
 );
 
   // ROW LAYOUT
@@ -110,6 +113,45 @@ module lhn_inclusion_chk
     endcase
   endfunction
 
+  // ONE LINE
+  function automatic void lookup(logic [LINE_W-1:0] line, output bit found,
+                                 output lhn_fword_t word);
+    logic [SET_W_MAX-1:0] set;
+    logic [ROW_W-1:0] row_word;
+    set = set_index(line, SET_W);
+    row_word = peek(int'(set_bank(set)), int'(set >> BANK_W));
+    found = 1'b0;
+    word = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      lhn_fword_t way_word;
+      entry = row_word[way*ENTRY_W+:ENTRY_W];
+      way_word = entry[TAG_CW+:FWORD_W];
+      if (way_word.fstate == FS_INVALID && !way_word.evicting) continue;
+      if (LINE_W'(entry[TAG_W-1:0]) != (line >> SET_W)) continue;
+      found = 1'b1;
+      word  = way_word;
+    end
+  endfunction
+
+  // HOME MODEL ENTRIES
+  // Lines the home model has seen released are compared with their entry once idle.
+  function automatic void compare_due(bit all);
+    longint line;
+    while (lhn_home_check_due(
+        line, int'(all)
+    ) != 0) begin
+      bit found;
+      lhn_fword_t word;
+      if (unknown_sets.exists(int'(set_index(LINE_W'(line), SET_W)))) continue;
+      lookup(LINE_W'(line), found, word);
+      lhn_home_filter(line, int'(found), int'(word.evicting), int'(word.fstate), int'(word.owner),
+                      longint'(word.presence));
+    end
+  endfunction
+
+  always @(posedge clk) if (rst_n) compare_due(1'b0);
+
   // A test that corrupts a row marks its set, whose lines then count as held by every agent.
   function automatic void mark_unknown_set(int set);
     unknown_sets[set] = 1'b1;
@@ -125,6 +167,7 @@ module lhn_inclusion_chk
     int start_errors;
     start_errors = miss_count;
     entry_count  = 0;
+    compare_due(1'b1);
 
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int row = 0; row < ROWS; row++) begin

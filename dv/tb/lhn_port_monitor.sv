@@ -140,6 +140,7 @@ module lhn_port_monitor
   localparam int unsigned W_W = FLIT_DATA_W + FLIT_BYTES + 1 + WORDS_PER_FLIT;
   localparam int unsigned SB_W = S_AXI_ID_W + 2;
   localparam int unsigned SR_W = S_AXI_ID_W + FLIT_DATA_W + 3;
+  localparam logic [11:0] REG_MODE = 12'h004;
 
   // REQUEST RECORDS
   typedef struct packed {
@@ -291,6 +292,7 @@ module lhn_port_monitor
     since_reset = 0;
     initial_returns = 0;
     dma_write_seen = 1'b0;
+    lhn_home_reset();
   endfunction
 
   initial begin
@@ -465,6 +467,7 @@ module lhn_port_monitor
         open_count[a]++;
       end
       requests[a][t] = r;
+      lhn_home_request(a, t, int'(r.op), longint'(line));
     end
   endfunction
 
@@ -543,6 +546,9 @@ module lhn_port_monitor
         end
       end
     end
+
+    lhn_home_snoop(h, x, int'(snp_flit.opcode), longint'(line), int'(snp_flit.keep_dirty),
+                   int'(snp_flit.fwd_agent), int'(snp_flit.fwd_txn));
 
     snoops[x][h] = '{
         valid: 1'b1,
@@ -654,6 +660,8 @@ module lhn_port_monitor
            ));
       return;
     end
+    lhn_home_response(q, t, int'(rsp_out_flit.htrk), int'(rsp_out_flit.opcode),
+                      int'(rsp_out_flit.state));
 
     case (rsp_out_flit.opcode)
       RSP_RETRY: begin
@@ -758,6 +766,7 @@ module lhn_port_monitor
       fail($sformatf("CompData answers %s", req_name(q, t)));
       return;
     end
+    lhn_home_data(q, t, int'(dat_out_flit.htrk), int'(dat_out_flit.state), int'(dat_out_flit.idx));
 
     if (dat_out_flit.idx == 1'b0) begin
       if (r.data_half) fail($sformatf("two first CompData flits to %s", req_name(q, t)));
@@ -827,9 +836,14 @@ module lhn_port_monitor
       RSPI_SNP_RESP, RSPI_SNP_RESP_FWDED: begin
         if (!snoops[x][h].valid)
           bad_input($sformatf("agent %0d answers tracker %0d, which sent no snoop", x, h));
-        else
+        else begin
+          lhn_home_answer(
+              x, h,
+              rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED ? HOME_ANSWER_FWDED : HOME_ANSWER_RESP,
+              int'(rsp_in_flit.state), int'(rsp_in_flit.fwd_dirty), 0);
           snoop_answer(x, h, rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED, rsp_in_flit.state,
                        rsp_in_flit.opcode.name());
+        end
       end
       RSPI_COMP_ACK: begin
         int t;
@@ -840,6 +854,7 @@ module lhn_port_monitor
         end
         t = int'(ack_txn[x][h]);
         ack_valid[x][h] = 1'b0;
+        lhn_home_comp_ack(x, h);
         if (!requests[x][t].open) return;
         if (requests[x][t].home_finals == 0 && !requests[x][t].fwd_done) begin
           if (requests[x][t].fwd_possible) forwarded(x, t);
@@ -873,7 +888,11 @@ module lhn_port_monitor
         if (dat_in_flit.idx == 1'b0) snoops[x][h].data_half = 1'b1;
         else if (!snoops[x][h].data_half)
           bad_input($sformatf("SnpRespData second flit first, agent %0d", x));
-        else snoop_answer(x, h, dat_in_flit.fwded, dat_in_flit.state, "SnpRespData");
+        else begin
+          lhn_home_answer(x, h, HOME_ANSWER_DATA, int'(dat_in_flit.state), int'(dat_in_flit.dirty),
+                          int'(dat_in_flit.fwded));
+          snoop_answer(x, h, dat_in_flit.fwded, dat_in_flit.state, "SnpRespData");
+        end
       end
       DAT_WRITE_DATA: begin
         int t;
@@ -890,7 +909,8 @@ module lhn_port_monitor
         if (!requests[x][t].write_half && requests[x][t].op != REQ_ATOMIC)
           bad_input($sformatf("WriteData second flit first for %s", req_name(x, t)));
         write_valid[x][h] = 1'b0;
-        requests[x][t].go_write = 1'b0;
+        if (requests[x][t].op != REQ_ATOMIC) lhn_home_write_data(x, h, int'(dat_in_flit.cancel));
+        requests[x][t].go_write   = 1'b0;
         requests[x][t].write_half = 1'b0;
         if (requests[x][t].op == REQ_WRITE_BACK) begin
           set_port_state(x, requests[x][t].line, ST_I);
@@ -973,6 +993,7 @@ module lhn_port_monitor
       if (!write_busy[m_axi_bid])
         bad_input($sformatf("B with ID %0d, no write outstanding (memory model)", m_axi_bid));
       else begin
+        lhn_home_mem_b(int'(m_axi_bid));
         write_busy[m_axi_bid] = 1'b0;
         writes_out--;
       end
@@ -1086,8 +1107,25 @@ module lhn_port_monitor
   // Home messages are taken before the agent answers of the same cycle, because an output
   // cannot depend on an input of its own cycle. A credit return is taken before a REQ flit,
   // which may use it in the same cycle.
+  // MEMORY JOBS FOR THE HOME MODEL
+  // AR and AW are outputs, so they go to the model ahead of the agent answers of their cycle.
+  function automatic void watch_memory_jobs();
+    if (m_axi_arvalid && m_axi_arready)
+      lhn_home_mem_read(int'(m_axi_arid), longint'(addr_to_line(m_axi_araddr)));
+    if (m_axi_awvalid && m_axi_awready)
+      lhn_home_mem_write(int'(m_axi_awid), longint'(addr_to_line(m_axi_awaddr)));
+  endfunction
+
+  // MODE WRITES
+  // A mode change applies to transactions that reach P5 after the write.
+  function automatic void watch_mode();
+    if (psel && penable && pready && pwrite && paddr == REG_MODE && !pslverr)
+      lhn_home_mode(int'(pwdata[0]), int'(pwdata[1]));
+  endfunction
+
   function automatic void sample ();
     cycle_count++;
+    lhn_home_cycle(cycle_count);
     // Outputs sampled at the first edge with rst_n low still belong to the cycle before reset.
     if (!rst_n) begin
       if (in_reset) watch_reset();
@@ -1106,10 +1144,12 @@ module lhn_port_monitor
       if (snp_valid) watch_snoop();
       if (rsp_out_valid) watch_response();
       if (dat_out_valid) watch_data_out();
+      watch_memory_jobs();
       if (rsp_in_valid) watch_response_in();
       if (dat_in_valid) watch_data_in();
       watch_axi();
       watch_axi_slave();
+      watch_mode();
     end
   endfunction
 
@@ -1143,6 +1183,8 @@ module lhn_port_monitor
     if (writes_out != 0) fail($sformatf("%0d memory writes outstanding", writes_out));
     if (w_bursts != aw_count || w_beat)
       fail($sformatf("%0d AW but %0d W bursts", aw_count, w_bursts));
+    void'(lhn_home_final_check());
+    lhn_home_cover_report();
     $display(
         "LHN-MON final check: %0d errors at the ports (%0d new at quiescence), %0d broken inputs, %0d dropped requests",
         error_count, error_count - start_errors, input_errors, dropped_requests);

@@ -82,6 +82,88 @@ package lhn_ref_pkg;
     output bit [511:0] value
   );
 
+  // HOME MODEL, FED BY THE PORT MONITOR
+  import "DPI-C" function void lhn_home_reset();
+  import "DPI-C" function void lhn_home_cycle(longint cycle);
+  import "DPI-C" function void lhn_home_mode(
+    int moesi,
+    int direct_transfer
+  );
+  import "DPI-C" function void lhn_home_request(
+    int agent,
+    int txn,
+    int op,
+    longint line
+  );
+  import "DPI-C" function void lhn_home_snoop(
+    int htrk,
+    int tgt,
+    int op,
+    longint line,
+    int keep_dirty,
+    int fwd_agent,
+    int fwd_txn
+  );
+  import "DPI-C" function void lhn_home_answer(
+    int src,
+    int htrk,
+    int kind,
+    int state,
+    int dirty,
+    int fwded
+  );
+  import "DPI-C" function void lhn_home_response(
+    int tgt,
+    int txn,
+    int htrk,
+    int op,
+    int state
+  );
+  import "DPI-C" function void lhn_home_data(
+    int tgt,
+    int txn,
+    int htrk,
+    int state,
+    int idx
+  );
+  import "DPI-C" function void lhn_home_comp_ack(
+    int src,
+    int htrk
+  );
+  import "DPI-C" function void lhn_home_write_data(
+    int src,
+    int htrk,
+    int cancel
+  );
+  import "DPI-C" function void lhn_home_mem_read(
+    int id,
+    longint line
+  );
+  import "DPI-C" function void lhn_home_mem_write(
+    int id,
+    longint line
+  );
+  import "DPI-C" function void lhn_home_mem_b(int id);
+  import "DPI-C" function int lhn_home_check_due(
+    output longint line,
+    input int all
+  );
+  import "DPI-C" function void lhn_home_filter(
+    longint line,
+    int found,
+    int evicting,
+    int fstate,
+    int owner,
+    longint presence
+  );
+  import "DPI-C" function int lhn_home_final_check();
+  import "DPI-C" function void lhn_home_cover_report();
+
+  // Answer kinds of lhn_home_answer
+  localparam int HOME_ANSWER_RESP = 0;
+  localparam int HOME_ANSWER_FWDED = 1;
+  localparam int HOME_ANSWER_DATA = 2;
+
   class lhn_ref;
     static longint now;
 

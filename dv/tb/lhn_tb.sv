@@ -382,7 +382,12 @@ module lhn_tb;
       .irq          (irq)
   );
 
-  lhn_inclusion_chk #(.FILTER_SETS(FILTER_SETS)) u_incl ();
+  lhn_inclusion_chk #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_incl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // TEST STATE
   string test_name;
