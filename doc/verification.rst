@@ -13,11 +13,71 @@ The top-level testbench (``dv/tb``) contains:
 * a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
 * the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change;
+* a transaction-level home model in the same C library (``lhn_home.c``), fed by the port monitor, which predicts every transaction from the decision tables and compares it with the slice (see `Home model`_);
 * a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck and the AXI rules, and records snoop latency and ownership transfers;
 * an inclusion checker that reads the filter through its verification view at quiescence and checks inclusion and precision;
 * a cycle watchdog.
 
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
+
+Home model
+==========
+
+The home model keeps one filter entry per line (state, owner, presence, evicting) as the interface specification defines it, and serializes the transactions of a line in the order in which the slice starts them. A transaction starts at its first home message: a snoop, a memory read, or a response for requests that need neither. Its tracker number ties the later messages to it. A plain snoop does not name the requester, so the prediction is made when the first message that names it arrives (a Fwd snoop, CompData, Comp or GoWrite), and the messages seen before then are checked at that point. Trackers 124 to 127 are taken as back-invalidations.
+
+From the entry at the start, the modes and the request, the model predicts:
+
+* the snoop targets, the opcode, KeepDirty and the Fwd fields;
+* the home response (CompData, Comp(M), GoWrite or Comp(I)) and the granted state, with the grant of a ReadUnique taken from the dirty answers as they arrive;
+* whether a memory read is due, and for the rows that read after an answer without data, that the read follows the answers;
+* whether a memory write is due (dirty data that no agent keeps, or WriteData that is not cancelled);
+* the entry after the answers, as the corrective pass writes it.
+
+The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB.
+
+When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
+
+The model does not yet cover unknown presence after filter errors, Retry and CreditGrant, atomics or DMA, and a message of those features is reported as not modelled. It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack and a wrong final entry.
+
+Cover points
+------------
+
+Every top-level test prints the points it hit at its end (``LHN-HOME cover``), with a count for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Point
+     - Hit when
+   * - ReadShared miss, Shared
+     - the row is decided
+   * - ReadShared owner, in each of the four modes
+     - a ReadShared finds Unique or Owned, per MESI or MOESI and direct transfer off or on
+   * - ReadUnique miss, Shared, Owned with sharers
+     - the row is decided
+   * - ReadUnique only owner, without and with DCT
+     - the owner is the only other holder
+   * - Upgrade from a sharer, from Unique, after invalidation
+     - the row is decided
+   * - WriteBack from Unique, from Owned, stale present, stale absent
+     - the row is decided
+   * - Evict from Shared, Unique, a sharer under Owned, the Owned owner, stale
+     - the row is decided
+   * - crossing: snoop answered from a WriteBack, snoop found an Evict
+     - a snoop reaches an agent whose WriteBack or Evict of the line waits
+   * - corrective pass
+     - the entry after the answers differs from the one the table writes first
+   * - owner forwarded CompData
+     - an answer says the owner forwarded
+   * - WriteData cancelled
+     - WriteData arrives with cancel set
+   * - back-invalidation with snoops, with dirty data
+     - a reserved tracker snoops, and an answer hands dirty data
+   * - victim marked evicting, tombstone
+     - an evicting flag is learned, or a transaction leaves an evicting entry without holders
+
+Retry, CreditGrant and error points are added with those features.
 
 Tests
 =====
@@ -42,6 +102,8 @@ Tests
      - buffer banks, read-after-event ordering, SECDED injection, memory port outstanding limits and R-channel fill
    * - unit_set_index
      - set index against the assumed slice hash (GF(2) rank and sweep), tag rebuild
+   * - unit_model
+     - the C model's self-test, legal and illegal sequences for the store order and the home model
    * - miss, rs_*, ru_*, upgrade*, writeback*, evict*
      - every decision-table row for ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct transfer on and off
    * - dr1_owned_readunique

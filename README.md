@@ -77,7 +77,7 @@ make lint test elab
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness, dr7_fairness_classes) |
 | Clock | 333 MHz on ASAP7 | not measured, make synth not rerun since the hazard unit was pipelined | make synth |
 
-Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst. The planted-fault table (dv/mutants/table.tsv) holds 21 deliberate test bugs for the hazard, ingress, filter, snoop, data buffer, memory port and register units; 20 were killed by their unit tests in three partial runs of dv/mutants/run.sh, one survives (see below). A complete make mutants run has not been timed.
+Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst. The planted-fault table (dv/mutants/table.tsv) holds 23 deliberate test bugs for the hazard, ingress, filter, snoop, data buffer, memory port, register and tracker units; 20 of the first 21 were killed by their unit tests in three partial runs of dv/mutants/run.sh, one survives (see below). The two tracker rows (M22, M23) were applied by hand to scratch copies and failed their top-level tests with an error of the home model that names the transaction; they have not been run through run.sh. A complete make mutants run has not been timed.
 
 ## Known issues
 
