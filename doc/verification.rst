@@ -27,7 +27,7 @@ The home model keeps one filter entry per line (state, owner, presence, evicting
 
 From the entry at the start, the modes and the request, the model predicts:
 
-* the snoop targets, the opcode, KeepDirty and the Fwd fields;
+* the snoop targets, the opcode, KeepDirty and the Fwd fields (zero in the other snoops);
 * the home response (CompData, Comp(M), GoWrite or Comp(I)) and the granted state, with the grant of a ReadUnique taken from the dirty answers as they arrive;
 * whether a memory read is due, and for the rows that read after an answer without data, that the read follows the answers;
 * whether a memory write is due (dirty data that no agent keeps, or WriteData that is not cancelled);
@@ -37,7 +37,7 @@ The agents' answers are applied as they arrive. A transaction is released in the
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
-The model does not yet cover unknown presence after filter errors, Retry and CreditGrant, atomics or DMA, and a message of those features is reported as not modelled. It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack and a wrong final entry.
+The model does not yet cover unknown presence after filter errors, Retry and CreditGrant, atomics or DMA, and a message of those features is reported as not modelled. It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass.
 
 Cover points
 ------------

@@ -498,6 +498,9 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
          t->keep_dirty);
   if (fwd && (s->fwd_agent != t->agent || s->fwd_txn != t->txn))
     fail(t, "%s names agent %d txn %d", snoop_name[s->op & 7], s->fwd_agent, s->fwd_txn);
+  if (!fwd && (s->fwd_agent || s->fwd_txn))
+    fail(t, "%s to agent %d carries fwd_agent %d fwd_txn %d, which it does not use", snoop_name[s->op & 7], s->tgt,
+         s->fwd_agent, s->fwd_txn);
 }
 
 /* MEMORY CHECKS */

@@ -781,6 +781,22 @@ static void home_missing_corrective(void) {
   expect("home: corrective pass never made", 1);
 }
 
+static void home_unused_fwd_fields(void) {
+  long long line = 0x6c00;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_UNIQUE, line, 0, 1, 1);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_E);
+  expect("home: SnpUnique with Fwd fields set", 1);
+}
+
 static void home_stale_go_write(void) {
   long long line = 0x6600;
   home_start(0, 0);
@@ -887,6 +903,7 @@ int main(void) {
   home_wrong_entry();
   home_wrong_view_ahead();
   home_missing_corrective();
+  home_unused_fwd_fields();
   home_stale_go_write();
   home_keep_dirty();
   home_early_read();
