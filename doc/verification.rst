@@ -33,7 +33,7 @@ From the entry at the start, the modes and the request, the model predicts:
 * whether a memory write is due (dirty data that no agent keeps, or WriteData that is not cancelled);
 * the entry after the answers, as the corrective pass writes it.
 
-The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB. That plain snoops send the Fwd fields as zero is checked only in snoop_unused_fields, because the slice fills them in every plain snoop and the check would fail every test that snoops (see the known issues).
+The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB. Plain snoops must send the Fwd fields as zero.
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
@@ -129,7 +129,7 @@ Tests
    * - registers, axi_error
      - register access, PSLVERR, error log capture, memory error responses and poison
    * - snoop_unused_fields
-     - the Fwd fields of plain snoops, which the snoop flit format asks to be zero
+     - the zero Fwd fields of a plain SnpShared, on a seed of its own (every test checks them)
    * - random_*
      - all agents, mixed traffic on a small address pool, 16-set and 4,096-set filters, both modes, reset in mid-traffic with a request in the first cycle the home allows
 

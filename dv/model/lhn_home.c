@@ -199,7 +199,6 @@ typedef struct {
   long long filter_checks;
   long long filter_skips;
   long long views_ahead; /* differing views taken after the next transaction's pass */
-  int unused_fields;     /* check that plain snoops send the Fwd fields as zero */
   int draining;
 } home_t;
 
@@ -499,7 +498,7 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
          t->keep_dirty);
   if (fwd && (s->fwd_agent != t->agent || s->fwd_txn != t->txn))
     fail(t, "%s names agent %d txn %d", snoop_name[s->op & 7], s->fwd_agent, s->fwd_txn);
-  if (home.unused_fields && !fwd && (s->fwd_agent || s->fwd_txn))
+  if (!fwd && (s->fwd_agent || s->fwd_txn))
     fail(t, "%s to agent %d carries fwd_agent %d fwd_txn %d, which it does not use", snoop_name[s->op & 7], s->tgt,
          s->fwd_agent, s->fwd_txn);
 }
@@ -804,8 +803,6 @@ void lhn_home_reset(void) {
 }
 
 void lhn_home_cycle(long long cycle) { home.cycle = cycle; }
-
-void lhn_home_check_unused_fields(int on) { home.unused_fields = on != 0; }
 
 void lhn_home_mode(int moesi, int direct_transfer) {
   home.moesi = moesi != 0;

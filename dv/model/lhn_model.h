@@ -84,7 +84,6 @@ void lhn_model_initial(long long line, uint32_t *value);
 void lhn_home_configure(int num_agents, int filter_sets);
 void lhn_home_reset(void);
 void lhn_home_cycle(long long cycle);
-void lhn_home_check_unused_fields(int on);
 void lhn_home_mode(int moesi, int direct_transfer);
 void lhn_home_request(int agent, int txn, int op, long long line);
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);

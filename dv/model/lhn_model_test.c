@@ -784,7 +784,6 @@ static void home_missing_corrective(void) {
 static void home_unused_fwd_fields(void) {
   long long line = 0x6c00;
   home_start(0, 0);
-  lhn_home_check_unused_fields(1);
   home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
   port();
   lhn_home_request(1, 1, LHN_REQ_READ_UNIQUE, line);
@@ -796,7 +795,6 @@ static void home_unused_fwd_fields(void) {
   lhn_home_mem_read(4, line);
   comp_data(1, 1, 4, LHN_ST_E);
   expect("home: SnpUnique with Fwd fields set", 1);
-  lhn_home_check_unused_fields(0);
 }
 
 static void home_stale_go_write(void) {

@@ -305,8 +305,6 @@ module lhn_port_monitor
     input_errors = 0;
     inputs_may_fail = 1'b0;
     clear_state();
-    // The slice fills the Fwd fields of plain snoops, so this check runs in its own test only.
-    if ($test$plusargs("check_unused_fields")) lhn_home_check_unused_fields(1);
   end
 
   // OWNERSHIP SEEN AT THE PORTS

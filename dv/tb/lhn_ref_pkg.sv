@@ -85,7 +85,6 @@ package lhn_ref_pkg;
   // HOME MODEL, FED BY THE PORT MONITOR
   import "DPI-C" function void lhn_home_reset();
   import "DPI-C" function void lhn_home_cycle(longint cycle);
-  import "DPI-C" function void lhn_home_check_unused_fields(int on);
   import "DPI-C" function void lhn_home_mode(
     int moesi,
     int direct_transfer

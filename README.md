@@ -81,7 +81,6 @@ Both rumur models pass under make model (message model in four mode configuratio
 
 ## Known issues
 
-- snoop_unused_fields fails: the slice sends fwd_agent and fwd_txn (the requester) in SnpShared, SnpUnique and SnpInvalidate, where the snoop flit format asks for zero. The home model checks this in that test only.
 - make synth has not been rerun since the hazard unit was split into three stages (insert register, line compare, list update). Before that, synthesis stopped making progress in ABC's mapping of the one-cycle hazard unit at both 4,096 and 256 sets. There is therefore no cell count, area or timing figure for the slice yet, and 333 MHz is not shown.
 - The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
 - make mutants is not part of CI yet. Mutant M14 (data buffer urgent DAT-in priority) survives because no test fills the DAT-in FIFO to its urgent level while other ports use the bank.
