@@ -39,6 +39,8 @@ When a line has been idle for 32 cycles after its release, the inclusion checker
 
 The model does not yet cover unknown presence after filter errors, Retry and CreditGrant, atomics or DMA, and a message of those features is reported as not modelled. It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass.
 
+We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
+
 Cover points
 ------------
 
