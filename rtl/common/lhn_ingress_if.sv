@@ -1,4 +1,4 @@
-// Candidate request from ingress to the coherence pipeline's P1.
+// Candidate request from ingress to the coherence pipeline's P1, and home messages back.
 interface lhn_ingress_if;
   import lhn_pkg::*;
 
@@ -11,7 +11,12 @@ interface lhn_ingress_if;
   logic             [BANKS-1:0]                blk_bank;  // bank written by P6
   logic             [      4:0]                blk_set_valid;  // passes in P2 to P6
   logic             [      4:0][SET_W_MAX-1:0] blk_set;
-  logic                                        admit;  // a general tracker is free
+  logic             [TRK_W-1:0]                free_count;  // free general trackers, a cycle late
+
+  // RETRY AND CREDITGRANT TO RSP OUT
+  logic                                        msg_valid;
+  lhn_rsp_flit_t                               msg;
+  logic                                        msg_take;
 
   modport ingress(
       output cand_valid,
@@ -20,7 +25,10 @@ interface lhn_ingress_if;
       input blk_bank,
       input blk_set_valid,
       input blk_set,
-      input admit
+      input free_count,
+      output msg_valid,
+      output msg,
+      input msg_take
   );
 
   modport tracker(
@@ -30,6 +38,9 @@ interface lhn_ingress_if;
       output blk_bank,
       output blk_set_valid,
       output blk_set,
-      output admit
+      output free_count,
+      input msg_valid,
+      input msg,
+      output msg_take
   );
 endinterface

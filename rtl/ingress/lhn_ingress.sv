@@ -1,4 +1,4 @@
-// Request ingress: credits, per-agent request buffers and the P1 candidate.
+// Request ingress: credits, per-agent buffers, Retry and resends, and the P1 candidate.
 module lhn_ingress
   import lhn_pkg::*;
 #(
@@ -22,6 +22,10 @@ module lhn_ingress
   localparam int unsigned LATER_W = BLK_STAGES - 1;  // P3 to P6
   localparam int unsigned SLOTS = REQ_CREDITS;
   localparam int unsigned CNT_W = $clog2(REQ_CREDITS + 1);
+  localparam int unsigned RESEND_SLOTS = MAX_OUTSTANDING;  // an agent holds no more grants
+  localparam int unsigned RS_CNT_W = $clog2(RESEND_SLOTS + 1);
+  localparam int unsigned HEAD_WAIT = 64;  // refused cycles at the head before Retry
+  localparam int unsigned WAIT_W = $clog2(HEAD_WAIT + 1);
 
   typedef logic [NUM_AGENTS-1:0] agent_vec_t;
 
@@ -91,30 +95,58 @@ module lhn_ingress
   // and the unpacked form was inferred as a RAM.
   lhn_ingress_req_t [NUM_AGENTS-1:0][SLOTS-1:0] slot_q;
   logic [NUM_AGENTS-1:0][SLOTS-1:0][LATER_W-1:0] slot_later_q;  // set equals P3..P6
+  lhn_ingress_req_t [NUM_AGENTS-1:0][RESEND_SLOTS-1:0] rs_slot_q;
+  logic [NUM_AGENTS-1:0][RESEND_SLOTS-1:0][LATER_W-1:0] rs_later_q;
   logic [CNT_W-1:0] count_q[NUM_AGENTS];
+  logic [RS_CNT_W-1:0] rs_count_q[NUM_AGENTS];
+  logic [WAIT_W-1:0] wait_q[NUM_AGENTS];  // refused cycles of the buffer head
   logic [CNT_W-1:0] held_q[NUM_AGENTS];  // credits the agent holds
   logic [CNT_W-1:0] owed_q[NUM_AGENTS];  // credits waiting for return
   agent_vec_t rr_mask_q;
+  agent_vec_t retry_mask_q;
   agent_vec_t crd_mask_q;
   logic credits_given_q;
+
+  // RETRY QUEUE AND GRANTS
+  logic admit_high;
+  logic admit_low;
+  logic retry_room;
+  logic retry_valid;
+  logic [AGENT_W-1:0] retry_agent;
+  logic retry_prio;
+  logic [TXN_W-1:0] retry_txn;
+  logic resend_granted;
+  logic resend_use;
+  logic resend_void;
+  logic resend_take;
 
   // FLIT CHECKS
   agent_vec_t has_credit;
   agent_vec_t buf_empty;
+  agent_vec_t rs_empty;
   logic in_opcode_ok;
+  logic in_resend;
   logic in_credit;
+  logic in_allowed;  // credit, or grant for a resend
   agent_vec_t in_consume;  // flit takes the agent's credit
-  agent_vec_t in_accept;  // flit goes to the agent's queue
+  agent_vec_t in_accept;  // flit goes to the agent's buffer
+  agent_vec_t rs_accept;  // resend goes to the agent's resend slots
 
   always_comb begin
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       has_credit[a] = held_q[a] != '0;
       buf_empty[a]  = count_q[a] == '0;
+      rs_empty[a]   = rs_count_q[a] == '0;
     end
     in_opcode_ok = !(in_req_q.flit.opcode[2] && in_req_q.flit.opcode[1]);
+    in_resend    = in_req_q.flit.resend;
     in_credit    = |(in_agent_q & has_credit);
-    in_consume   = in_agent_q & has_credit;
+    in_allowed   = in_resend ? resend_granted : in_credit;
+    in_consume   = in_resend ? '0 : (in_agent_q & has_credit);
     in_accept    = in_opcode_ok ? in_consume : '0;
+    rs_accept    = (in_resend && resend_granted && in_opcode_ok) ? in_agent_q : '0;
+    resend_use   = in_valid_q && in_resend && resend_granted;
+    resend_void  = resend_use && !in_opcode_ok;
   end
 
   // ELIGIBILITY
@@ -124,8 +156,14 @@ module lhn_ingress
   // Set upper bits are zero at every filter size and drop out in synthesis.
   logic       [BLK_STAGES-1:0] in_hit;
   logic                        in_eligible;
-  logic                        slot_p2_hit   [NUM_AGENTS][SLOTS];
+  logic                        slot_p2_hit   [NUM_AGENTS][       SLOTS];
+  logic                        rs_p2_hit     [NUM_AGENTS][RESEND_SLOTS];
   agent_vec_t                  head_eligible;
+  agent_vec_t                  rs_eligible;
+  agent_vec_t                  head_admit;
+  agent_vec_t                  head_present;
+  agent_vec_t                  expired;
+  agent_vec_t                  credit_req;
   agent_vec_t                  head_req;
 
   always_comb begin
@@ -138,32 +176,56 @@ module lhn_ingress
       for (int s = 0; s < int'(SLOTS); s++) begin
         slot_p2_hit[a][s] = slot_q[a][s].set == p1.blk_set[0];
       end
+      for (int s = 0; s < int'(RESEND_SLOTS); s++) begin
+        rs_p2_hit[a][s] = rs_slot_q[a][s].set == p1.blk_set[0];
+      end
       head_eligible[a] = !(slot_p2_hit[a][0] && p1.blk_set_valid[0])
           && !(|(slot_later_q[a][0] & p1.blk_set_valid[BLK_STAGES-1:1]))
           && !p1.blk_bank[slot_q[a][0].bank];
+      rs_eligible[a] = !rs_empty[a] && !(rs_p2_hit[a][0] && p1.blk_set_valid[0])
+          && !(|(rs_later_q[a][0] & p1.blk_set_valid[BLK_STAGES-1:1]))
+          && !p1.blk_bank[rs_slot_q[a][0].bank];
+      head_admit[a] = (buf_empty[a] ? in_req_q.flit.prio : slot_q[a][0].flit.prio) ?
+          admit_high : admit_low;
+      expired[a] = wait_q[a] == WAIT_W'(HEAD_WAIT);
     end
 
-    head_req = (~buf_empty & head_eligible) | (buf_empty & in_accept & {NUM_AGENTS{in_eligible}});
+    head_present = ~buf_empty | in_accept;
+    credit_req = ((~buf_empty & head_eligible) | (buf_empty & in_accept & {NUM_AGENTS{in_eligible}}))
+        & head_admit & ~expired;
+    head_req = rs_eligible | credit_req;
   end
 
   // CANDIDATE
+  // An agent offers its oldest resend when that one is eligible, and its
+  // buffer head otherwise.
   agent_vec_t       grant;
   agent_vec_t       taken;
+  agent_vec_t       taken_resend;
+  agent_vec_t       taken_credit;
+  logic             grant_resend;
   logic             grant_bypass;
   lhn_ingress_req_t head_sel;
+  lhn_ingress_req_t resend_sel;
 
   always_comb begin
     grant        = rr_pick(head_req, rr_mask_q);
+    grant_resend = |(grant & rs_eligible);
     grant_bypass = |(grant & buf_empty);
     head_sel     = '0;
+    resend_sel   = '0;
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       if (grant[a]) head_sel = head_sel | slot_q[a][0];
+      if (grant[a]) resend_sel = resend_sel | rs_slot_q[a][0];
     end
-    taken = p1.cand_take ? grant : '0;
+    taken        = p1.cand_take ? grant : '0;
+    taken_resend = taken & rs_eligible;
+    taken_credit = taken & ~rs_eligible;
+    resend_take  = |taken_resend;
   end
 
-  assign p1.cand_valid = (|head_req) && p1.admit;
-  assign p1.cand       = grant_bypass ? in_req_q : head_sel;
+  assign p1.cand_valid = |head_req;
+  assign p1.cand       = grant_resend ? resend_sel : (grant_bypass ? in_req_q : head_sel);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +235,60 @@ module lhn_ingress
     end
   end
 
+  // RETRY OF EXPIRED HEADS
+  // One head gets Retry a cycle, round-robin over the expired agents. An
+  // expired head is no longer offered to P1.
+  agent_vec_t retry_pick;
+  agent_vec_t retried;
+
+  always_comb begin
+    retry_pick  = rr_pick(expired, retry_mask_q);
+    retry_valid = |expired;
+    retried     = retry_room ? retry_pick : '0;
+    retry_agent = encode(retry_pick);
+    retry_prio  = 1'b0;
+    retry_txn   = '0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (retry_pick[a]) begin
+        retry_prio = retry_prio | slot_q[a][0].flit.prio;
+        retry_txn  = retry_txn | slot_q[a][0].flit.txn;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_mask_q <= '0;
+    end else if (|retried) begin
+      retry_mask_q <= lower_any(retried);
+    end
+  end
+
+  lhn_ingress_retry #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_retry (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .free_count    (p1.free_count),
+      .cand_take     (p1.cand_take),
+      .resend_take   (resend_take),
+      .admit_high    (admit_high),
+      .admit_low     (admit_low),
+      .retry_room    (retry_room),
+      .retry_valid   (retry_valid),
+      .retry_agent   (retry_agent),
+      .retry_prio    (retry_prio),
+      .retry_txn     (retry_txn),
+      .resend_agent  (in_req_q.flit.src),
+      .resend_prio   (in_req_q.flit.prio),
+      .resend_granted(resend_granted),
+      .resend_use    (resend_use),
+      .resend_void   (resend_void),
+      .msg_valid     (p1.msg_valid),
+      .msg           (p1.msg),
+      .msg_take      (p1.msg_take)
+  );
+
   // BUFFERS
   logic [LATER_W-1:0] in_later_next;
 
@@ -181,12 +297,14 @@ module lhn_ingress
   for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_agent
     logic pop;
     logic push;
+    logic leave;  // the buffer head is taken or retried
     logic [CNT_W-1:0] kept;  // entries left after the pop
 
     always_comb begin
-      pop  = taken[a] && !buf_empty[a];
-      push = in_accept[a] && !(taken[a] && buf_empty[a]);
-      kept = count_q[a] - CNT_W'(pop);
+      leave = taken_credit[a] || retried[a];
+      pop   = leave && !buf_empty[a];
+      push  = in_accept[a] && !(taken_credit[a] && buf_empty[a]);
+      kept  = count_q[a] - CNT_W'(pop);
     end
 
     always_ff @(posedge clk) begin
@@ -219,6 +337,61 @@ module lhn_ingress
         end
       end
     end
+
+    // HEAD TIMER
+    // Counts the cycles in which the admission rule refuses the head. Cycles
+    // lost to the set interlock or to other agents do not count.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_q[a] <= '0;
+      end else if (leave) begin
+        wait_q[a] <= '0;
+      end else if (head_present[a] && !head_admit[a] && !expired[a]) begin
+        wait_q[a] <= wait_q[a] + WAIT_W'(1);
+      end
+    end
+
+    // RESEND SLOTS
+    logic rs_pop;
+    logic rs_push;
+    logic [RS_CNT_W-1:0] rs_kept;
+
+    always_comb begin
+      rs_pop  = taken_resend[a];
+      rs_push = rs_accept[a];
+      rs_kept = rs_count_q[a] - RS_CNT_W'(rs_pop);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rs_count_q[a] <= '0;
+      end else begin
+        rs_count_q[a] <= rs_kept + RS_CNT_W'(rs_push);
+      end
+    end
+
+    for (genvar s = 0; s < int'(RESEND_SLOTS); s++) begin : g_resend
+      localparam int unsigned SLOT = s;
+      localparam int unsigned ABOVE = (SLOT + 1 < RESEND_SLOTS) ? SLOT + 1 : SLOT;
+
+      logic move_up;
+      logic write_in;
+
+      assign move_up  = rs_pop && (SLOT + 1 < RESEND_SLOTS);
+      assign write_in = rs_push && (rs_kept == RS_CNT_W'(SLOT));
+
+      always_ff @(posedge clk) begin
+        if (write_in) begin
+          rs_slot_q[a][SLOT]  <= in_req_q;
+          rs_later_q[a][SLOT] <= in_later_next;
+        end else if (move_up) begin
+          rs_slot_q[a][SLOT]  <= rs_slot_q[a][ABOVE];
+          rs_later_q[a][SLOT] <= {rs_later_q[a][ABOVE][LATER_W-2:0], rs_p2_hit[a][ABOVE]};
+        end else begin
+          rs_later_q[a][SLOT] <= {rs_later_q[a][SLOT][LATER_W-2:0], rs_p2_hit[a][SLOT]};
+        end
+      end
+    end
   end
 
   // CREDITS
@@ -240,7 +413,8 @@ module lhn_ingress
   for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_credit
     logic [CNT_W-1:0] owed_add;
 
-    assign owed_add = CNT_W'(taken[a]) + CNT_W'(in_consume[a] && !in_opcode_ok);
+    assign owed_add = CNT_W'(taken_credit[a]) + CNT_W'(retried[a])
+        + CNT_W'(in_consume[a] && !in_opcode_ok);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -272,14 +446,14 @@ module lhn_ingress
   end
 
   // ERROR EVENTS
-  // A source outside NUM_AGENTS never holds a credit and logs as a flit
-  // without one.
+  // A source outside NUM_AGENTS never holds a credit or a grant and logs as a
+  // flit without one.
   lhn_err_evt_t err_d;
 
   always_comb begin
     err_d       = '0;
-    err_d.valid = in_valid_q && (!in_credit || !in_opcode_ok);
-    err_d.code  = in_credit ? ERR_BAD_OPCODE : ERR_NO_CREDIT;
+    err_d.valid = in_valid_q && (!in_allowed || !in_opcode_ok);
+    err_d.code  = in_allowed ? ERR_BAD_OPCODE : ERR_NO_CREDIT;
     err_d.agent = in_req_q.flit.src;
     err_d.line  = addr_to_line(in_req_q.flit.addr);
   end

@@ -2,7 +2,9 @@
 bind lhn_ingress lhn_ingress_chk #(
     .NUM_AGENTS (NUM_AGENTS),
     .FILTER_SETS(FILTER_SETS),
-    .CNT_W      (CNT_W)
+    .CNT_W      (CNT_W),
+    .RS_CNT_W   (RS_CNT_W),
+    .WAIT_W     (WAIT_W)
 ) u_ingress_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -14,9 +16,30 @@ bind lhn_ingress lhn_ingress_chk #(
     .blk_bank       (p1.blk_bank),
     .blk_set_valid  (p1.blk_set_valid),
     .blk_set        (p1.blk_set),
-    .admit          (p1.admit),
+    .free_count     (p1.free_count),
+    .msg_valid      (p1.msg_valid),
+    .msg            (p1.msg),
+    .msg_take       (p1.msg_take),
     .credits_given_q(credits_given_q),
     .count_q        (count_q),
     .held_q         (held_q),
-    .owed_q         (owed_q)
+    .owed_q         (owed_q),
+    .admit_high     (admit_high),
+    .admit_low      (admit_low),
+    .expired        (expired),
+    .retried        (retried),
+    .taken_resend   (taken_resend),
+    .resend_use     (resend_use),
+    .resend_void    (resend_void),
+    .resend_granted (resend_granted),
+    .rs_count_q     (rs_count_q),
+    .wait_q         (wait_q),
+    .queue_q        (u_retry.queue_q),
+    .queue_rd_q     (u_retry.queue_rd_q),
+    .queue_used_q   (u_retry.queue_used_q),
+    .pair_count_q   (u_retry.count_q),
+    .granted_q      (u_retry.granted_q),
+    .promised_q     (u_retry.promised_q),
+    .took_q         (u_retry.took_q),
+    .grant_fire     (u_retry.grant_fire)
 );

@@ -1,10 +1,15 @@
-// Assertions on the ingress credits, buffers and candidate.
+// Assertions on the ingress credits, buffers, candidate, retry queue and grants.
 module lhn_ingress_chk
   import lhn_pkg::*;
 #(
     parameter int unsigned NUM_AGENTS  = 32,
     parameter int unsigned FILTER_SETS = 4096,
-    parameter int unsigned CNT_W       = 2
+    parameter int unsigned CNT_W       = 2,
+    parameter int unsigned RS_CNT_W    = 3,
+    parameter int unsigned WAIT_W      = 7,
+    parameter int unsigned QUEUE_DEPTH = 1 << $clog2(2 * NUM_AGENTS),
+    parameter int unsigned QPTR_W      = $clog2(QUEUE_DEPTH),
+    parameter int unsigned PAIR_CNT_W  = $clog2(MAX_OUTSTANDING + 1)
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -16,11 +21,36 @@ module lhn_ingress_chk
     input logic             [  BANKS-1:0]                blk_bank,
     input logic             [        4:0]                blk_set_valid,
     input logic             [        4:0][SET_W_MAX-1:0] blk_set,
-    input logic                                          admit,
+    input logic             [  TRK_W-1:0]                free_count,
+    input logic                                          msg_valid,
+    input lhn_rsp_flit_t                                 msg,
+    input logic                                          msg_take,
     input logic                                          credits_given_q,
     input logic             [  CNT_W-1:0]                count_q        [NUM_AGENTS],
     input logic             [  CNT_W-1:0]                held_q         [NUM_AGENTS],
-    input logic             [  CNT_W-1:0]                owed_q         [NUM_AGENTS]
+    input logic             [  CNT_W-1:0]                owed_q         [NUM_AGENTS],
+
+    // RETRY AND RESEND
+    input logic                  admit_high,
+    input logic                  admit_low,
+    input logic [NUM_AGENTS-1:0] expired,
+    input logic [NUM_AGENTS-1:0] retried,
+    input logic [NUM_AGENTS-1:0] taken_resend,
+    input logic                  resend_use,
+    input logic                  resend_void,
+    input logic                  resend_granted,
+    input logic [  RS_CNT_W-1:0] rs_count_q    [NUM_AGENTS],
+    input logic [    WAIT_W-1:0] wait_q        [NUM_AGENTS],
+
+    // RETRY QUEUE
+    input logic [     AGENT_W:0] queue_q     [QUEUE_DEPTH],
+    input logic [    QPTR_W-1:0] queue_rd_q,
+    input logic [      QPTR_W:0] queue_used_q,
+    input logic [PAIR_CNT_W-1:0] pair_count_q[ NUM_AGENTS][2],
+    input logic [PAIR_CNT_W-1:0] granted_q   [ NUM_AGENTS][2],
+    input logic [     TRK_W-1:0] promised_q,
+    input logic                  took_q,
+    input logic                  grant_fire
 );
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -33,8 +63,10 @@ module lhn_ingress_chk
   a_take_needs_cand :
   assert property (@(posedge clk) disable iff (!rst_n) cand_take |-> cand_valid);
 
+  // A fresh request enters only under the admission rule, and a resend at any time.
   a_cand_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> admit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && !cand.flit.resend |-> (cand.flit.prio ? admit_high : admit_low));
 
   a_cand_known_agent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,6 +114,110 @@ module lhn_ingress_chk
 
     a_buffer_bound :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[a]) <= REQ_CREDITS);
+
+    // HEAD TIMER AND RESEND SLOTS
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[a]) <= 64);
+
+    a_wait_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[a] == '0 |-> wait_q[a] == '0);
+
+    a_retry_expired :
+    assert property (@(posedge clk) disable iff (!rst_n) retried[a] |-> expired[a]);
+
+    a_resend_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(rs_count_q[a]) <= MAX_OUTSTANDING);
+
+    a_resend_take :
+    assert property (@(posedge clk) disable iff (!rst_n) taken_resend[a] |-> rs_count_q[a] != '0);
+
+    // Retries waiting, grants waiting and resends held never pass the outstanding limit.
+    a_agent_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(pair_count_q[a][0]) + 32'(pair_count_q[a][1]) + 32'(granted_q[a][0])
+        + 32'(granted_q[a][1]) + 32'(rs_count_q[a]) <= MAX_OUTSTANDING);
+
+    // A pair is in the queue exactly once while it has retries waiting.
+    for (genvar c = 0; c < 2; c++) begin : g_class
+      int unsigned copies;
+      always_comb begin
+        copies = 0;
+        for (int i = 0; i < int'(QUEUE_DEPTH); i++) begin
+          if (32'(i) < 32'(queue_used_q)
+              && queue_q[QPTR_W'(32'(queue_rd_q) + 32'(i))] == {AGENT_W'(a), 1'(c)})
+            copies++;
+        end
+      end
+
+      a_pair_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          copies == ((pair_count_q[a][c] != '0) ? 1 : 0));
+
+      a_pair_count_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          32'(pair_count_q[a][c]) <= MAX_OUTSTANDING);
+    end
   end
+
+  // PROMISES
+  // Every grant holds one promise until its resend is taken by P1 (or is
+  // dropped as malformed), so the promises equal the grants waiting plus the
+  // resends held.
+  int unsigned grants_waiting;
+  int unsigned resends_held;
+  always_comb begin
+    grants_waiting = 0;
+    resends_held   = 0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      grants_waiting += 32'(granted_q[a][0]) + 32'(granted_q[a][1]);
+      resends_held += 32'(rs_count_q[a]);
+    end
+  end
+
+  a_promise_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(promised_q) == grants_waiting + resends_held);
+
+  a_promise_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(promised_q) + 32'(took_q) <= 32'(free_count));
+
+  a_grant_needs_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> 32'(promised_q) + 32'(took_q) < 32'(free_count));
+
+  a_resend_use_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_use |-> resend_granted);
+
+  a_resend_void_use :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_void |-> resend_use);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_used_q) <= 2 * NUM_AGENTS);
+
+  // Admission waits for the queue and every grant.
+  a_admit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_high |-> queue_used_q == '0 && promised_q == '0);
+
+  a_admit_low_high :
+  assert property (@(posedge clk) disable iff (!rst_n) admit_low |-> admit_high);
+
+  // HOME MESSAGES
+  a_msg_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> msg.opcode inside {RSP_RETRY, RSP_CREDIT_GRANT});
+
+  a_msg_known_agent :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> 32'(msg.tgt) < NUM_AGENTS);
+
+  a_msg_take :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_take |-> msg_valid);
+
+  a_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_take |=> msg_valid && $stable(
+      msg
+  ));
 
 endmodule

@@ -26,6 +26,8 @@ module lhn_tracker
     input  logic           rsp_out_lcrd
 );
 
+  localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+
   // PIPELINE TO TABLE
   logic                                               pend_take_valid;
   logic            [        TRK_W-1:0]                pend_take_trk;
@@ -71,6 +73,8 @@ module lhn_tracker
   logic            [ NUM_TRACKERS-1:0]                w_mwr;
   logic            [ NUM_TRACKERS-1:0]                inst_ok;
 
+  logic                                               gen_free_any;
+
   // JOB GRANTS
   logic                                               mem_grant_valid;
   logic            [        TRK_W-1:0]                mem_grant_trk;
@@ -97,7 +101,7 @@ module lhn_tracker
       .blk_bank         (p1.blk_bank),
       .blk_set_valid    (p1.blk_set_valid),
       .blk_set          (p1.blk_set),
-      .admit            (p1.admit),
+      .admit            (gen_free_any),
       .ins_valid        (hzd.ins_valid),
       .ins_trk          (hzd.ins_trk),
       .ins_line         (hzd.ins_line),
@@ -150,6 +154,14 @@ module lhn_tracker
       .rsvd_busy        (rsvd_busy),
       .lk_expected      (lk_expected)
   );
+
+  // FREE GENERAL TRACKERS
+  // Registered, so ingress sees the count of the cycle before and subtracts
+  // the candidate it had taken then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) p1.free_count <= '0;
+    else p1.free_count <= TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]));
+  end
 
   // P6 FILTER WRITE
   assign flt.wr_valid       = act.valid && act.wr_valid;
@@ -302,6 +314,9 @@ module lhn_tracker
       .rsp_state    (rsp_state),
       .grant_valid  (rsp_grant_valid),
       .grant_trk    (rsp_grant_trk),
+      .msg_valid    (p1.msg_valid),
+      .msg          (p1.msg),
+      .msg_take     (p1.msg_take),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit (rsp_out_flit),
       .rsp_out_lcrd (rsp_out_lcrd),
@@ -310,7 +325,7 @@ module lhn_tracker
 
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
-  assign unused_inputs = ^{lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
+  assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
                            flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode};
 
 endmodule

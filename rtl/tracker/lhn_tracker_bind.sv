@@ -16,6 +16,8 @@ bind lhn_tracker lhn_tracker_chk #(
     .cand_take      (p1.cand_take),
     .cand_bank      (p1.cand.bank),
     .cand_set       (p1.cand.set),
+    .cand_resend    (p1.cand.flit.resend),
+    .free_count     (p1.free_count),
     .blk_bank       (p1.blk_bank),
     .blk_set_valid  (p1.blk_set_valid),
     .blk_set        (p1.blk_set),
@@ -50,7 +52,10 @@ bind lhn_tracker lhn_tracker_chk #(
     .cd_valid       (dout.cd_valid),
     .cd_ready       (dout.cd_ready),
     .cd_trk         (dout.cd_trk),
+    .rsp_go_any     (|rsp_go),
     .rsp_send       (rsp_grant_valid),
+    .msg_valid      (p1.msg_valid),
+    .msg_take       (p1.msg_take),
     .rsp_out_lcrd   (rsp_out_lcrd),
     .rsp_credits    (rsp_credits)
 );

@@ -23,6 +23,8 @@ module lhn_tracker_chk
     input logic                                cand_take,
     input logic [   BANK_W-1:0]                cand_bank,
     input logic [SET_W_MAX-1:0]                cand_set,
+    input logic                                cand_resend,
+    input logic [    TRK_W-1:0]                free_count,
     input logic [    BANKS-1:0]                blk_bank,
     input logic [          4:0]                blk_set_valid,
     input logic [          4:0][SET_W_MAX-1:0] blk_set,
@@ -65,7 +67,10 @@ module lhn_tracker_chk
     input logic [       TRK_W-1:0] cd_trk,
 
     // RSP OUT
+    input logic                  rsp_go_any,
     input logic                  rsp_send,
+    input logic                  msg_valid,
+    input logic                  msg_take,
     input logic                  rsp_out_lcrd,
     input logic [LINK_CRD_W-1:0] rsp_credits
 );
@@ -105,6 +110,12 @@ module lhn_tracker_chk
   end
   a_cand_eligible :
   assert property (cand_valid && cand_take |-> !cand_blocked);
+
+  // A resend holds a promise, so a general tracker is always free for it.
+  a_resend_finds_tracker :
+  assert property (cand_valid && cand_resend |-> alloc[GEN_TRACKERS-1:0] != '1);
+  a_free_count :
+  assert property (1'b1 |=> free_count == $past(TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]))));
 
   // HAZARD HANDSHAKES
   a_ins_rsp :
@@ -184,8 +195,18 @@ module lhn_tracker_chk
 
   // RSP LINK CREDITS
   a_crd_never_negative :
-  assert property (rsp_send |-> rsp_credits != '0);
+  assert property (rsp_send || msg_take |-> rsp_credits != '0);
   a_crd_at_most_31 :
-  assert property (rsp_out_lcrd && !rsp_send |-> rsp_credits != CRD_MAX);
+  assert property (rsp_out_lcrd && !rsp_send && !msg_take |-> rsp_credits != CRD_MAX);
+  a_one_rsp_a_cycle :
+  assert property (!(rsp_send && msg_take));
+  a_msg_take_valid :
+  assert property (msg_take |-> msg_valid);
+
+  // TURNS ON RSP OUT
+  a_msg_turn :
+  assert property (rsp_send && msg_valid ##1 msg_valid && rsp_credits != '0 |-> msg_take);
+  a_trk_turn :
+  assert property (msg_take ##1 rsp_go_any && rsp_credits != '0 |-> rsp_send);
 
 endmodule

@@ -16,6 +16,11 @@ module lhn_tracker_rsp
     output logic             grant_valid,
     output logic [TRK_W-1:0] grant_trk,
 
+    // RETRY AND CREDITGRANT FROM INGRESS
+    input  logic          msg_valid,
+    input  lhn_rsp_flit_t msg,
+    output logic          msg_take,
+
     output logic                           rsp_out_valid,
     output lhn_rsp_flit_t                  rsp_out_flit,
     input  logic                           rsp_out_lcrd,
@@ -28,6 +33,7 @@ module lhn_tracker_rsp
   logic [NUM_TRACKERS-1:0] arb_grant;
   logic [       IDX_W-1:0] arb_idx;
   logic                    send;
+  logic                    msg_turn_q;  // ingress goes first when both wait
 
   lhn_rr_arb #(
       .N(NUM_TRACKERS)
@@ -41,14 +47,24 @@ module lhn_tracker_rsp
       .grant_valid(arb_valid)
   );
 
-  assign send        = arb_valid && (credits != '0);
+  // TURNS
+  // Tracker responses and ingress messages alternate while both wait, so
+  // neither side can hold the other off for more than one flit.
+  assign msg_take    = msg_valid && (credits != '0) && (msg_turn_q || !arb_valid);
+  assign send        = arb_valid && (credits != '0) && !msg_take;
   assign grant_valid = send;
   assign grant_trk   = TRK_W'(arb_idx);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) msg_turn_q <= 1'b0;
+    else if (msg_take) msg_turn_q <= 1'b0;
+    else if (send) msg_turn_q <= 1'b1;
+  end
 
   // LINK CREDITS
   always_ff @(posedge clk) begin
     if (!rst_n) credits <= '0;
-    else credits <= credits + LINK_CRD_W'(rsp_out_lcrd) - LINK_CRD_W'(send);
+    else credits <= credits + LINK_CRD_W'(rsp_out_lcrd) - LINK_CRD_W'(send || msg_take);
   end
 
   // OUTPUT REGISTER
@@ -57,8 +73,10 @@ module lhn_tracker_rsp
       rsp_out_valid <= 1'b0;
       rsp_out_flit  <= '0;
     end else begin
-      rsp_out_valid <= send;
-      if (send) begin
+      rsp_out_valid <= send || msg_take;
+      if (msg_take) begin
+        rsp_out_flit <= msg;
+      end else if (send) begin
         rsp_out_flit.opcode <= rsp_op[arb_idx];
         rsp_out_flit.tgt    <= agent[arb_idx];
         rsp_out_flit.txn    <= txn[arb_idx];

@@ -1,0 +1,223 @@
+// Retry queue, credit grants, tracker promises and the home messages of ingress.
+module lhn_ingress_retry
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TRACKER POOL
+    input  logic [TRK_W-1:0] free_count,
+    input  logic             cand_take,
+    input  logic             resend_take,
+    output logic             admit_high,
+    output logic             admit_low,
+
+    // RETRY OF A BUFFER HEAD
+    output logic               retry_room,
+    input  logic               retry_valid,
+    input  logic [AGENT_W-1:0] retry_agent,
+    input  logic               retry_prio,
+    input  logic [  TXN_W-1:0] retry_txn,
+
+    // RESEND ARRIVAL
+    input  logic [AGENT_W-1:0] resend_agent,
+    input  logic               resend_prio,
+    output logic               resend_granted,
+    input  logic               resend_use,
+    input  logic               resend_void,
+
+    // HOME MESSAGES TO RSP OUT
+    output logic          msg_valid,
+    output lhn_rsp_flit_t msg,
+    input  logic          msg_take
+);
+
+  localparam int unsigned CLASSES = 2;
+  localparam int unsigned PAIRS = NUM_AGENTS * CLASSES;
+  localparam int unsigned QUEUE_DEPTH = 1 << $clog2(PAIRS);
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned PAIR_CNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned MSG_DEPTH = 4;
+  localparam int unsigned MPTR_W = $clog2(MSG_DEPTH);
+  localparam int unsigned LOW_MIN_FREE = 8;  // free unpromised trackers for the low class
+  localparam int unsigned SUM_W = TRK_W + 1;
+
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic               prio;
+  } pair_t;
+
+  typedef struct packed {
+    logic               grant;  // CreditGrant, else Retry
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic               prio;
+  } msg_t;
+
+  // STATE
+  pair_t                  queue_q      [QUEUE_DEPTH];
+  logic  [    QPTR_W-1:0] queue_rd_q;
+  logic  [    QPTR_W-1:0] queue_wr_q;
+  logic  [      QPTR_W:0] queue_used_q;
+  logic  [PAIR_CNT_W-1:0] count_q      [ NUM_AGENTS] [CLASSES];  // retries waiting for a grant
+  logic  [PAIR_CNT_W-1:0] granted_q    [ NUM_AGENTS] [CLASSES];  // grants waiting for a resend
+  logic  [     TRK_W-1:0] promised_q;
+  logic                   took_q;
+  msg_t                   msg_q        [  MSG_DEPTH];
+  logic  [    MPTR_W-1:0] msg_rd_q;
+  logic  [    MPTR_W-1:0] msg_wr_q;
+  logic  [      MPTR_W:0] msg_used_q;
+
+  // TRACKERS FREE AND NOT PROMISED
+  // The free count lags by a cycle, so the candidate taken last cycle is
+  // subtracted too. Trackers freed last cycle are seen one cycle later.
+  logic  [     SUM_W-1:0] reserved;
+  logic                   pool_any;
+  logic                   pool_low;
+  logic                   queue_idle;
+
+  always_comb begin
+    reserved   = SUM_W'(promised_q) + SUM_W'(took_q);
+    pool_any   = SUM_W'(free_count) > reserved;
+    pool_low   = SUM_W'(free_count) >= reserved + SUM_W'(LOW_MIN_FREE);
+    queue_idle = (queue_used_q == '0) && (promised_q == '0);
+    admit_high = queue_idle && pool_any;
+    admit_low  = queue_idle && pool_low;
+  end
+
+  // GRANT TO THE HEAD PAIR
+  pair_t                  head;
+  pair_t                  retry_pair;
+  logic                   retry_fire;
+  logic                   grant_room;
+  logic                   grant_fire;
+  logic                   retry_on_head;
+  logic  [PAIR_CNT_W-1:0] head_left;  // retries of the head pair after this grant
+  logic                   push_head;
+  logic                   push_new;
+
+  always_comb begin
+    head = queue_q[queue_rd_q];
+    retry_pair.agent = retry_agent;
+    retry_pair.prio = retry_prio;
+    retry_room = msg_used_q < (MPTR_W + 1)'(MSG_DEPTH);
+    retry_fire = retry_valid && retry_room;
+    grant_room = (MPTR_W + 1)'(msg_used_q + (MPTR_W + 1)'(retry_fire)) < (MPTR_W + 1)'(MSG_DEPTH);
+    grant_fire = (queue_used_q != '0) && pool_any && grant_room;
+    retry_on_head = retry_fire && (retry_pair == head);
+    head_left = count_q[head.agent][head.prio] - PAIR_CNT_W'(1) + PAIR_CNT_W'(retry_on_head);
+    push_head = grant_fire && (head_left != '0);
+    push_new = retry_fire && (count_q[retry_agent][retry_prio] == '0);
+  end
+
+  // PAIR QUEUE
+  // A Retry acts before a grant of the same cycle, so a pair retried for the
+  // first time enters the tail ahead of a granted pair that goes back. This
+  // keeps the queue order equal to the order of the messages on RSP out.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_rd_q   <= '0;
+      queue_wr_q   <= '0;
+      queue_used_q <= '0;
+    end else begin
+      queue_rd_q <= queue_rd_q + QPTR_W'(grant_fire);
+      queue_wr_q <= queue_wr_q + QPTR_W'(push_head) + QPTR_W'(push_new);
+      queue_used_q <= queue_used_q - (QPTR_W + 1)'(grant_fire) + (QPTR_W + 1)'(push_head)
+          + (QPTR_W + 1)'(push_new);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_new) queue_q[queue_wr_q] <= retry_pair;
+    if (push_head) queue_q[queue_wr_q+QPTR_W'(push_new)] <= head;
+  end
+
+  // COUNTS PER PAIR
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_agent
+    for (genvar c = 0; c < int'(CLASSES); c++) begin : g_class
+      logic retry_here;
+      logic grant_here;
+      logic use_here;
+
+      assign retry_here = retry_fire && (retry_agent == AGENT_W'(a)) && (retry_prio == 1'(c));
+      assign grant_here = grant_fire && (head.agent == AGENT_W'(a)) && (head.prio == 1'(c));
+      assign use_here   = resend_use && (resend_agent == AGENT_W'(a)) && (resend_prio == 1'(c));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          count_q[a][c]   <= '0;
+          granted_q[a][c] <= '0;
+        end else begin
+          count_q[a][c]   <= count_q[a][c] + PAIR_CNT_W'(retry_here) - PAIR_CNT_W'(grant_here);
+          granted_q[a][c] <= granted_q[a][c] + PAIR_CNT_W'(grant_here) - PAIR_CNT_W'(use_here);
+        end
+      end
+    end
+  end
+
+  assign resend_granted = (32'(resend_agent) < NUM_AGENTS)
+      && (granted_q[resend_agent][resend_prio] != '0);
+
+  // PROMISES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promised_q <= '0;
+      took_q     <= 1'b0;
+    end else begin
+      promised_q <= promised_q + TRK_W'(grant_fire) - TRK_W'(resend_take) - TRK_W'(resend_void);
+      took_q     <= cand_take;
+    end
+  end
+
+  // MESSAGE FIFO
+  // A Retry is written ahead of a grant of the same cycle, so the agent
+  // always sees the Retry of a pair before the grant that serves it.
+  msg_t retry_msg;
+  msg_t grant_msg;
+
+  always_comb begin
+    retry_msg.grant = 1'b0;
+    retry_msg.agent = retry_agent;
+    retry_msg.txn   = retry_txn;
+    retry_msg.prio  = retry_prio;
+    grant_msg.grant = 1'b1;
+    grant_msg.agent = head.agent;
+    grant_msg.txn   = '0;
+    grant_msg.prio  = head.prio;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msg_rd_q   <= '0;
+      msg_wr_q   <= '0;
+      msg_used_q <= '0;
+    end else begin
+      msg_rd_q <= msg_rd_q + MPTR_W'(msg_take);
+      msg_wr_q <= msg_wr_q + MPTR_W'(retry_fire) + MPTR_W'(grant_fire);
+      msg_used_q <= msg_used_q - (MPTR_W + 1)'(msg_take) + (MPTR_W + 1)'(retry_fire)
+          + (MPTR_W + 1)'(grant_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retry_fire) msg_q[msg_wr_q] <= retry_msg;
+    if (grant_fire) msg_q[msg_wr_q+MPTR_W'(retry_fire)] <= grant_msg;
+  end
+
+  msg_t msg_head;
+
+  always_comb begin
+    msg_head   = msg_q[msg_rd_q];
+    msg_valid  = msg_used_q != '0;
+    msg        = '0;
+    msg.opcode = msg_head.grant ? RSP_CREDIT_GRANT : RSP_RETRY;
+    msg.tgt    = msg_head.agent;
+    msg.txn    = msg_head.txn;
+    msg.htrk   = '0;
+    msg.state  = ST_I;
+    msg.prio   = msg_head.prio;
+  end
+
+endmodule
