@@ -1,4 +1,4 @@
-// Directed unit test of lhn_ingress: credits, bypass timing, interlock and errors.
+// Unit test of lhn_ingress: credits, bypass timing, interlock, errors, Retry, grants and resends.
 module tb_ingress
   import lhn_pkg::*;
 #(
@@ -9,6 +9,10 @@ module tb_ingress
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
   localparam int unsigned STAGES = 5;
   localparam int NONE = -1;
+  localparam int unsigned POOL = 124;  // general trackers
+  localparam int unsigned HEAD_WAIT = 64;
+  localparam int unsigned LOW_MIN_FREE = 8;
+  localparam int unsigned RETRY_LATENCY_MAX = 4;  // cycles from the 64th refused cycle to the message
 
   // CLOCK AND DUT
   logic clk;
@@ -47,6 +51,47 @@ module tb_ingress
   logic [BANKS-1:0] block_bank;
   logic admit;
   logic take_enable;
+
+  // TRACKER POOL MODEL
+  // The tracker shows the free count of the cycle before, as the RTL
+  // interface specifies.
+  int unsigned pool_alloc;
+  int unsigned pool_release;  // trackers freed at the next edge
+  int unsigned free_shown;
+
+  // RETRY MODEL, FROM THE RETRY AND FAIRNESS RULES
+  typedef struct {
+    int unsigned agent;
+    int unsigned prio;
+  } pair_t;
+  typedef struct {
+    lhn_req_flit_t flit;
+    int unsigned   head_cycle;  // first cycle at the head of its buffer
+    logic          exact;       // head_cycle is known, not inferred from a delayed Retry
+  } sent_t;
+  pair_t m_queue[$];
+  int unsigned m_count[NUM_AGENTS][2];  // retries waiting for a grant
+  int unsigned m_granted[NUM_AGENTS][2];  // grants waiting for a resend
+  int unsigned m_promised;
+  sent_t m_buffer[NUM_AGENTS][$];  // credited requests not yet taken or retried
+  lhn_req_flit_t m_retried[NUM_AGENTS][2][$];  // oldest first
+  lhn_req_flit_t m_resent[NUM_AGENTS][$];  // resends accepted, not yet taken
+  int unsigned retries_seen;
+  int unsigned grants_seen;
+  int unsigned resends_taken;
+  int unsigned fresh_taken;
+  logic msg_take_enable;
+  int unsigned msg_take_pct;
+  logic auto_resend;  // the agents resend at once on a grant
+  logic check_admission;
+  logic [SET_W_MAX-1:0] last_retry_set;
+  int unsigned last_retry_cycle[NUM_AGENTS];
+  int unsigned last_grant_cycle;
+  int unsigned grant_run;  // grants on consecutive cycles
+  int unsigned grant_run_max;
+  lhn_req_flit_t resend_q[$];
+  logic send_had_credit;
+  logic check_retry_timing;
 
   // AGENT MODEL AND MONITORS
   int unsigned credits[NUM_AGENTS];
@@ -98,10 +143,10 @@ module tb_ingress
     return {line, 6'(salt)};
   endfunction
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
     errors++;
-  endtask
+  endfunction
 
   // ONE CYCLE, DECIDED AT THE FALLING EDGE
   task automatic tick();
@@ -142,9 +187,18 @@ module tb_ingress
       p1.blk_set[s]       = stage_set[s];
     end
     p1.blk_bank = block_bank;
-    p1.admit = admit;
+    free_shown = POOL - pool_alloc;
+    pool_alloc = pool_alloc + (taken_last ? 1 : 0) - pool_release;
+    pool_release = 0;
+    p1.free_count = admit ? TRK_W'(free_shown) : '0;
 
     // request port
+    if (!send_valid && resend_q.size() != 0) begin
+      send_valid = 1'b1;
+      send_flit  = resend_q.pop_front();
+    end
+    if (send_valid && send_flit.resend) model_resend_arrives(send_flit);
+    else if (send_valid) model_fresh_arrives(send_flit);
     req_valid = send_valid;
     req_flit = send_valid ? send_flit :
         lhn_req_flit_t'($bits(lhn_req_flit_t)'({$urandom(), $urandom(), $urandom()}));
@@ -165,12 +219,164 @@ module tb_ingress
       for (int s = 0; s < int'(STAGES); s++) begin
         if (stage_valid[s] && stage_set[s] == p1.cand.set) fail("candidate set is in P2..P6");
       end
-      if (!admit) fail("candidate while admit is low");
+      if (!admit) fail("candidate while the free count is zero");
+      if (check_admission && !p1.cand.flit.resend && !model_admits(p1.cand.flit.prio))
+        fail($sformatf(
+             "fresh request of agent %0d class %0d admitted against the rule",
+             p1.cand.flit.src,
+             p1.cand.flit.prio
+             ));
     end
     taken_last   = p1.cand_valid && take_enable;
     p1.cand_take = taken_last;
-    if (taken_last) take_order.push_back(int'(p1.cand.flit.src));
+    if (taken_last) begin
+      take_order.push_back(int'(p1.cand.flit.src));
+      model_taken(p1.cand.flit);
+    end
+
+    // home messages
+    p1.msg_take = p1.msg_valid && msg_take_enable && ($urandom_range(99) < msg_take_pct);
+    if (p1.msg_take) model_message(p1.msg);
+    if (p1.msg_take && p1.msg.opcode == RSP_CREDIT_GRANT) begin
+      grant_run = (last_grant_cycle + 1 == cycle) ? grant_run + 1 : 1;
+      if (grant_run > grant_run_max) grant_run_max = grant_run;
+      last_grant_cycle = cycle;
+    end
   endtask
+
+  // MODEL: ADMISSION OF A REQUEST WITHOUT A GRANT
+  function automatic logic model_admits(input logic prio);
+    int free_unpromised;
+    free_unpromised = int'(POOL) - int'(pool_alloc) - int'(m_promised);
+    if (m_queue.size() != 0 || m_promised != 0) return 1'b0;
+    if (free_unpromised < 1) return 1'b0;
+    return prio || free_unpromised >= int'(LOW_MIN_FREE);
+  endfunction
+
+  function automatic void model_fresh_arrives(input lhn_req_flit_t flit);
+    sent_t entry;
+    int unsigned a;
+    a = int'(flit.src);
+    if (a >= NUM_AGENTS || !send_had_credit || flit.opcode[2:1] == 2'b11) return;
+    entry.flit = flit;
+    entry.head_cycle = (m_buffer[a].size() == 0) ? cycle + 1 : 0;
+    entry.exact = 1'b1;
+    m_buffer[a].push_back(entry);
+  endfunction
+
+  function automatic void model_resend_arrives(input lhn_req_flit_t flit);
+    int unsigned a;
+    a = int'(flit.src);
+    if (a >= NUM_AGENTS || m_granted[a][flit.prio] == 0) return;  // dropped, ERR_NO_CREDIT
+    m_granted[a][flit.prio]--;
+    if (flit.opcode[2:1] == 2'b11) begin
+      m_promised--;
+      return;
+    end
+    m_resent[a].push_back(flit);
+  endfunction
+
+  function automatic void model_taken(input lhn_req_flit_t flit);
+    int unsigned a;
+    a = int'(flit.src);
+    if (flit.resend) begin
+      if (m_resent[a].size() == 0 || m_resent[a][0] !== flit) begin
+        fail($sformatf("resend of agent %0d taken, not the oldest accepted resend", a));
+        return;
+      end
+      void'(m_resent[a].pop_front());
+      m_promised--;
+      resends_taken++;
+    end else begin
+      if (m_buffer[a].size() == 0 || m_buffer[a][0].flit !== flit) begin
+        fail($sformatf("request of agent %0d taken, not its buffer head", a));
+        return;
+      end
+      void'(m_buffer[a].pop_front());
+      if (m_buffer[a].size() != 0) begin
+        m_buffer[a][0].head_cycle = cycle + 1;
+        m_buffer[a][0].exact = 1'b1;
+      end
+      fresh_taken++;
+    end
+  endfunction
+
+  function automatic void model_message(input lhn_rsp_flit_t msg);
+    int unsigned a;
+    int unsigned c;
+    a = int'(msg.tgt);
+    c = int'(msg.prio);
+    if (a >= NUM_AGENTS) begin
+      fail("message to an unknown agent");
+      return;
+    end
+    if (msg.htrk != '0 || msg.state != ST_I) fail("Retry or CreditGrant with htrk or state set");
+    case (msg.opcode)
+      RSP_RETRY: begin
+        sent_t head;
+        retries_seen++;
+        if (m_buffer[a].size() == 0) begin
+          fail($sformatf("Retry to agent %0d with an empty buffer", a));
+          return;
+        end
+        head = m_buffer[a].pop_front();
+        if (head.flit.txn != msg.txn || head.flit.prio != msg.prio)
+          fail($sformatf(
+               "Retry to agent %0d names txn %0d class %0d, head is txn %0d class %0d",
+               a,
+               msg.txn,
+               msg.prio,
+               head.flit.txn,
+               head.flit.prio
+               ));
+        if ((head.exact || check_retry_timing) && cycle < head.head_cycle + HEAD_WAIT)
+          fail($sformatf(
+               "Retry to agent %0d after %0d cycles at the head", a, cycle - head.head_cycle));
+        if (check_retry_timing && cycle > head.head_cycle + HEAD_WAIT + RETRY_LATENCY_MAX)
+          fail($sformatf(
+               "Retry to agent %0d only after %0d cycles at the head", a, cycle - head.head_cycle));
+        last_retry_cycle[a] = cycle;
+        if (m_buffer[a].size() != 0) begin
+          m_buffer[a][0].head_cycle = cycle;
+          m_buffer[a][0].exact = 1'b0;
+        end
+        m_retried[a][c].push_back(head.flit);
+        if (m_count[a][c] == 0) m_queue.push_back('{a, c});
+        m_count[a][c]++;
+      end
+      RSP_CREDIT_GRANT: begin
+        pair_t head;
+        grants_seen++;
+        if (msg.txn != '0) fail("CreditGrant with a txn");
+        if (m_queue.size() == 0) begin
+          fail($sformatf("CreditGrant to agent %0d class %0d with the queue empty", a, c));
+          return;
+        end
+        head = m_queue.pop_front();
+        if (head.agent != a || head.prio != c)
+          fail($sformatf(
+               "CreditGrant to agent %0d class %0d, queue head is agent %0d class %0d",
+               a,
+               c,
+               head.agent,
+               head.prio
+               ));
+        m_count[head.agent][head.prio]--;
+        if (m_count[head.agent][head.prio] != 0) m_queue.push_back(head);
+        m_granted[head.agent][head.prio]++;
+        m_promised++;
+        if (m_promised > POOL - pool_alloc)
+          fail($sformatf("%0d promises with %0d trackers free", m_promised, POOL - pool_alloc));
+        if (auto_resend && m_retried[head.agent][head.prio].size() != 0) begin
+          lhn_req_flit_t again;
+          again = m_retried[head.agent][head.prio].pop_front();
+          again.resend = 1'b1;
+          resend_q.push_back(again);
+        end
+      end
+      default: fail($sformatf("message opcode %0d from ingress", msg.opcode));
+    endcase
+  endfunction
 
   task automatic clear_takes();
     while (take_order.size() != 0) void'(take_order.pop_front());
@@ -178,9 +384,59 @@ module tb_ingress
 
   task automatic send(input lhn_req_flit_t flit);
     send_valid = 1'b1;
-    send_flit  = flit;
-    if (int'(flit.src) < int'(NUM_AGENTS) && credits[int'(flit.src)] > 0) credits[int'(flit.src)]--;
+    send_flit = flit;
+    send_had_credit = 1'b0;
+    if (!flit.resend && int'(flit.src) < int'(NUM_AGENTS) && credits[int'(flit.src)] > 0) begin
+      credits[int'(flit.src)]--;
+      send_had_credit = 1'b1;
+    end
   endtask
+
+  function automatic void model_reset();
+    m_queue.delete();
+    resend_q.delete();
+    m_promised = 0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      credits[a] = 0;
+      m_buffer[a].delete();
+      m_resent[a].delete();
+      for (int c = 0; c < 2; c++) begin
+        m_count[a][c]   = 0;
+        m_granted[a][c] = 0;
+        m_retried[a][c].delete();
+      end
+    end
+    pool_alloc   = 0;
+    pool_release = 0;
+  endfunction
+
+  // Frees up to n trackers at the next edge.
+  task automatic release_trackers(input int unsigned n);
+    pool_release = (n > pool_alloc) ? pool_alloc : n;
+  endtask
+
+  // Holds the pool at a given number of free trackers for the next cycles.
+  task automatic set_pool_free(input int unsigned n);
+    pool_alloc = POOL - n;
+  endtask
+
+  task automatic run_until_idle(input int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (n < limit && (m_queue.size() != 0 || m_promised != 0 || resend_q.size() != 0)) begin
+      tick();
+      n++;
+    end
+  endtask
+
+  // A request of the given class that nothing else in the test touches.
+  function automatic lhn_req_flit_t fresh(input int unsigned agent, input logic prio,
+                                          input int unsigned salt);
+    lhn_req_flit_t flit;
+    flit = make_flit(agent, REQ_READ_SHARED, addr_for_set(SET_W_MAX'(salt % FILTER_SETS), salt));
+    flit.prio = prio;
+    return flit;
+  endfunction
 
   task automatic expect_error(input lhn_err_code_e code, input int unsigned agent,
                               input int unsigned err_before);
@@ -212,6 +468,20 @@ module tb_ingress
     admit = 1'b1;
     take_enable = 1'b1;
     taken_last = 1'b0;
+    msg_take_enable = 1'b1;
+    msg_take_pct = 100;
+    auto_resend = 1'b1;
+    check_admission = 1'b1;
+    check_retry_timing = 1'b1;
+    grant_run_max = 0;
+    grant_run = 0;
+    last_grant_cycle = 0;
+    retries_seen = 0;
+    grants_seen = 0;
+    resends_taken = 0;
+    fresh_taken = 0;
+    send_had_credit = 1'b0;
+    model_reset();
     expect_cand = 1'b0;
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       credits[a] = 0;
@@ -227,7 +497,8 @@ module tb_ingress
     p1.blk_set_valid = '0;
     p1.blk_set = '0;
     p1.blk_bank = '0;
-    p1.admit = 1'b0;
+    p1.free_count = '0;
+    p1.msg_take = 1'b0;
     csr.init_done = 1'b0;
     csr.mode = '1;
 
@@ -387,6 +658,325 @@ module tb_ingress
       end
     end
     if (err_seen != err_before) fail("unexpected error in round-robin test");
+
+    // RETRY AFTER 64 REFUSED CYCLES AT THE HEAD
+    $display("test: head timer and Retry");
+    repeat (10) tick();
+    set_pool_free(0);
+    clear_takes();
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      send(fresh(1 % NUM_AGENTS, 1'b1, 101));
+      tick();
+      send(fresh(2 % NUM_AGENTS, 1'b0, 102));
+      tick();
+      send(fresh(3 % NUM_AGENTS, 1'b1, 103));
+      tick();
+      send(fresh(1 % NUM_AGENTS, 1'b1, 104));
+      tick();
+      wait_cycles = 0;
+      while (retries_seen < retries_before + 4 && wait_cycles < 3 * HEAD_WAIT) begin
+        tick();
+        wait_cycles++;
+      end
+      if (retries_seen != retries_before + 4)
+        fail($sformatf("%0d of four Retries seen", retries_seen - retries_before));
+      if (last_retry_cycle[1%NUM_AGENTS] < last_retry_cycle[3%NUM_AGENTS] + HEAD_WAIT - 4)
+        fail("second request of agent 1 retried without its own 64 cycles at the head");
+    end
+    repeat (6) tick();
+    if (take_order.size() != 0) fail("request taken with no tracker free");
+    for (int a = 1; a <= 3; a++) begin
+      if (credits[a%NUM_AGENTS] != REQ_CREDITS)
+        fail($sformatf("agent %0d credit not returned with Retry", a));
+    end
+
+    // NO GRANT WITHOUT A FREE TRACKER, THEN GRANTS IN QUEUE ORDER
+    $display("test: grants follow the retry queue");
+    begin
+      int unsigned grants_before;
+      grants_before = grants_seen;
+      repeat (20) tick();
+      if (grants_seen != grants_before) fail("CreditGrant with no tracker free");
+      release_trackers(2);
+      repeat (30) tick();
+      if (grants_seen != grants_before + 2)
+        fail($sformatf("%0d grants for two free trackers", grants_seen - grants_before));
+      release_trackers(3);
+      repeat (30) tick();
+      if (grants_seen != grants_before + 4)
+        fail($sformatf("%0d grants for four retries", grants_seen - grants_before));
+      if (m_queue.size() != 0 || m_promised != 0) fail("retry queue did not drain");
+    end
+
+    // A GRANT AWAITING ITS RESEND HOLDS FRESH REQUESTS BACK
+    $display("test: fresh request waits for the resend");
+    auto_resend = 1'b0;
+    set_pool_free(0);
+    clear_takes();
+    send(fresh(4 % NUM_AGENTS, 1'b0, 110));
+    wait_cycles = 0;
+    while (m_queue.size() == 0 && wait_cycles < 2 * HEAD_WAIT) begin
+      tick();
+      wait_cycles++;
+    end
+    release_trackers(20);
+    wait_cycles = 0;
+    while (m_promised == 0 && wait_cycles < 20) begin
+      tick();
+      wait_cycles++;
+    end
+    if (m_promised != 1) fail("no grant for the retried request");
+    send(fresh(5 % NUM_AGENTS, 1'b1, 111));
+    repeat (12) tick();
+    if (take_order.size() != 0) fail("fresh request taken while a grant awaits its resend");
+    begin
+      lhn_req_flit_t again;
+      again = m_retried[4%NUM_AGENTS][0].pop_front();
+      again.resend = 1'b1;
+      send(again);
+    end
+    repeat (12) tick();
+    if (take_order.size() != 2 || take_order[0] != int'(4 % NUM_AGENTS))
+      fail($sformatf("resend then fresh request expected, taken %p", take_order));
+    auto_resend = 1'b1;
+
+    // LOW CLASS NEEDS EIGHT FREE UNPROMISED TRACKERS
+    $display("test: class threshold");
+    repeat (4) tick();
+    set_pool_free(LOW_MIN_FREE - 1);
+    clear_takes();
+    send(fresh(6 % NUM_AGENTS, 1'b0, 120));
+    tick();
+    send(fresh(7 % NUM_AGENTS, 1'b1, 121));
+    repeat (20) tick();
+    if (take_order.size() != 1 || take_order[0] != int'(7 % NUM_AGENTS))
+      fail($sformatf("with seven free only the high class goes, taken %p", take_order));
+    release_trackers(2);
+    repeat (6) tick();
+    if (take_order.size() != 2) fail("low class not taken with eight trackers free");
+
+    // A SHORT SHORTAGE CAUSES NO RETRY
+    $display("test: short shortage");
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      set_pool_free(0);
+      clear_takes();
+      send(fresh(8 % NUM_AGENTS, 1'b1, 130));
+      repeat (40) tick();
+      release_trackers(5);
+      repeat (6) tick();
+      if (take_order.size() != 1) fail("request not taken after a short shortage");
+      if (retries_seen != retries_before) fail("Retry after a short shortage");
+    end
+
+    // CYCLES LOST TO THE INTERLOCK DO NOT COUNT
+    $display("test: blocked bank does not time out");
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      set_pool_free(POOL);
+      clear_takes();
+      flit = fresh(9 % NUM_AGENTS, 1'b0, 140);
+      set = ref_set(flit.addr);
+      block_bank = '0;
+      block_bank[set[BANK_W-1:0]] = 1'b1;
+      send(flit);
+      repeat (2 * HEAD_WAIT) tick();
+      block_bank = '0;
+      repeat (4) tick();
+      if (take_order.size() != 1) fail("blocked request not taken");
+      if (retries_seen != retries_before) fail("Retry of a request held by the interlock");
+    end
+
+    // RESEND CHECKS
+    $display("test: resend without a grant or of the wrong class");
+    auto_resend = 1'b0;
+    clear_takes();
+    agent = 10 % NUM_AGENTS;
+    err_before = err_seen;
+    flit = fresh(agent, 1'b1, 150);
+    flit.resend = 1'b1;
+    send(flit);
+    repeat (4) tick();
+    expect_error(ERR_NO_CREDIT, agent, err_before);
+    agent = 11 % NUM_AGENTS;
+    set_pool_free(0);
+    send(fresh(agent, 1'b1, 151));
+    wait_cycles = 0;
+    while (m_queue.size() == 0 && wait_cycles < 2 * HEAD_WAIT) begin
+      tick();
+      wait_cycles++;
+    end
+    release_trackers(1);
+    repeat (6) tick();
+    if (m_granted[agent][1] != 1) fail("no grant for the retried request");
+    repeat (4) tick();
+    if (credits[agent] != REQ_CREDITS) fail("credit not back before the resend");
+    err_before = err_seen;
+    flit = m_retried[agent][1][0];
+    flit.resend = 1'b1;
+    flit.prio = 1'b0;
+    send(flit);
+    repeat (4) tick();
+    expect_error(ERR_NO_CREDIT, agent, err_before);
+    if (take_order.size() != 0) fail("resend of the wrong class became a candidate");
+    flit = m_retried[agent][1].pop_front();
+    flit.resend = 1'b1;
+    send(flit);
+    repeat (6) tick();
+    if (take_order.size() != 1) fail("resend on its grant not taken");
+    if (credits[agent] != REQ_CREDITS) fail("resend took a request credit");
+    if (err_seen != err_before + 1) fail("error on a resend with its grant");
+    auto_resend = 1'b1;
+
+    // A GRANT EVERY CYCLE WHILE TRACKERS ARE FREE
+    $display("test: grant rate");
+    set_pool_free(0);
+    clear_takes();
+    for (int n = 0; n < 8; n++) begin
+      send(fresh((12 + n) % NUM_AGENTS, 1'(n), 160 + n));
+      tick();
+    end
+    wait_cycles = 0;
+    while (m_queue.size() < 8 && wait_cycles < 2 * HEAD_WAIT) begin
+      tick();
+      wait_cycles++;
+    end
+    grant_run_max = 0;
+    release_trackers(8);
+    repeat (30) tick();
+    if (grant_run_max < 8)
+      fail($sformatf("eight grants took more than eight cycles (longest run %0d)", grant_run_max));
+    if (take_order.size() != 8) fail("resends on the grants not taken");
+
+    // MESSAGES HELD BY RSP OUT
+    $display("test: RSP out backpressure");
+    begin
+      int unsigned retries_before;
+      int unsigned grants_before;
+      retries_before = retries_seen;
+      grants_before = grants_seen;
+      check_retry_timing = 1'b0;
+      msg_take_enable = 1'b0;
+      set_pool_free(0);
+      for (int n = 0; n < 8; n++) begin
+        send(fresh((20 + n) % NUM_AGENTS, 1'(n >> 1), 170 + n));
+        tick();
+      end
+      repeat (3 * HEAD_WAIT) tick();
+      if (retries_seen != retries_before) fail("message taken while RSP out held it");
+      msg_take_enable = 1'b1;
+      release_trackers(8);
+      repeat (60) tick();
+      if (retries_seen != retries_before + 8 || grants_seen != grants_before + 8)
+        fail($sformatf(
+             "%0d Retries and %0d grants after backpressure",
+             retries_seen - retries_before,
+             grants_seen - grants_before
+             ));
+      check_retry_timing = 1'b1;
+    end
+
+    // RANDOM TRAFFIC AGAINST THE MODEL
+    $display("test: random traffic");
+    begin
+      int unsigned fresh_sent;
+      int unsigned retries_before;
+      int unsigned fresh_before;
+      int unsigned resends_before;
+      retries_before = retries_seen;
+      fresh_before = fresh_taken;
+      resends_before = resends_taken;
+      fresh_sent = 0;
+      check_retry_timing = 1'b0;
+      msg_take_pct = 70;
+      set_pool_free(4);
+      for (int n = 0; n < 6000; n++) begin
+        if (!send_valid && resend_q.size() == 0 && n < 5000 && $urandom_range(99) < 40) begin
+          int unsigned a;
+          int unsigned held;
+          a = $urandom_range(NUM_AGENTS - 1);
+          held = m_buffer[a].size() + m_retried[a][0].size() + m_retried[a][1].size()
+              + m_resent[a].size() + m_granted[a][0] + m_granted[a][1];
+          if (credits[a] > 0 && held < MAX_OUTSTANDING) begin
+            flit = fresh(a, 1'($urandom_range(1)), 1000 + n);
+            flit.txn = TXN_W'(n);
+            send(flit);
+            fresh_sent++;
+          end
+        end
+        if (pool_alloc > 0 && $urandom_range(99) < 20) release_trackers($urandom_range(2, 1));
+        tick();
+      end
+      msg_take_pct = 100;
+      set_pool_free(POOL);
+      run_until_idle(2000);
+      repeat (3 * HEAD_WAIT) tick();
+      if (fresh_taken - fresh_before + retries_seen - retries_before != fresh_sent)
+        fail($sformatf(
+             "%0d fresh requests sent, %0d taken and %0d retried",
+             fresh_sent,
+             fresh_taken - fresh_before,
+             retries_seen - retries_before
+             ));
+      if (resends_taken - resends_before != retries_seen - retries_before)
+        fail($sformatf(
+             "%0d Retries, %0d resends taken",
+             retries_seen - retries_before,
+             resends_taken - resends_before
+             ));
+      if (retries_seen == retries_before) fail("random traffic caused no Retry");
+      $display("  %0d requests, %0d retried", fresh_sent, retries_seen - retries_before);
+      check_retry_timing = 1'b1;
+    end
+
+    // RESET CLEARS THE QUEUE, THE PROMISES AND THE GRANTS
+    $display("test: reset");
+    auto_resend = 1'b0;
+    set_pool_free(0);
+    agent = 28 % NUM_AGENTS;
+    send(fresh(agent, 1'b1, 190));
+    tick();
+    send(fresh((agent + 1) % NUM_AGENTS, 1'b1, 191));
+    wait_cycles = 0;
+    while (m_queue.size() < 2 && wait_cycles < 2 * HEAD_WAIT) begin
+      tick();
+      wait_cycles++;
+    end
+    release_trackers(1);
+    repeat (6) tick();
+    if (m_promised != 1 || m_queue.size() != 1)
+      fail("reset test did not reach one grant and one queued pair");
+    flit = m_retried[agent][1].pop_front();
+    flit.resend = 1'b1;
+    rst_n = 1'b0;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    model_reset();
+    crd_total = 0;
+    clear_takes();
+    wait_cycles = 0;
+    while (crd_total < 2 * NUM_AGENTS && wait_cycles < 4 * NUM_AGENTS + 10) begin
+      tick();
+      wait_cycles++;
+    end
+    begin
+      int unsigned grants_before;
+      grants_before = grants_seen;
+      err_before = err_seen;
+      send(flit);
+      repeat (4) tick();
+      expect_error(ERR_NO_CREDIT, agent, err_before);
+      send(fresh((agent + 2) % NUM_AGENTS, 1'b0, 192));
+      repeat (6) tick();
+      if (take_order.size() != 1) fail("fresh request not admitted after reset");
+      repeat (20) tick();
+      if (grants_seen != grants_before) fail("CreditGrant after reset");
+    end
+    auto_resend = 1'b1;
 
     // ALL CREDITS BACK
     repeat (10) tick();
