@@ -69,7 +69,7 @@ Units
      - lhn_regs
      - APB registers, modes, error log, walker
 
-The present top level has no I/O port and no atomic unit yet, holds the AXI slave not ready, and has no walker and no retry path. The sections on them below describe the design that the interface specification asks for.
+The present top level has no I/O port and no atomic unit yet, holds the AXI slave not ready, and has no walker. The sections on them below describe the design that the interface specification asks for.
 
 Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
 
@@ -82,7 +82,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - Content
    * - lhn_ingress_if
      - ingress, tracker
-     - One candidate request a cycle, with its set and bank. Back from P1: take, the bank written by P6, the sets in P2 to P6, and whether a general tracker is free.
+     - One candidate request a cycle, with its set and bank. Back from P1: take, the bank written by P6, the sets in P2 to P6, and the count of free general trackers. Retry and CreditGrant flits from ingress to the RSP out arbiter.
    * - lhn_hazard_if
      - tracker, hazard
      - Insert at P1 (result at P4), release of the active tracker, unlink of a waiting back-invalidation, wake of the successor.
@@ -234,17 +234,50 @@ The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats 
 Ingress and retry
 =================
 
-Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle.
+Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
 
-The retry feature adds the following:
+Admission is decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, which covers every grant that still awaits its resend.
 
-* A head timer per agent that counts to 64. A request that has waited 64 cycles at the head without being admitted gets Retry.
-* The retry queue: a 64-entry FIFO of (agent, class) pairs, a 3-bit count per pair (an agent has at most four outstanding requests) and an in-queue flag per pair.
-* A promised-tracker count, subtracted from the free general trackers for admission. The class threshold compares the unpromised free count with 8.
-* Resend slots beside the credited slots: four per agent, because an agent cannot hold more grants than outstanding requests. A resend allocates its promised tracker and is never timed out.
-* When a general tracker frees and the queue is not empty, the head pair gets it (in turn with waiting DMA requests). The CreditGrant goes to the tracker's RSP out arbiter, and the pair returns to the tail while its count is above zero.
+The retry path is built from the following state, all of it in flops and cleared by reset:
 
-This needs wider ingress boundaries than the present lhn_ingress_if: the count of free general trackers instead of a single admit bit, a tracker-freed pulse, and a message port from ingress to the RSP out arbiter for Retry, CreditGrant and the CompErr of agent removal.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - State
+     - Size
+     - Use
+   * - Head timer
+     - 7 bits an agent
+     - Counts the cycles in which the rule refuses the buffer head, up to 64.
+   * - Retry queue
+     - 64 x (agent, class)
+     - FIFO of pairs in first-retry order, two writes and one read a cycle.
+   * - Retry count
+     - 3 bits a pair
+     - Retries of the pair that wait for a grant. A pair is queued while its count is above zero, so no search or in-queue flag is needed.
+   * - Grant count
+     - 3 bits a pair
+     - Grants that wait for their resend. A resend flit is accepted only against it.
+   * - Promised trackers
+     - 7 bits
+     - Grants issued whose resend has not yet been taken by P1.
+   * - Resend slots
+     - 4 an agent
+     - FIFO of accepted resends, beside the two credited slots.
+   * - Message FIFO
+     - 4 x 15 bits
+     - Retry and CreditGrant flits waiting for RSP out.
+
+When a head has been refused for 64 cycles it stops being a candidate, and in the next cycle with room in the message FIFO it leaves the buffer with a Retry. One head is retried a cycle, round-robin over the agents. Its credit returns, its pair count goes up, and a pair with no retries before enters the queue at the tail.
+
+While the queue is not empty and a general tracker is free and not promised, the head pair gets a grant in every cycle: the promise count goes up, the pair count goes down, the grant count goes up, and the pair goes back to the tail when retries remain. A Retry decided in the same cycle is written to the queue and to the message FIFO ahead of the grant, so that the order on RSP out matches the queue.
+
+An agent can hold no more grants than outstanding requests, so four resend slots an agent are enough and a resend never needs a credit or a timer. A resend flit is checked against the grant count of its pair, stored in a resend slot, and offered to P1 from the next cycle. When P1 takes it, the promise is released, and the tracker that P1 allocates is one of the free trackers that the promises reserved. A resend without a grant of its class is dropped as ERR_NO_CREDIT.
+
+The RSP out arbiter in the tracker takes the ingress messages as one more requester. When both tracker responses and ingress messages wait, they take turns, one flit each.
+
+The turn-taking between DMA requests and the retry queue is not built, because there is no I/O port yet. When the port is added, a DMA candidate will need a general tracker that is free and not promised, like a fresh request, and a turn bit will hand freed trackers alternately to the retry queue and to waiting DMA requests while both wait.
 
 Registers and maintenance
 =========================
@@ -278,7 +311,7 @@ Sizes and budgets
      - 128 x 42-bit line, next and previous pointers, flags
      - same
    * - Ingress buffers
-     - 32 agents x 2 credited requests, later 4 resend slots more
+     - 32 agents x (2 credited requests and 4 resend slots)
      - same
 
 Snoop path on an idle slice (target 8 cycles):

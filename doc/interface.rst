@@ -12,7 +12,6 @@ The following features are specified here but are not built yet:
 
 * the I/O-coherent AXI slave (the present top level holds it not ready and never responds)
 * far atomics (requests with opcode Atomic)
-* Retry and CreditGrant
 * agent removal, filter flush and scrub (AGENT_EN reads all ones)
 
 Clock, reset and parameters
@@ -983,6 +982,14 @@ This is the specification of the retry feature.
 
 Grants follow the queue, so a retried request waits for at most one grant per pair queued ahead of it, and no fresh request overtakes it while a grant is in flight. On a contested line every other agent has at most one request, so at most 31 ownership transfers come before it. This is the fairness bound.
 
+The rules above leave some cases open, and the slice settles them as follows:
+
+* The head timer counts only the cycles in which the admission rule refuses the request. A request that the rule admits but that waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) is never retried. The count restarts for every new head.
+* At most one Retry and one CreditGrant are decided in a cycle. Heads that reach 64 cycles together get Retry one a cycle, in round-robin order over the agents.
+* When a Retry and a grant are decided in the same cycle, the Retry acts first. A pair that is retried for the first time then enters the queue ahead of the granted pair that returns to the tail, and the Retry leaves on RSP out ahead of the CreditGrant.
+* A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.
+* A fresh request from an agent that holds a grant is treated like any other fresh request. It needs a request credit and is subject to the admission rule.
+
 Same AXI ID
 -----------
 
@@ -1082,7 +1089,7 @@ Every error event is counted, and the first one since ERR_STATUS was cleared is 
    * - Case
      - Code
      - Effect
-   * - REQ flit without a credit (agents from NUM_AGENTS up never hold one), or a resend without a grant
+   * - REQ flit without a credit (agents from NUM_AGENTS up never hold one), or a resend without a grant of its class
      - ERR_NO_CREDIT
      - Dropped. No response.
    * - REQ flit from an agent that is out
