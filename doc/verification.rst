@@ -14,7 +14,7 @@ The top-level testbench (``dv/tb``) contains:
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
 * the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change;
 * a transaction-level home model in the same C library (``lhn_home.c``), fed by the port monitor, which predicts every transaction from the decision tables and compares it with the slice (see `Home model`_);
-* a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck and the AXI rules, and records snoop latency and ownership transfers;
+* a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck, the retry rules below and the AXI rules, and records snoop latency and ownership transfers;
 * an inclusion checker that reads the filter through its verification view at quiescence and checks inclusion and precision;
 * a cycle watchdog.
 
@@ -126,14 +126,45 @@ Tests
      - first snoop flit on an idle slice, target 8 cycles
    * - dr8_bandwidth
      - 32 agents streaming ReadShared misses with evictions, R-channel fill target 90%
-   * - fairness, dr7_fairness_classes
-     - 32 agents asking ownership of one line, with both classes and background traffic, target 31 transfers
+   * - fairness
+     - 32 agents asking ownership of one line, target 31 transfers
+   * - dr7_fairness_classes, fairness_retry
+     - 32 agents asking ownership of one line in both classes, with background reads and a 300-cycle memory that keep the tracker pool short. Transfers are counted from each request's first acceptance, retries included, target 31. Both fail without a Retry, and fairness_retry also fails when no request for the hot line was retried
+   * - sr3_retry_bandwidth
+     - 32 agents streaming ReadShared misses in the low class with evictions, CompAck sent 100 cycles after the data so that more than 116 trackers are taken. R-channel fill target 90%, at least one Retry, and retries per 1,000 requests reported
+   * - dr7_grant_in_flight
+     - every general tracker held, A retried and its CreditGrant delayed in the mesh while a second tracker frees and B sends a fresh request for the same line. A must own the line before B
+   * - retry_headroom
+     - 116 trackers held: a low-class request is admitted. 117 held: a low-class request gets Retry no earlier than 64 cycles after its REQ flit, while later high-class requests are served without Retry, and it completes on its grant
+   * - retry_bad_resend
+     - a resend without a grant, and a resend of the wrong class while the right grant is held back. Each is dropped and logged as ERR_NO_CREDIT with its agent and line, with no response, no credit and no tracker, and the held grant still serves the request
+   * - retry_grant_first
+     - a CreditGrant that reaches the agent before its Retry (the Retry is delayed in the mesh). The agent keeps the grant and resends when the Retry arrives
+   * - retry_reset
+     - reset with retries queued and grants in flight, then a request from the first cycle after reset that must wait for the sweep and its credit, and no Retry or CreditGrant afterwards on an idle slice
+   * - random_retry_*
+     - random traffic with the tracker pool short (``+short_trackers=1``: busy agents, slow snoop answers, 200 to 400 cycles of memory latency) in MESI and MOESI, with direct transfer on and off, failing without a Retry
    * - registers, axi_error
      - register access, PSLVERR, error log capture, memory error responses and poison
    * - snoop_unused_fields
      - the zero Fwd fields of a plain SnpShared, on a seed of its own (every test checks them)
    * - random_*
      - all agents, mixed traffic on a small address pool, 16-set and 4,096-set filters, both modes, reset in mid-traffic with a request in the first cycle the home allows
+
+Retry checks
+============
+
+The tests hold general trackers by having agents keep the CompAck of a ReadShared miss, since the line and its tracker are released only after the CompAck. STATUS.trk_busy is checked against the number of CompAcks held before each directed case starts.
+
+The port monitor rebuilds the retry queue from the Retry and CreditGrant flits and checks:
+
+* a Retry names an open request that the home has not yet answered, carries its class, htrk zero, comes at least 64 cycles after its REQ flit, and never answers a resend;
+* a CreditGrant carries txn and htrk zero and goes to the pair at the head of the queue, which returns to the tail while retries remain;
+* a resend uses a grant of its class and a retried txn, and takes no request credit;
+* a fresh request is not admitted while a retry is queued or a grant awaits its resend;
+* at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
+
+Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the order of grants to waiting DMA requests, which are not built.
 
 Planned
 =======
@@ -158,7 +189,5 @@ These cases belong to features that are not built yet. Their rules are in the in
      - uncorrectable filter words during agent removal
    * - sr2_tag_error_stale
      - stale WriteBack and Upgrade under unknown presence after a tag error
-   * - sr3_retry_bandwidth
-     - read bandwidth with trackers held short, most requests crossing REQ once
    * - DMA partial write, atomics
      - a DMA partial write to a line modified in an agent, every atomic operation and size, misaligned atomics

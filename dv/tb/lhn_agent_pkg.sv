@@ -33,7 +33,15 @@ package lhn_agent_pkg;
   line_t watch_line;
   longint watch_grants;
   int watch_max_transfers;
+  int watch_max_class[2];  // worst per class
   int watch_requests;
+  int watch_retried;  // watched requests that got Retry at least once
+
+  // Retry traffic seen by all agents
+  longint total_retries;
+  longint total_resends;
+  longint total_fresh;  // REQ flits sent on a request credit
+  longint early_grants;  // CreditGrants that arrived before their Retry
 
   function automatic void tb_error(string msg);
     if (tb_errors == 0) first_error = msg;
@@ -99,6 +107,10 @@ package lhn_agent_pkg;
     longint                             created;
     longint                             port_time;  // first REQ flit at the port, -1 before
     longint                             watch_mark;
+    int                                 retries;
+    longint                             retry_time;  // last Retry seen by the agent
+    longint                             resend_time;  // last resend on the REQ port
+    longint                             fill_time;
   endclass
 
   // CACHING AGENT
@@ -132,10 +144,19 @@ package lhn_agent_pkg;
     lhn_request pend[line_t];
     lhn_request by_txn[int];
     lhn_request send_q[$];
-    lhn_request retry_q[2][$];
+    lhn_request retry_q[2][$];  // retried requests by class, oldest first
+    int grants_banked[2];  // grants that came before a Retry of their class
+    bit hold_grants;  // bank grants until release_grants()
+    bit hold_acks;
+    lhn_rspi_flit_t held_acks[$];
+    int ack_delay;  // cycles a CompAck waits in the agent, outside the outstanding count
+    lhn_rspi_flit_t delayed_acks[$];
+    longint delayed_due[$];
+    lhn_req_flit_t inject_q[$];
+    int force_prio;  // -1: pct_prio picks the class
     lhn_request directed_q[$];
     snoop_job_t snoop_q[$];
-    lhn_rspi_flit_t held_acks[$];
+    lhn_rspi_flit_t timed_acks[$];  // CompAcks held until ack_hold_until
     int fills_pending;
     int slots_draining;  // finished requests whose CompAck or WriteData is still in the mesh
     int next_txn;
@@ -146,6 +167,7 @@ package lhn_agent_pkg;
     longint last_fill;
     longint data_flits;  // CompData flits received, from the home or forwarded
     logic [2*WORDS_PER_FLIT-1:0] last_poison;
+    longint retries;
     bit stream_on;
     line_t stream_next;
     int stream_stride;
@@ -173,6 +195,8 @@ package lhn_agent_pkg;
       store_after_fill = 0;
       stream_on = 0;
       stream_stride = MAX_AGENTS;
+      force_prio = -1;
+      ack_delay = 0;
       reset();
     endfunction
 
@@ -185,9 +209,17 @@ package lhn_agent_pkg;
       send_q.delete();
       retry_q[0].delete();
       retry_q[1].delete();
+      grants_banked[0] = 0;
+      grants_banked[1] = 0;
+      hold_grants = 0;
+      hold_acks = 0;
+      held_acks.delete();
+      delayed_acks.delete();
+      delayed_due.delete();
+      inject_q.delete();
       directed_q.delete();
       snoop_q.delete();
-      held_acks.delete();
+      timed_acks.delete();
       req_out.delete();
       req_out_owner.delete();
       rsp_out.delete();
@@ -223,7 +255,9 @@ package lhn_agent_pkg;
 
     function bit busy();
       return pend.num() != 0 || slots_draining != 0 || directed_q.size() != 0 || snoop_q.size() != 0 ||
-          held_acks.size() != 0 || req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0;
+          req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0 ||
+          held_acks.size() != 0 || delayed_acks.size() != 0 || inject_q.size() != 0 ||
+          timed_acks.size() != 0;
     endfunction
 
     function int resident();
@@ -310,7 +344,7 @@ package lhn_agent_pkg;
       req.op = op;
       req.line = line;
       req.txn = TXN_W'(next_txn);
-      req.prio = ($urandom_range(99) < pct_prio);
+      req.prio = (force_prio >= 0) ? force_prio[0] : ($urandom_range(99) < pct_prio);
       req.port_time = -1;
       req.created = now;
       next_txn = (next_txn + 1) % 256;
@@ -458,14 +492,33 @@ package lhn_agent_pkg;
       stream_next = stream_next + line_t'(stream_stride);
     endfunction
 
-    // One REQ flit a cycle, each on a request credit or, for a resend, on its grant
+    // One REQ flit a cycle, each on a request credit or, for a resend, on its grant.
+    // A resend goes ahead of fresh requests, which may be waiting for a credit.
     function void send_requests();
       lhn_request req;
       lhn_req_flit_t flit;
-      if (send_q.size() == 0) return;
-      if (!send_q[0].resend && credits == 0) return;
-      req = send_q.pop_front();
-      if (!req.resend) credits--;
+      int pick = -1;
+      if (inject_q.size() != 0) begin
+        req_out.push_back(inject_q.pop_front());
+        req_out_owner.push_back(null);
+        return;
+      end
+      foreach (send_q[i]) begin
+        if (send_q[i].resend) begin
+          pick = i;
+          break;
+        end
+      end
+      if (pick < 0 && send_q.size() != 0 && credits != 0) pick = 0;
+      if (pick < 0) return;
+      req = send_q[pick];
+      send_q.delete(pick);
+      if (req.resend) begin
+        total_resends++;
+      end else begin
+        credits--;
+        total_fresh++;
+      end
       flit = '0;
       flit.opcode = req.op;
       flit.src = AGENT_W'(id);
@@ -477,8 +530,28 @@ package lhn_agent_pkg;
       req_out_owner.push_back(req);
     endfunction
 
-    // Called by the mesh when the flit is on the REQ port
+    // Raw flit for error tests, sent ahead of everything without a credit check
+    function void inject(lhn_req_flit_t flit);
+      inject_q.push_back(flit);
+    endfunction
+
+    function void release_acks(int count);
+      for (int i = 0; i < count && held_acks.size() != 0; i++) begin
+        rsp_out.push_back(held_acks.pop_front());
+        slots_draining++;
+      end
+    endfunction
+
+    function void release_grants();
+      hold_grants = 0;
+      for (int p = 0; p < 2; p++) use_banked(p);
+    endfunction
+
+    // Called by the mesh when the flit is on the REQ port. The fairness age of a
+    // request starts here and is kept through its retries.
     function void at_port(lhn_request req, longint cycle);
+      if (req == null) return;
+      if (req.resend) req.resend_time = cycle;
       if (req.port_time >= 0) return;
       req.port_time = cycle;
       if (watch_valid && req.line == watch_line) begin
@@ -495,6 +568,8 @@ package lhn_agent_pkg;
       snoop_q.push_back(job);
     endfunction
 
+    // A held CompAck keeps its tracker busy. The request is no longer outstanding
+    // once its last home message arrived, so a held CompAck takes no slot.
     function void send_rsp(lhn_rspi_op_e op, logic [TRK_W-1:0] htrk, lhn_state_e st, bit fwd_dirty);
       lhn_rspi_flit_t flit;
       flit = '0;
@@ -503,18 +578,37 @@ package lhn_agent_pkg;
       flit.htrk = htrk;
       flit.state = st;
       flit.fwd_dirty = fwd_dirty;
-      rsp_out.push_back(flit);
+      if (op == RSPI_COMP_ACK && hold_acks) begin
+        held_acks.push_back(flit);
+      end else if (op == RSPI_COMP_ACK && ack_delay != 0) begin
+        delayed_acks.push_back(flit);
+        delayed_due.push_back(now + longint'(ack_delay));
+      end else begin
+        rsp_out.push_back(flit);
+      end
     endfunction
 
-    // CompAcks keep their order, so one held CompAck holds the later ones
+    // CompAcks keep their order, so one timed CompAck holds the later ones
     function void send_ack(logic [TRK_W-1:0] htrk);
       send_rsp(RSPI_COMP_ACK, htrk, ST_I, 0);
-      if (now < ack_hold_until || held_acks.size() != 0) held_acks.push_back(rsp_out.pop_back());
+      if (!hold_acks && ack_delay == 0) begin
+        slots_draining++;
+        if (now < ack_hold_until || timed_acks.size() != 0)
+          timed_acks.push_back(rsp_out.pop_back());
+      end
+    endfunction
+
+    function void run_delayed_acks();
+      while (delayed_acks.size() != 0 && delayed_due[0] <= now) begin
+        rsp_out.push_back(delayed_acks.pop_front());
+        void'(delayed_due.pop_front());
+        slots_draining++;
+      end
     endfunction
 
     function void run_acks();
-      while (held_acks.size() != 0 && now >= ack_hold_until)
-      rsp_out.push_back(held_acks.pop_front());
+      while (timed_acks.size() != 0 && now >= ack_hold_until)
+      rsp_out.push_back(timed_acks.pop_front());
     endfunction
 
     // Holds for timed tests, each released at the cycle that the test sets
@@ -684,13 +778,47 @@ package lhn_agent_pkg;
       if (req.port_time >= 0) begin
         int transfers = int'(watch_grants - req.watch_mark);
         if (transfers > watch_max_transfers) watch_max_transfers = transfers;
+        if (transfers > watch_max_class[req.prio]) watch_max_class[req.prio] = transfers;
       end
       watch_grants++;
     endfunction
 
+    // The response channel is unordered, so a grant can overtake its Retry. It is
+    // kept until a retried request of its class is there.
+    function void use_banked(int prio);
+      lhn_request again;
+      if (hold_grants) return;
+      while (grants_banked[prio] != 0 && retry_q[prio].size() != 0) begin
+        grants_banked[prio]--;
+        again = retry_q[prio].pop_front();
+        again.resend = 1;
+        again.retried = 0;
+        send_q.push_back(again);
+      end
+    endfunction
+
     function void recv_rsp(lhn_rsp_flit_t flit);
-      lhn_request req = lookup(flit.txn, "a response");
+      lhn_request req;
+      if (flit.opcode == RSP_CREDIT_GRANT) begin
+        if (flit.txn != 0 || flit.htrk != 0)
+          tb_error($sformatf("agent %0d CreditGrant with txn %0d htrk %0d", id, flit.txn, flit.htrk
+                   ));
+        grants_banked[flit.prio]++;
+        if (retry_q[flit.prio].size() == 0 || hold_grants) early_grants++;
+        use_banked(flit.prio);
+        return;
+      end
+      req = lookup(flit.txn, "a response");
       if (req == null) return;
+      if (req.retried) begin
+        tb_error($sformatf(
+                 "agent %0d response opcode %0d to txn %0d, which waits for a grant",
+                 id,
+                 flit.opcode,
+                 flit.txn
+                 ));
+        return;
+      end
       case (flit.opcode)
         RSP_COMP: begin
           case (req.op)
@@ -720,7 +848,6 @@ package lhn_agent_pkg;
                 if (store_after_fill) do_store(req.line);
               end
               send_ack(flit.htrk);
-              slots_draining++;
               finish(req);
             end
             REQ_WRITE_BACK, REQ_EVICT: finish(req);
@@ -740,20 +867,24 @@ package lhn_agent_pkg;
           finish(req);
         end
         RSP_RETRY: begin
-          req.retried = 1;
-          retry_q[flit.prio].push_back(req);
-        end
-        RSP_CREDIT_GRANT: begin
-          lhn_request again;
-          if (retry_q[flit.prio].size() == 0) begin
+          if (req.retried || req.resend || req.port_time < 0) begin
             tb_error($sformatf(
-                     "agent %0d CreditGrant class %0d with no retried request", id, flit.prio));
+                     "agent %0d Retry for txn %0d, which is not waiting at the home", id, flit.txn
+                     ));
             return;
           end
-          again = retry_q[flit.prio].pop_front();
-          again.resend = 1;
-          again.retried = 0;
-          send_q.push_back(again);
+          if (flit.prio != req.prio)
+            tb_error($sformatf(
+                     "agent %0d Retry of class %0d for a class %0d request", id, flit.prio, req.prio
+                     ));
+          req.retried = 1;
+          req.retries++;
+          req.retry_time = now;
+          retries++;
+          total_retries++;
+          if (watch_valid && req.line == watch_line && req.retries == 1) watch_retried++;
+          retry_q[req.prio].push_back(req);
+          use_banked(req.prio);
         end
         RSP_COMP_ERR: begin
           if (!expect_comp_err)
@@ -830,8 +961,8 @@ package lhn_agent_pkg;
       set_state(req.line, granted);
       last_fill = now;
       note_grant(req, granted);
+      req.fill_time = now;
       send_ack(req.htrk);
-      slots_draining++;
       finish(req);
       if (store_after_fill && is_unique(granted)) do_store(req.line);
     endfunction
@@ -840,6 +971,7 @@ package lhn_agent_pkg;
     function void step(longint cycle);
       now = cycle;
       run_acks();
+      run_delayed_acks();
       run_snoops();
       run_directed();
       if (random_on) run_random();

@@ -67,6 +67,8 @@ module lhn_mesh
   int in_delay_min = 0;  // agent to home and agent to agent
   int in_delay_max = 6;
   int req_delay_extra[NUM_AGENTS];  // added to one agent's REQ flits
+  int rsp_delay_extra[NUM_AGENTS];  // added to home responses to one agent
+  int retry_delay_extra[NUM_AGENTS];  // Retry to one agent, later responses overtake it
   int lcrd_hold_pct = 20;  // chance a due link credit waits a cycle
 
   // STATE
@@ -78,6 +80,7 @@ module lhn_mesh
   rsp_item_t to_agent_rsp[NUM_AGENTS][$];
   dat_item_t to_agent_dat[NUM_AGENTS][$];
   dat_item_t to_agent_fwd[NUM_AGENTS][$];
+  rsp_item_t to_agent_late[NUM_AGENTS][$];
   longint last_due_req[NUM_AGENTS];
   longint last_due_rsp_in[NUM_AGENTS];
   longint last_due_dat_in[NUM_AGENTS];
@@ -101,6 +104,8 @@ module lhn_mesh
   lhn_snp_flit_t last_snp;
   longint first_crd_after_reset = -1;
   longint first_req_after_reset = -1;
+  longint retry_flits;
+  longint grant_flits;
 
   // Flits of one queue keep their order
   function automatic longint after(longint last, int lo, int hi);
@@ -117,6 +122,7 @@ module lhn_mesh
       to_agent_rsp[a].delete();
       to_agent_dat[a].delete();
       to_agent_fwd[a].delete();
+      to_agent_late[a].delete();
       last_due_req[a] = 0;
       last_due_rsp_in[a] = 0;
       last_due_dat_in[a] = 0;
@@ -143,13 +149,16 @@ module lhn_mesh
     first_snp_after_req = -1;
     req_flits = 0;
     dat_out_flits = 0;
+    retry_flits = 0;
+    grant_flits = 0;
   endfunction
 
   function automatic bit idle();
     for (int a = 0; a < NUM_AGENTS; a++) begin
       if (to_home_req[a].size() != 0 || to_home_rsp[a].size() != 0 || to_home_dat[a].size() != 0 ||
           to_agent_snp[a].size() != 0 || to_agent_rsp[a].size() != 0 ||
-          to_agent_dat[a].size() != 0 || to_agent_fwd[a].size() != 0)
+          to_agent_dat[a].size() != 0 || to_agent_fwd[a].size() != 0 ||
+          to_agent_late[a].size() != 0)
         return 0;
     end
     return 1;
@@ -246,6 +255,8 @@ module lhn_mesh
   initial begin
     trace = $test$plusargs("trace");
     foreach (req_delay_extra[a]) req_delay_extra[a] = 0;
+    foreach (rsp_delay_extra[a]) rsp_delay_extra[a] = 0;
+    foreach (retry_delay_extra[a]) retry_delay_extra[a] = 0;
     clear();
     clear_stats();
     now = 0;
@@ -301,11 +312,19 @@ module lhn_mesh
       if (rsp_out_valid) begin
         rsp_item_t item;
         take_credit(CH_RSP, "RSP");
+        if (rsp_out_flit.opcode == RSP_RETRY) retry_flits++;
+        if (rsp_out_flit.opcode == RSP_CREDIT_GRANT) grant_flits++;
         if (int'(rsp_out_flit.tgt) >= NUM_AGENTS) begin
           tb_error($sformatf("response to agent %0d", rsp_out_flit.tgt));
-        end else begin
+        end else if (rsp_out_flit.opcode == RSP_RETRY && retry_delay_extra[rsp_out_flit.tgt] != 0) begin
           item.flit = rsp_out_flit;
-          item.due = after(last_due_rsp_out[rsp_out_flit.tgt], out_delay_min, out_delay_max);
+          item.due  = now + longint'(retry_delay_extra[rsp_out_flit.tgt]);
+          to_agent_late[rsp_out_flit.tgt].push_back(item);
+        end else begin
+          automatic int extra = rsp_delay_extra[rsp_out_flit.tgt];
+          item.flit = rsp_out_flit;
+          item.due = after(last_due_rsp_out[rsp_out_flit.tgt], out_delay_min + extra,
+                           out_delay_max + extra);
           last_due_rsp_out[rsp_out_flit.tgt] = item.due;
           to_agent_rsp[rsp_out_flit.tgt].push_back(item);
         end
@@ -351,6 +370,13 @@ module lhn_mesh
         while (to_agent_fwd[a].size() != 0 && to_agent_fwd[a][0].due <= now) begin
           automatic dat_item_t item = to_agent_fwd[a].pop_front();
           agents[a].recv_dat(item.flit);
+        end
+        while (to_agent_late[a].size() != 0 && to_agent_late[a][0].due <= now) begin
+          begin
+            automatic rsp_item_t item = to_agent_late[a].pop_front();
+            agents[a].recv_rsp(item.flit);
+          end
+          credit_return[CH_RSP]++;
         end
       end
 

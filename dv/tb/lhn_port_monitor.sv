@@ -141,11 +141,14 @@ module lhn_port_monitor
   localparam int unsigned SB_W = S_AXI_ID_W + 2;
   localparam int unsigned SR_W = S_AXI_ID_W + FLIT_DATA_W + 3;
   localparam logic [11:0] REG_MODE = 12'h004;
+  localparam int unsigned RETRY_WAIT = 64;  // cycles at the ingress head before Retry
 
   // REQUEST RECORDS
   typedef struct packed {
     logic              open;
     logic              retried;
+    logic              resent;         // arrived on a CreditGrant
+    logic              admitted;       // the home has shown that it took the request
     lhn_req_op_e       op;
     logic              prio;
     logic [LINE_W-1:0] line;
@@ -251,6 +254,15 @@ module lhn_port_monitor
     );
   endfunction
 
+  // RETRY QUEUE SEEN AT THE PORTS
+  int retry_queue[$];  // agent * 2 + class, first-retry order
+  int retries_pending;
+  longint last_unblocked;
+  int retry_flits;
+  int grant_flits;
+  int resend_flits;
+  longint admit_wait_max;  // REQ flit to the first sign of admission
+
   // STATE CLEAR
   function automatic void clear_state();
     for (int a = 0; a < MAX_AGENTS; a++) begin
@@ -269,6 +281,9 @@ module lhn_port_monitor
       grant_waiting[a][0] = 0;
       grant_waiting[a][1] = 0;
     end
+    retry_queue.delete();
+    retries_pending = 0;
+    last_unblocked  = cycle_count;
     for (int h = 0; h < MAX_TRACKERS; h++) begin
       read_busy[h]  = 1'b0;
       write_busy[h] = 1'b0;
@@ -299,6 +314,10 @@ module lhn_port_monitor
     cycle_count = 0;
     error_count = 0;
     dropped_requests = 0;
+    retry_flits = 0;
+    grant_flits = 0;
+    resend_flits = 0;
+    admit_wait_max = 0;
     last_latency = -1;
     worst_transfers = 0;
     in_reset = 1'b0;
@@ -366,10 +385,93 @@ module lhn_port_monitor
           !r.comp_err)
         count++;
     end
-    return count;
+    return count + retry_waiting[agent][0] + retry_waiting[agent][1];
+  endfunction
+
+  // RETRY ORDER
+  // From the Retry flit of a request to the REQ flit of its resend, the home has a
+  // retry queued or a grant awaiting its resend, and may admit no fresh request. A
+  // fresh request whose first sign of admission leaves the home when every cycle
+  // since its REQ flit fell in such a span was admitted in one. Admission takes at
+  // least a cycle, so the check cannot fire on a request admitted just before.
+  function automatic void admitted(int agent, int txn, string what);
+    if (requests[agent][txn].admitted) return;
+    requests[agent][txn].admitted = 1'b1;
+    if (cycle_count - longint'(requests[agent][txn].req_cycle) > admit_wait_max)
+      admit_wait_max = cycle_count - longint'(requests[agent][txn].req_cycle);
+    if (requests[agent][txn].resent) return;
+    if (last_unblocked < longint'(requests[agent][txn].req_cycle))
+      fail($sformatf(
+           "%s admitted (%s) with a retry queued or a grant awaiting its resend since its REQ flit at cycle %0d",
+           req_name(
+               agent, txn
+           ),
+           what,
+           requests[agent][txn].req_cycle
+           ));
+  endfunction
+
+  function automatic int queued_retries(int pair);
+    return retry_waiting[pair/2][pair%2] - grant_waiting[pair/2][pair%2];
+  endfunction
+
+  function automatic void queue_retry(int agent, int prio);
+    int pair;
+    pair = agent * 2 + prio;
+    if (queued_retries(pair) == 0) retry_queue.push_back(pair);
+    retry_waiting[agent][prio]++;
+    retries_pending++;
+    retry_flits++;
+  endfunction
+
+  // Grants go to the head pair, which returns to the tail while retries remain.
+  function automatic void queue_grant(int agent, int prio);
+    int pair;
+    int place;
+    pair  = agent * 2 + prio;
+    place = -1;
+    foreach (retry_queue[i]) if (retry_queue[i] == pair && place < 0) place = i;
+    if (place < 0) begin
+      fail($sformatf("CreditGrant class %0d to agent %0d with no retry queued", prio, agent));
+      return;
+    end
+    if (place != 0)
+      fail($sformatf(
+           "CreditGrant class %0d to agent %0d, but agent %0d class %0d heads the retry queue",
+           prio,
+           agent,
+           retry_queue[0] / 2,
+           retry_queue[0] % 2
+           ));
+    retry_queue.delete(place);
+    grant_waiting[agent][prio]++;
+    grant_flits++;
+    if (queued_retries(pair) > 0) retry_queue.push_back(pair);
+  endfunction
+
+  // A memory read for a line with exactly one open request belongs to that request.
+  function automatic void read_issued(logic [LINE_W-1:0] line);
+    int found;
+    int agent;
+    int txn;
+    found = 0;
+    agent = 0;
+    txn   = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (open_count[a] == 0) continue;
+      for (int t = 0; t < TXNS; t++) begin
+        if (requests[a][t].open && requests[a][t].line == line) begin
+          found++;
+          agent = a;
+          txn   = t;
+        end
+      end
+    end
+    if (found == 1) admitted(agent, txn, "memory read");
   endfunction
 
   function automatic void home_final(int agent, int txn, logic [TRK_W-1:0] htrk, string what);
+    admitted(agent, txn, what);
     if (requests[agent][txn].home_finals != 0 || requests[agent][txn].fwd_done)
       fail($sformatf("second final response (%s) to %s", what, req_name(agent, txn)));
     requests[agent][txn].home_finals++;
@@ -418,6 +520,8 @@ module lhn_port_monitor
       end
       grant_waiting[a][p]--;
       retry_waiting[a][p]--;
+      retries_pending--;
+      resend_flits++;
     end else begin
       if (req_credits[a] == 0) begin
         bad_input($sformatf("REQ from agent %0d without a request credit", a));
@@ -445,6 +549,10 @@ module lhn_port_monitor
     reuse = req_flit.resend && requests[a][t].retried;
     if (req_flit.resend && !reuse)
       bad_input($sformatf("resend from agent %0d txn %0d, which was not retried", a, t));
+    if (reuse && requests[a][t].prio != req_flit.prio)
+      bad_input($sformatf("resend of %s in the other class", req_name(a, t)));
+    if (!req_flit.resend && requests[a][t].retried)
+      bad_input($sformatf("agent %0d reuses txn %0d of a retried request", a, t));
     if (!reuse && unfinished_count(a) >= MAX_OUTSTANDING)
       bad_input($sformatf("agent %0d has more than %0d requests outstanding", a, MAX_OUTSTANDING));
 
@@ -458,14 +566,15 @@ module lhn_port_monitor
       r.prio = req_flit.prio;
       r.line = line;
       r.req_cycle = 64'(cycle_count);
+      r.resent = req_flit.resend;
       if (reuse) begin
         r.first_cycle   = requests[a][t].first_cycle;
         r.transfer_base = requests[a][t].transfer_base;
       end else begin
         r.first_cycle   = 64'(cycle_count);
         r.transfer_base = transfers.exists(line) ? transfers[line] : 0;
-        open_count[a]++;
       end
+      open_count[a]++;
       requests[a][t] = r;
       lhn_home_request(a, t, int'(r.op), longint'(line));
     end
@@ -580,6 +689,7 @@ module lhn_port_monitor
         fail($sformatf("SnpSharedFwd for %s", req_name(q, t)));
       if (snp_flit.opcode == SNP_UNIQUE_FWD && !(requests[q][t].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}))
         fail($sformatf("SnpUniqueFwd for %s", req_name(q, t)));
+      admitted(q, t, "Fwd snoop");
       requests[q][t].fwd_possible = 1'b1;
       requests[q][t].fwd_unique = snp_flit.opcode == SNP_UNIQUE_FWD;
       requests[q][t].htrk = TRK_W'(h);
@@ -640,9 +750,15 @@ module lhn_port_monitor
     end
 
     if (rsp_out_flit.opcode == RSP_CREDIT_GRANT) begin
-      if (grant_waiting[q][p] >= retry_waiting[q][p])
-        fail($sformatf("CreditGrant class %0d to agent %0d with no retried request waiting", p, q));
-      else grant_waiting[q][p]++;
+      if (rsp_out_flit.txn != '0 || rsp_out_flit.htrk != '0 || rsp_out_flit.state != ST_I)
+        fail($sformatf(
+             "CreditGrant to agent %0d carries txn %0d htrk %0d state %0d",
+             q,
+             rsp_out_flit.txn,
+             rsp_out_flit.htrk,
+             rsp_out_flit.state
+             ));
+      queue_grant(q, p);
       return;
     end
     if (!(rsp_out_flit.opcode inside {RSP_COMP, RSP_GO_WRITE, RSP_RETRY, RSP_COMP_ERR})) begin
@@ -665,13 +781,32 @@ module lhn_port_monitor
 
     case (rsp_out_flit.opcode)
       RSP_RETRY: begin
-        if (r.home_finals != 0 || r.go_write || r.fwd_possible)
-          fail($sformatf("Retry after the home answered %s", req_name(q, t)));
+        if (r.home_finals != 0 || r.go_write || r.fwd_possible || r.admitted)
+          fail($sformatf("Retry after the home took %s", req_name(q, t)));
+        if (r.resent) fail($sformatf("Retry of the resend of %s", req_name(q, t)));
         if (rsp_out_flit.prio != r.prio)
           fail($sformatf("Retry of the wrong class to %s", req_name(q, t)));
-        retry_waiting[q][int'(r.prio)]++;
+        if (rsp_out_flit.htrk != '0 || rsp_out_flit.state != ST_I)
+          fail($sformatf(
+               "Retry to %s carries htrk %0d state %0d",
+               req_name(
+                   q, t
+               ),
+               rsp_out_flit.htrk,
+               rsp_out_flit.state
+               ));
+        if (cycle_count - longint'(r.req_cycle) < RETRY_WAIT)
+          fail($sformatf(
+               "Retry to %s %0d cycles after its REQ flit",
+               req_name(
+                   q, t
+               ),
+               cycle_count - longint'(r.req_cycle)
+               ));
+        queue_retry(q, int'(r.prio));
         requests[q][t].open = 1'b0;
         requests[q][t].retried = 1'b1;
+        open_count[q]--;
       end
       RSP_COMP_ERR: begin
         if (r.home_finals != 0 || r.fwd_done || r.go_write)
@@ -694,6 +829,7 @@ module lhn_port_monitor
                state.name()
                ));
         if (r.go_write) fail($sformatf("second GoWrite to %s", req_name(q, t)));
+        admitted(q, t, "GoWrite");
         requests[q][t].go_write = 1'b1;
         requests[q][t].htrk = rsp_out_flit.htrk;
         write_valid[q][rsp_out_flit.htrk] = 1'b1;
@@ -712,6 +848,7 @@ module lhn_port_monitor
             state = get_port_state(q, r.line);
             if (rsp_out_flit.state != ST_I)
               fail($sformatf("Comp(%s) to %s", rsp_out_flit.state.name(), req_name(q, t)));
+            admitted(q, t, "Comp");
             if (r.go_write) fail($sformatf("Comp after GoWrite to %s", req_name(q, t)));
             else if (state inside {ST_E, ST_M, ST_O})
               fail($sformatf(
@@ -725,6 +862,7 @@ module lhn_port_monitor
             close_request(q, t);
           end
           REQ_EVICT: begin
+            admitted(q, t, "Comp");
             if (rsp_out_flit.state != ST_I)
               fail($sformatf("Comp(%s) to %s", rsp_out_flit.state.name(), req_name(q, t)));
             set_port_state(q, r.line, ST_I);
@@ -769,6 +907,7 @@ module lhn_port_monitor
     lhn_home_data(q, t, int'(dat_out_flit.htrk), int'(dat_out_flit.state), int'(dat_out_flit.idx));
 
     if (dat_out_flit.idx == 1'b0) begin
+      admitted(q, t, "CompData");
       if (r.data_half) fail($sformatf("two first CompData flits to %s", req_name(q, t)));
       requests[q][t].data_half  = 1'b1;
       requests[q][t].data_state = dat_out_flit.state;
@@ -1019,6 +1158,7 @@ module lhn_port_monitor
       read_busy[m_axi_arid] = 1'b1;
       read_beat[m_axi_arid] = 1'b0;
       reads_out++;
+      read_issued(addr_to_line(m_axi_araddr));
     end
 
     if (m_axi_rvalid && m_axi_rready) begin
@@ -1124,6 +1264,7 @@ module lhn_port_monitor
   endfunction
 
   function automatic void sample ();
+    int pending_start;
     cycle_count++;
     lhn_home_cycle(cycle_count);
     // Outputs sampled at the first edge with rst_n low still belong to the cycle before reset.
@@ -1135,6 +1276,7 @@ module lhn_port_monitor
       if (in_reset) since_reset = 0;
       else since_reset++;
       in_reset = 1'b0;
+      pending_start = retries_pending;
       watch_unknown();
       link_channel(snp_valid, snp_lcrd, snp_credits, "SNP");
       link_channel(rsp_out_valid, rsp_out_lcrd, rsp_credits, "RSP");
@@ -1150,6 +1292,7 @@ module lhn_port_monitor
       watch_axi();
       watch_axi_slave();
       watch_mode();
+      if (pending_start == 0 && retries_pending == 0) last_unblocked = cycle_count;
     end
   endfunction
 
@@ -1179,6 +1322,8 @@ module lhn_port_monitor
              "snoop from tracker %0d to agent %0d line 0x%011h unanswered", h, a, snoops[a][h].line
              ));
     end
+    if (retry_queue.size() != 0)
+      fail($sformatf("%0d pairs left in the retry queue at the end", retry_queue.size()));
     if (reads_out != 0) fail($sformatf("%0d memory reads outstanding", reads_out));
     if (writes_out != 0) fail($sformatf("%0d memory writes outstanding", writes_out));
     if (w_bursts != aw_count || w_beat)
@@ -1186,8 +1331,9 @@ module lhn_port_monitor
     void'(lhn_home_final_check());
     lhn_home_cover_report();
     $display(
-        "LHN-MON final check: %0d errors at the ports (%0d new at quiescence), %0d broken inputs, %0d dropped requests",
-        error_count, error_count - start_errors, input_errors, dropped_requests);
+        "LHN-MON final check: %0d errors at the ports (%0d new at quiescence), %0d broken inputs, %0d dropped requests, %0d Retry, %0d CreditGrant, %0d resends",
+        error_count, error_count - start_errors, input_errors, dropped_requests, retry_flits,
+        grant_flits, resend_flits);
   endfunction
 
   // QUERIES
@@ -1206,6 +1352,22 @@ module lhn_port_monitor
 
   function automatic int dropped_request_count();
     return dropped_requests;
+  endfunction
+
+  function automatic int retry_count();
+    return retry_flits;
+  endfunction
+
+  function automatic int grant_count();
+    return grant_flits;
+  endfunction
+
+  function automatic int resend_count();
+    return resend_flits;
+  endfunction
+
+  function automatic longint admission_wait_max();
+    return admit_wait_max;
   endfunction
 
   function automatic longint cycles();

@@ -153,9 +153,19 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
     agents[a].stream_on   = 0;
     agents[a].hold_snoops = 0;
     agents[a].release_holds();
+    agents[a].hold_acks = 0;
+    agents[a].release_acks(agents[a].held_acks.size());
+    agents[a].release_grants();
   end
   wait_idle();
   if (flush) flush_caches();
+  for (int a = 0; a < NUM_AGENTS; a++)
+    for (int p = 0; p < 2; p++)
+      if (agents[a].grants_banked[p] != 0)
+        tb_error(
+            $sformatf(
+            "agent %0d holds %0d unused CreditGrants of class %0d", a, agents[a].grants_banked[p], p
+            ));
 
   u_mon.final_check();
   if (u_mon.errors() != 0) tb_error($sformatf("port monitor: %0d errors", u_mon.errors()));
@@ -552,10 +562,10 @@ task automatic t_bandwidth();
 endtask
 
 // TARGET: FAIRNESS
-task automatic t_fairness(bit background);
+task automatic t_fairness();
 
   line_t hot = plain_line(18);
-  int rounds = background ? 4 : 8;
+  int rounds = 8;
   watch_valid = 1;
   watch_line = hot;
   watch_grants = 0;
@@ -568,14 +578,9 @@ task automatic t_fairness(bit background);
     agents[a].pct_read_unique = 100;
     agents[a].pct_evict = 0;
     agents[a].pct_store = 60;
-    agents[a].capacity = background ? 6 : 2;
-    agents[a].pct_prio = background ? 50 : 0;
+    agents[a].capacity = 2;
+    agents[a].pct_prio = 0;
     agents[a].random_on = 1;
-    if (background) begin
-      agents[a].stream_next = line_t'(42'h0_0200_0000 + a);
-      agents[a].stream_stride = NUM_AGENTS;
-      agents[a].stream_on = 1;
-    end
   end
   while (watch_grants < NUM_AGENTS * rounds) @(posedge clk);
   for (int a = 0; a < NUM_AGENTS; a++) begin
@@ -701,7 +706,11 @@ task automatic t_random();
   int cycles;
   int groups;
   int mid_reset;
+  int short_trackers;
+  longint retries0 = total_retries;
+  longint fresh0 = total_fresh;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  if (!$value$plusargs("short_trackers=%d", short_trackers)) short_trackers = 0;
   if (!$value$plusargs("groups=%d", groups)) groups = 3;
   if (!$value$plusargs("mid_reset=%d", mid_reset)) mid_reset = 0;
 
@@ -709,6 +718,7 @@ task automatic t_random();
   for (int g = 0; g < groups; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
   for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
   randomize_agents(pool);
+  if (short_trackers) shorten_tracker_pool();
   $display("random: %0d lines, mesh delay %0d/%0d, memory latency %0d, ready %0d%%", pool.size(),
            u_mesh.in_delay_max, u_mesh.out_delay_max, u_mem.read_latency, u_mem.ready_pct);
 
@@ -731,11 +741,21 @@ task automatic t_random();
     u_mesh.in_delay_max = hold;
   end
 
-  wait_cycles(cycles);
+  if (short_trackers) sample_trackers(cycles);
+  else wait_cycles(cycles);
   $display("random: %0d requests completed by cycle %0d", completions, cycle);
+  if (short_trackers) begin
+    $display(
+        "retries: %0d Retry in %0d requests, %0d grants before their Retry, trackers allocated at most %0d, mean %0.1f, longest wait from REQ flit to a first home message or memory read %0d cycles",
+        total_retries - retries0, total_fresh - fresh0, early_grants, busy_max, busy_mean,
+        u_mon.admission_wait_max());
+    check(total_retries != retries0, "no Retry with the tracker pool short");
+  end
 endtask
 
 `include "lhn_tests_hazard.sv"
+`include "lhn_tests_retry.sv"
+
 
 // DISPATCH
 task automatic run_test(string name);
@@ -770,8 +790,15 @@ task automatic run_test(string name);
     "victim_handover": t_victim_handover();
     "snoop_latency": t_snoop_latency();
     "bandwidth": t_bandwidth();
-    "fairness": t_fairness(0);
-    "fairness_background": t_fairness(1);
+    "fairness": t_fairness();
+    "fairness_background": t_fairness_retry(4, 0);
+    "fairness_retry": t_fairness_retry(8, 1);
+    "retry_bandwidth": t_retry_bandwidth();
+    "retry_grant_in_flight": t_retry_grant_in_flight();
+    "retry_headroom": t_retry_headroom();
+    "retry_bad_resend": t_retry_bad_resend();
+    "retry_grant_first": t_retry_grant_first();
+    "retry_reset": t_retry_reset();
     "registers": t_registers();
     "axi_error": t_axi_error();
     "random": t_random();

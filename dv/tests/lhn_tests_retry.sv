@@ -1,0 +1,461 @@
+// HELPERS FOR A SHORT TRACKER POOL
+localparam int GENERAL_TRACKERS = 124;
+localparam int LOW_CLASS_HEADROOM = 8;
+localparam int FILLER_FIRST = 8;  // agents 8 to 31 hold trackers, 0 to 7 play the test
+localparam int RETRY_WAIT_CYCLES = 64;
+
+longint retry_line_next;
+int held_target;
+
+function automatic line_t fresh_line();
+  retry_line_next++;
+  return line_t'(42'h0_0300_0000 + retry_line_next);
+endfunction
+
+function automatic int held_total();
+  int total = 0;
+  for (int a = 0; a < NUM_AGENTS; a++) total += agents[a].held_acks.size();
+  return total;
+endfunction
+
+task automatic read_trackers_busy(output int busy);
+  logic [31:0] status;
+  apb_read(REG_STATUS, status);
+  busy = int'(status[15:8]);
+endtask
+
+// Counts one cycle of a wait and reports the wait once it passes the limit
+function automatic bit waited_too_long(ref int waited, input int limit, input string what);
+  waited++;
+  if (waited <= limit) return 0;
+  tb_error($sformatf("%s: not seen within %0d cycles", what, limit));
+  return 1;
+endfunction
+
+// A ReadShared miss whose CompAck the agent keeps holds one general tracker, because
+// the line is released only after the CompAck.
+task automatic hold_trackers(int count);
+  int waited = 0;
+  int busy;
+  int agent = FILLER_FIRST;
+  held_target += count;
+  for (int a = FILLER_FIRST; a < NUM_AGENTS; a++) begin
+    agents[a].hold_acks  = 1;
+    agents[a].force_prio = 1;
+  end
+  for (int i = 0; i < count; i++) begin
+    agents[agent].request(REQ_READ_SHARED, fresh_line());
+    agent = (agent == NUM_AGENTS - 1) ? FILLER_FIRST : agent + 1;
+  end
+  while (held_total() < held_target) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 20000, $sformatf("%0d trackers held", held_target))) return;
+  end
+  wait_cycles(4);
+  read_trackers_busy(busy);
+  check(busy == held_target, $sformatf(
+        "STATUS shows %0d trackers allocated with %0d CompAcks held", busy, held_target));
+endtask
+
+task automatic free_trackers(int count);
+  for (int a = FILLER_FIRST; a < NUM_AGENTS && count > 0; a++) begin
+    if (agents[a].held_acks.size() != 0) begin
+      agents[a].release_acks(1);
+      held_target--;
+      count--;
+    end
+  end
+endtask
+
+task automatic free_all_trackers();
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].hold_acks = 0;
+    agents[a].release_acks(agents[a].held_acks.size());
+  end
+  held_target = 0;
+endtask
+
+task automatic wait_retried(lhn_request req, string what, int limit = 2000);
+  int waited = 0;
+  while (req.retries == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, limit, what)) return;
+  end
+endtask
+
+task automatic wait_filled(lhn_request req, string what, int limit = 5000);
+  int waited = 0;
+  while (req.fill_time == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, limit, what)) return;
+  end
+endtask
+
+// Tracker occupancy from STATUS while traffic runs
+int busy_max;
+real busy_mean;
+
+task automatic sample_trackers(longint cycles);
+  longint stop_cycle = cycle + cycles;
+  longint sum = 0;
+  int samples = 0;
+  int busy;
+  busy_max = 0;
+  while (cycle < stop_cycle) begin
+    read_trackers_busy(busy);
+    sum += busy;
+    samples++;
+    if (busy > busy_max) busy_max = busy;
+  end
+  busy_mean = real'(sum) / real'(samples);
+endtask
+
+function automatic lhn_request issue(int agent, lhn_req_op_e op, line_t line, bit prio);
+  agents[agent].force_prio = int'(prio);
+  return agents[agent].make_request(op, line);
+endfunction
+
+function automatic void expect_error_log(logic [31:0] info, logic [31:0] line_lo,
+                                         logic [31:0] line_hi, int agent, line_t line, string what);
+  check(info[3:0] == ERR_NO_CREDIT, $sformatf("%s: ERR_INFO0 code %0d", what, info[3:0]));
+  check(int'(info[8:4]) == agent, $sformatf("%s: ERR_INFO0 agent %0d", what, info[8:4]));
+  check({line_hi[9:0], line_lo} == line, $sformatf(
+        "%s: error line %h, the flit named %h", what, {line_hi[9:0], line_lo}, line));
+endfunction
+
+// TARGET: READ BANDWIDTH WITH RETRIES
+// Streaming as in the bandwidth test, all in the low class so that the headroom
+// binds as soon as more than 116 general trackers are taken. Agents send CompAck
+// late, which keeps each tracker longer without adding outstanding requests.
+task automatic t_retry_bandwidth();
+  int ack_delay;
+  longint beats0;
+  longint cycle0;
+  longint fresh0;
+  longint retries0;
+  longint resends0;
+  int warmup = 3000;
+  int window = 8000;
+  real fill;
+  real per_thousand;
+  u_mesh.in_delay_max  = 1;
+  u_mesh.out_delay_max = 1;
+  u_mesh.lcrd_hold_pct = 0;
+  u_mem.read_latency   = 120;
+  if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 100;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].capacity = 8;
+    agents[a].force_prio = 0;
+    agents[a].ack_delay = ack_delay;
+    agents[a].stream_next = line_t'(42'h0_0100_0000 + a);
+    agents[a].stream_stride = NUM_AGENTS;
+    agents[a].stream_on = 1;
+  end
+  wait_cycles(warmup);
+  beats0   = u_mem.r_beats;
+  cycle0   = cycle;
+  fresh0   = total_fresh;
+  retries0 = total_retries;
+  resends0 = total_resends;
+  sample_trackers(window);
+  fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
+  per_thousand = 1000.0 * real'(total_retries - retries0) / real'(total_fresh - fresh0);
+  $display(
+      "read bandwidth: R channel fill %0.1f%% over %0d cycles with retries, %0.3f lines a cycle (target >= 90%%)",
+      fill * 100.0, cycle - cycle0, fill / 2.0);
+  $display(
+      "retries: %0d in %0d requests, %0.1f per 1,000 requests, %0d resends, trackers allocated at most %0d, mean %0.1f, longest wait from REQ flit to a first home message or memory read %0d cycles",
+      total_retries - retries0, total_fresh - fresh0, per_thousand, total_resends - resends0,
+      busy_max, busy_mean, u_mon.admission_wait_max());
+  check(total_retries - retries0 > 0, "no Retry while streaming with the tracker pool short");
+  check(fill >= 0.90, $sformatf("read bandwidth target missed with retries: %0.1f%%", fill * 100.0
+        ));
+endtask
+
+// TARGET: FAIRNESS WITH RETRIES
+// Every agent keeps one ownership request for the hot line and streams reads in the
+// background with a slow memory, so that the tracker pool runs short.
+task automatic t_fairness_retry(int rounds, bit hot_retry_needed);
+  line_t hot = plain_line(22);
+  int retries0 = u_mon.retry_count();
+  watch_valid = 1;
+  watch_line = hot;
+  watch_grants = 0;
+  watch_max_transfers = 0;
+  watch_max_class[0] = 0;
+  watch_max_class[1] = 0;
+  watch_requests = 0;
+  watch_retried = 0;
+  u_mem.read_latency = 300;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].pool.delete();
+    agents[a].pool.push_back(hot);
+    agents[a].activity = 100;
+    agents[a].pct_read_unique = 100;
+    agents[a].pct_evict = 0;
+    agents[a].pct_store = 60;
+    agents[a].capacity = 8;
+    agents[a].pct_prio = 50;
+    agents[a].random_on = 1;
+    agents[a].stream_next = line_t'(42'h0_0200_0000 + a);
+    agents[a].stream_stride = NUM_AGENTS;
+    agents[a].stream_on = 1;
+  end
+  while (watch_grants < NUM_AGENTS * rounds) sample_trackers(200);
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].random_on = 0;
+    agents[a].stream_on = 0;
+  end
+  wait_idle();
+  $display(
+      "fairness: worst of %0d requests saw %0d ownership transfers from first acceptance, retries included (low class %0d, high class %0d), port monitor %0d (target <= 31)",
+      watch_requests, watch_max_transfers, watch_max_class[0], watch_max_class[1],
+      u_mon.max_ownership_wait());
+  $display(
+      "retries: %0d Retry at the ports, %0d of %0d hot-line requests retried, trackers allocated at most %0d, longest wait from REQ flit to a first home message or memory read %0d cycles",
+      u_mon.retry_count() - retries0, watch_retried, watch_requests, busy_max,
+      u_mon.admission_wait_max());
+  check(watch_max_transfers <= 31, "fairness target missed");
+  check(u_mon.max_ownership_wait() <= 31, "fairness target missed at the ports");
+  check(u_mon.retry_count() - retries0 > 0, "no Retry with the tracker pool short");
+  if (hot_retry_needed) check(watch_retried > 0, "no hot-line request was retried");
+  watch_valid = 0;
+endtask
+
+// DIRECTED: GRANT IN FLIGHT WHILE A TRACKER FREES (DR7 A)
+// A's grant is in flight when a second tracker frees and B's fresh request for the
+// same line arrives. B must wait for A's resend, so A owns the line first.
+task automatic t_retry_grant_in_flight();
+  line_t hot = fresh_line();
+  lhn_request first;
+  lhn_request second;
+  int waited = 0;
+  hold_trackers(GENERAL_TRACKERS);
+  first = issue(1, REQ_READ_UNIQUE, hot, 1);
+  wait_retried(first, "Retry with every general tracker held");
+  u_mesh.rsp_delay_extra[1] = 30;
+  free_trackers(1);
+  while (u_mesh.grant_flits == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 500, "CreditGrant after a tracker freed")) break;
+  end
+  free_trackers(1);
+  second = issue(2, REQ_READ_UNIQUE, hot, 1);
+  wait_filled(first, "fill of the retried request");
+  wait_filled(second, "fill of the fresh request");
+  u_mesh.rsp_delay_extra[1] = 0;
+  $display("grant in flight: resend at %0d, fresh request at %0d, fills at %0d and %0d",
+           first.resend_time, second.port_time, first.fill_time, second.fill_time);
+  check(second.port_time < first.resend_time,
+        "the fresh request did not reach the home while the grant was in flight");
+  check(first.fill_time != 0 && first.fill_time < second.fill_time,
+        "the fresh request took the line ahead of the granted resend");
+  free_all_trackers();
+endtask
+
+// DIRECTED: LOW CLASS HELD BY THE HEADROOM
+task automatic t_retry_headroom();
+  lhn_request low;
+  lhn_request high[3];
+  lhn_request control;
+  hold_trackers(GENERAL_TRACKERS - LOW_CLASS_HEADROOM);
+  control = issue(1, REQ_READ_SHARED, fresh_line(), 0);
+  wait_filled(control, "low-class request with the headroom free");
+  check(control.retries == 0, "low-class request retried with 8 general trackers free");
+
+  hold_trackers(1);
+  low = issue(1, REQ_READ_SHARED, fresh_line(), 0);
+  wait_cycles(4);
+  for (int i = 0; i < 3; i++) high[i] = issue(2 + i, REQ_READ_SHARED, fresh_line(), 1);
+  wait_retried(low, "Retry of a low-class request with 7 general trackers free");
+  for (int i = 0; i < 3; i++) begin
+    wait_filled(high[i], "high-class request with 7 general trackers free");
+    check(high[i].port_time > low.port_time, "high-class request sent before the low-class one");
+    check(high[i].retries == 0, "high-class request retried with trackers free");
+  end
+  wait_filled(low, "resend of the low-class request");
+  $display(
+      "headroom: low-class REQ at %0d, Retry at %0d, resend at %0d, high-class fills at %0d %0d %0d",
+      low.port_time, low.retry_time, low.resend_time, high[0].fill_time, high[1].fill_time,
+      high[2].fill_time);
+  check(low.retry_time == 0 || low.retry_time - low.port_time >= RETRY_WAIT_CYCLES, $sformatf(
+        "low-class request retried %0d cycles after its REQ flit", low.retry_time - low.port_time));
+  free_all_trackers();
+endtask
+
+// DIRECTED: RESEND WITHOUT A GRANT AND OF THE WRONG CLASS
+task automatic t_retry_bad_resend();
+  lhn_req_flit_t flit;
+  line_t stray = fresh_line();
+  line_t line = fresh_line();
+  lhn_request req;
+  logic [31:0] info;
+  logic [31:0] line_lo;
+  logic [31:0] line_hi;
+  logic [31:0] value;
+  longint rsp0;
+  int dropped0;
+  int busy;
+  int waited = 0;
+
+  // no grant at all
+  u_mesh.clear_stats();
+  rsp0 = u_mesh.dat_out_flits;
+  dropped0 = u_mon.dropped_request_count();
+  flit = '0;
+  flit.opcode = REQ_READ_SHARED;
+  flit.src = AGENT_W'(1);
+  flit.txn = TXN_W'(200);
+  flit.prio = 1'b0;
+  flit.resend = 1'b1;
+  flit.addr = {stray, 6'd0};
+  u_mon.allow_input_errors(1);
+  agents[1].inject(flit);
+  wait_cycles(100);
+  u_mon.allow_input_errors(0);
+  apb_read(REG_ERR_STATUS, value);
+  check(value[0], "resend without a grant not logged");
+  apb_read(REG_ERR_INFO0, info);
+  apb_read(REG_ERR_LINE_LO, line_lo);
+  apb_read(REG_ERR_LINE_HI, line_hi);
+  expect_error_log(info, line_lo, line_hi, 1, stray, "resend without a grant");
+  apb_read(REG_ERR_COUNT, value);
+  check(value == 1, $sformatf("ERR_COUNT %0d after one resend without a grant", value));
+  check(u_mon.dropped_request_count() == dropped0 + 1, "the monitor did not see one dropped flit");
+  check(
+      snoop_total() == 0 && u_mesh.dat_out_flits == rsp0 && u_mesh.retry_flits == 0 &&
+        u_mesh.grant_flits == 0,
+      "the slice answered a resend without a grant");
+  check(agents[1].credits == REQ_CREDITS, "a resend without a grant changed the request credits");
+  read_trackers_busy(busy);
+  check(busy == 0, $sformatf("%0d trackers allocated after a dropped resend", busy));
+  apb_write(REG_ERR_STATUS, 32'h3);
+
+  // a class-1 grant held back while a class-0 resend is sent
+  hold_trackers(GENERAL_TRACKERS);
+  agents[1].hold_grants = 1;
+  req = issue(1, REQ_READ_SHARED, line, 1);
+  wait_retried(req, "Retry with every general tracker held");
+  free_trackers(1);
+  while (agents[1].grants_banked[1] == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 500, "class-1 CreditGrant")) break;
+  end
+  dropped0  = u_mon.dropped_request_count();
+  flit.txn  = req.txn;
+  flit.addr = {line, 6'd0};
+  flit.prio = 1'b0;
+  u_mon.allow_input_errors(1);
+  agents[1].inject(flit);
+  wait_cycles(100);
+  u_mon.allow_input_errors(0);
+  apb_read(REG_ERR_INFO0, info);
+  apb_read(REG_ERR_LINE_LO, line_lo);
+  apb_read(REG_ERR_LINE_HI, line_hi);
+  expect_error_log(info, line_lo, line_hi, 1, line, "resend of the wrong class");
+  apb_read(REG_ERR_COUNT, value);
+  check(value == 2, $sformatf("ERR_COUNT %0d after the wrong-class resend", value));
+  check(u_mon.dropped_request_count() == dropped0 + 1, "the wrong-class resend was not dropped");
+  check(req.fill_time == 0, "the wrong-class resend was served");
+  read_trackers_busy(busy);
+  check(busy == held_target, $sformatf(
+        "%0d trackers allocated after the wrong-class resend, %0d held", busy, held_target));
+
+  // the grant still holds its tracker, so the right resend is served
+  agents[1].release_grants();
+  wait_filled(req, "resend on the held grant");
+  check(req.retries == 1, $sformatf("request retried %0d times", req.retries));
+  free_all_trackers();
+  apb_read(REG_ERR_COUNT, value);
+  check(value == 2, $sformatf("ERR_COUNT %0d at the end", value));
+  end_errors_expected = 1;
+endtask
+
+// DIRECTED: GRANT BEFORE RETRY
+// The Retry is held in the mesh so that the grant, sent later, reaches the agent first.
+task automatic t_retry_grant_first();
+  lhn_request req;
+  longint early0 = early_grants;
+  int waited = 0;
+  hold_trackers(GENERAL_TRACKERS);
+  u_mesh.retry_delay_extra[1] = 300;
+  req = issue(1, REQ_READ_SHARED, fresh_line(), 1);
+  while (u_mesh.retry_flits == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 2000, "Retry at the port")) break;
+  end
+  free_trackers(1);
+  wait_retried(req, "Retry held in the mesh", 1000);
+  check(early_grants == early0 + 1, "the grant did not reach the agent before the Retry");
+  wait_filled(req, "resend after a grant that came first");
+  u_mesh.retry_delay_extra[1] = 0;
+  $display("grant before retry: Retry delivered at %0d, resend at %0d, fill at %0d",
+           req.retry_time, req.resend_time, req.fill_time);
+  check(req.resend_time >= req.retry_time, "resend before the Retry arrived");
+  free_all_trackers();
+endtask
+
+// DIRECTED: RESET WITH RETRIES QUEUED AND GRANTS IN FLIGHT
+task automatic t_retry_reset();
+  longint retried_before;
+  int waited = 0;
+  int hold = u_mesh.in_delay_max;
+  hold_trackers(GENERAL_TRACKERS);
+  for (int a = 1; a <= 4; a++) begin
+    u_mesh.rsp_delay_extra[a] = 2000;
+    void'(issue(a, REQ_READ_UNIQUE, fresh_line(), a % 2));
+  end
+  while (u_mon.retry_count() < 4) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 2000, "four Retry flits")) break;
+  end
+  free_trackers(2);
+  waited = 0;
+  while (u_mon.grant_count() < 2) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 500, "two CreditGrant flits")) break;
+  end
+  retried_before = u_mon.retry_count();
+  $display("reset: %0d Retry and %0d CreditGrant at the ports, 2 retries queued", retried_before,
+           u_mon.grant_count());
+
+  u_mesh.in_delay_min = 0;
+  u_mesh.in_delay_max = 0;
+  for (int a = 1; a <= 4; a++) u_mesh.rsp_delay_extra[a] = 0;
+  reset_all(5);
+  held_target = 0;
+  agents[0].request(REQ_READ_UNIQUE, fresh_line());
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  u_mesh.clear_stats();
+  waited = 0;
+  while (u_mesh.first_req_after_reset < 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 5000, "first request after reset")) break;
+  end
+  $display("reset: first request credit at cycle %0d, first request on the port at cycle %0d",
+           u_mesh.first_crd_after_reset, u_mesh.first_req_after_reset);
+  check(u_mesh.first_req_after_reset == u_mesh.first_crd_after_reset + 1,
+        "the first request after reset was not sent in the first allowed cycle");
+  u_mesh.in_delay_max = hold;
+  wait_idle();
+
+  // no retry state survives the reset
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].request(REQ_READ_SHARED, fresh_line());
+  wait_idle();
+  check(u_mesh.retry_flits == 0 && u_mesh.grant_flits == 0, $sformatf(
+        "%0d Retry and %0d CreditGrant after reset on an idle slice",
+        u_mesh.retry_flits,
+        u_mesh.grant_flits
+        ));
+endtask
+
+// RANDOM TRAFFIC WITH A SHORT TRACKER POOL
+// Slow memory, slow snoop answers and busy agents keep most requests in trackers.
+function automatic void shorten_tracker_pool();
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].activity = $urandom_range(100, 60);
+    agents[a].capacity = $urandom_range(12, 6);
+    agents[a].snoop_delay_max = $urandom_range(120, 20);
+  end
+  u_mem.read_latency = $urandom_range(400, 200);
+endfunction
