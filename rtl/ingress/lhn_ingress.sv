@@ -300,11 +300,12 @@ module lhn_ingress
     logic leave;  // the buffer head is taken or retried
     logic [CNT_W-1:0] kept;  // entries left after the pop
 
+    assign leave = taken_credit[a] || retried[a];
+
     always_comb begin
-      leave = taken_credit[a] || retried[a];
-      pop   = leave && !buf_empty[a];
-      push  = in_accept[a] && !(taken_credit[a] && buf_empty[a]);
-      kept  = count_q[a] - CNT_W'(pop);
+      pop  = leave && !buf_empty[a];
+      push = in_accept[a] && !(taken_credit[a] && buf_empty[a]);
+      kept = count_q[a] - CNT_W'(pop);
     end
 
     always_ff @(posedge clk) begin

@@ -852,6 +852,35 @@ module tb_ingress
       fail($sformatf("eight grants took more than eight cycles (longest run %0d)", grant_run_max));
     if (take_order.size() != 8) fail("resends on the grants not taken");
 
+    // RESEND SLOTS FILL AND DRAIN IN ORDER
+    // Four retried requests of one agent on one set: the resends arrive one a
+    // cycle and wait for each other in the set interlock.
+    $display("test: resend slots");
+    set_pool_free(0);
+    clear_takes();
+    agent = 21 % NUM_AGENTS;
+    for (int n = 0; n < 4; n++) begin
+      wait_cycles = 0;
+      while (credits[agent] == 0 && wait_cycles < 2 * HEAD_WAIT) begin
+        tick();
+        wait_cycles++;
+      end
+      send(make_flit(
+           agent, REQ_READ_SHARED, addr_for_set(SET_W_MAX'(12'h3C5 % FILTER_SETS), 200 + n)));
+      send_flit.prio = 1'b1;
+      tick();
+    end
+    wait_cycles = 0;
+    while (m_count[agent][1] < 4 && wait_cycles < 4 * HEAD_WAIT) begin
+      tick();
+      wait_cycles++;
+    end
+    if (m_count[agent][1] != 4) fail($sformatf("%0d of four requests retried", m_count[agent][1]));
+    release_trackers(4);
+    repeat (40) tick();
+    if (take_order.size() != 4) fail($sformatf("%0d of four resends taken", take_order.size()));
+    if (m_resent[agent].size() != 0 || m_promised != 0) fail("resends left in the slots");
+
     // MESSAGES HELD BY RSP OUT
     $display("test: RSP out backpressure");
     begin
