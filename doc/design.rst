@@ -236,7 +236,7 @@ Ingress and retry
 
 Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
 
-Admission is decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, which covers every grant that still awaits its resend.
+Admission is decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no grant whose resend has not yet arrived, which a separate total of the grant counts shows without an adder tree.
 
 The retry path is built from the following state, all of it in flops and cleared by reset:
 

@@ -988,6 +988,7 @@ The rules above leave some cases open, and the slice settles them as follows:
 * At most one Retry and one CreditGrant are decided in a cycle. Heads that reach 64 cycles together get Retry one a cycle, in round-robin order over the agents.
 * When a Retry and a grant are decided in the same cycle, the Retry acts first. A pair that is retried for the first time then enters the queue ahead of the granted pair that returns to the tail, and the Retry leaves on RSP out ahead of the CreditGrant.
 * A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.
+* A grant holds fresh requests back until its resend arrives, that is up to the second cycle after the resend flit is on the REQ port. Its tracker stays promised until the resend allocates it.
 * A fresh request from an agent that holds a grant is treated like any other fresh request. It needs a request credit and is subject to the admission rule.
 
 Same AXI ID
