@@ -389,11 +389,12 @@ module lhn_port_monitor
   endfunction
 
   // RETRY ORDER
-  // From the Retry flit of a request to the REQ flit of its resend, the home has a
-  // retry queued or a grant awaiting its resend, and may admit no fresh request. A
-  // fresh request whose first sign of admission leaves the home when every cycle
-  // since its REQ flit fell in such a span was admitted in one. Admission takes at
-  // least a cycle, so the check cannot fire on a request admitted just before.
+  // From the Retry flit of a request until the REQ flit of its resend arrives, the
+  // home has a retry queued or a grant awaiting its resend, and may admit no fresh
+  // request. A fresh request whose first sign of admission leaves the home when
+  // every cycle since its REQ flit fell in such a span was admitted in one.
+  // Admission takes at least a cycle, so the check cannot fire on a request
+  // admitted just before.
   function automatic void admitted(int agent, int txn, string what);
     if (requests[agent][txn].admitted) return;
     requests[agent][txn].admitted = 1'b1;
@@ -1264,7 +1265,6 @@ module lhn_port_monitor
   endfunction
 
   function automatic void sample ();
-    int pending_start;
     cycle_count++;
     lhn_home_cycle(cycle_count);
     // Outputs sampled at the first edge with rst_n low still belong to the cycle before reset.
@@ -1276,7 +1276,6 @@ module lhn_port_monitor
       if (in_reset) since_reset = 0;
       else since_reset++;
       in_reset = 1'b0;
-      pending_start = retries_pending;
       watch_unknown();
       link_channel(snp_valid, snp_lcrd, snp_credits, "SNP");
       link_channel(rsp_out_valid, rsp_out_lcrd, rsp_credits, "RSP");
@@ -1292,7 +1291,7 @@ module lhn_port_monitor
       watch_axi();
       watch_axi_slave();
       watch_mode();
-      if (pending_start == 0 && retries_pending == 0) last_unblocked = cycle_count;
+      if (retries_pending == 0) last_unblocked = cycle_count;
     end
   endfunction
 
