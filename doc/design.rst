@@ -236,7 +236,7 @@ Ingress and retry
 
 Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
 
-Admission is decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no grant whose resend has not yet arrived, which a separate total of the grant counts shows without an adder tree.
+Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
 
 The retry path is built from the following state, all of it in flops and cleared by reset:
 
@@ -249,7 +249,7 @@ The retry path is built from the following state, all of it in flops and cleared
      - Use
    * - Head timer
      - 7 bits an agent
-     - Counts the cycles in which the rule refuses the buffer head, up to 64.
+     - Counts the cycles in which the buffer head is refused while too few trackers are unallocated for its class, up to 64.
    * - Retry queue
      - 64 x (agent, class)
      - FIFO of pairs in first-retry order, two writes and one read a cycle.
@@ -269,7 +269,7 @@ The retry path is built from the following state, all of it in flops and cleared
      - 4 x 15 bits
      - Retry and CreditGrant flits waiting for RSP out.
 
-When a head has been refused for 64 cycles it stops being a candidate, and in the next cycle with room in the message FIFO it leaves the buffer with a Retry. One head is retried a cycle, round-robin over the agents. Its credit returns, its pair count goes up, and a pair with no retries before enters the queue at the tail.
+Promises do not count against the timer. A head that is refused only because the queue or a grant goes first keeps its count, so a draining queue is not refilled by fresh requests while trackers are merely promised. When a head has counted 64 cycles it stops being a candidate, and in the next cycle with room in the message FIFO it leaves the buffer with a Retry. One head is retried a cycle, round-robin over the agents. Its credit returns, its pair count goes up, and a pair with no retries before enters the queue at the tail.
 
 While the queue is not empty and a general tracker is free and not promised, the head pair gets a grant in every cycle: the promise count goes up, the pair count goes down, the grant count goes up, and the pair goes back to the tail when retries remain. A Retry decided in the same cycle is written to the queue and to the message FIFO ahead of the grant, so that the order on RSP out matches the queue.
 

@@ -110,6 +110,8 @@ module lhn_ingress
   // RETRY QUEUE AND GRANTS
   logic admit_high;
   logic admit_low;
+  logic short_high;
+  logic short_low;
   logic retry_room;
   logic retry_valid;
   logic [AGENT_W-1:0] retry_agent;
@@ -154,17 +156,18 @@ module lhn_ingress
   // before, because the passes in P2..P5 move one stage on every cycle. Only
   // the compare against P2 is made live, which keeps blk_set[4:1] off the path.
   // Set upper bits are zero at every filter size and drop out in synthesis.
-  logic       [BLK_STAGES-1:0] in_hit;
-  logic                        in_eligible;
-  logic                        slot_p2_hit   [NUM_AGENTS][       SLOTS];
-  logic                        rs_p2_hit     [NUM_AGENTS][RESEND_SLOTS];
-  agent_vec_t                  head_eligible;
-  agent_vec_t                  rs_eligible;
-  agent_vec_t                  head_admit;
-  agent_vec_t                  head_present;
-  agent_vec_t                  expired;
-  agent_vec_t                  credit_req;
-  agent_vec_t                  head_req;
+  logic [BLK_STAGES-1:0] in_hit;
+  logic in_eligible;
+  logic slot_p2_hit[NUM_AGENTS][SLOTS];
+  logic rs_p2_hit[NUM_AGENTS][RESEND_SLOTS];
+  agent_vec_t head_eligible;
+  agent_vec_t rs_eligible;
+  agent_vec_t head_admit;
+  agent_vec_t head_short;  // too few trackers unallocated for the head's class
+  agent_vec_t head_present;
+  agent_vec_t expired;
+  agent_vec_t credit_req;
+  agent_vec_t head_req;
 
   always_comb begin
     for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
@@ -187,6 +190,8 @@ module lhn_ingress
           && !p1.blk_bank[rs_slot_q[a][0].bank];
       head_admit[a] = (buf_empty[a] ? in_req_q.flit.prio : slot_q[a][0].flit.prio) ?
           admit_high : admit_low;
+      head_short[a] = (buf_empty[a] ? in_req_q.flit.prio : slot_q[a][0].flit.prio) ?
+          short_high : short_low;
       expired[a] = wait_q[a] == WAIT_W'(HEAD_WAIT);
     end
 
@@ -274,6 +279,8 @@ module lhn_ingress
       .resend_take   (resend_take),
       .admit_high    (admit_high),
       .admit_low     (admit_low),
+      .short_high    (short_high),
+      .short_low     (short_low),
       .retry_room    (retry_room),
       .retry_valid   (retry_valid),
       .retry_agent   (retry_agent),
@@ -340,14 +347,15 @@ module lhn_ingress
     end
 
     // HEAD TIMER
-    // Counts the cycles in which the admission rule refuses the head. Cycles
-    // lost to the set interlock or to other agents do not count.
+    // Counts the cycles in which the head is refused for want of trackers.
+    // A head refused only because the queue or a grant goes first, or held
+    // by the set interlock or by other agents, does not count.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         wait_q[a] <= '0;
       end else if (leave) begin
         wait_q[a] <= '0;
-      end else if (head_present[a] && !head_admit[a] && !expired[a]) begin
+      end else if (head_present[a] && !head_admit[a] && head_short[a] && !expired[a]) begin
         wait_q[a] <= wait_q[a] + WAIT_W'(1);
       end
     end

@@ -40,7 +40,6 @@ bind lhn_ingress lhn_ingress_chk #(
     .pair_count_q   (u_retry.count_q),
     .granted_q      (u_retry.granted_q),
     .promised_q     (u_retry.promised_q),
-    .awaiting_q     (u_retry.awaiting_q),
     .took_q         (u_retry.took_q),
     .grant_fire     (u_retry.grant_fire)
 );

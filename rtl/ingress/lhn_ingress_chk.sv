@@ -49,7 +49,6 @@ module lhn_ingress_chk
     input logic [PAIR_CNT_W-1:0] pair_count_q[ NUM_AGENTS][2],
     input logic [PAIR_CNT_W-1:0] granted_q   [ NUM_AGENTS][2],
     input logic [     TRK_W-1:0] promised_q,
-    input logic [     TRK_W-1:0] awaiting_q,
     input logic                  took_q,
     input logic                  grant_fire
 );
@@ -199,10 +198,7 @@ module lhn_ingress_chk
   // Admission waits for the queue and every grant.
   a_admit_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      admit_high |-> queue_used_q == '0 && awaiting_q == '0);
-
-  a_awaiting_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(awaiting_q) == grants_waiting);
+      admit_high |-> queue_used_q == '0 && promised_q == '0);
 
   a_admit_low_high :
   assert property (@(posedge clk) disable iff (!rst_n) admit_low |-> admit_high);

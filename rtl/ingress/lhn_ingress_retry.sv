@@ -13,6 +13,8 @@ module lhn_ingress_retry
     input  logic             resend_take,
     output logic             admit_high,
     output logic             admit_low,
+    output logic             short_high,
+    output logic             short_low,
 
     // RETRY OF A BUFFER HEAD
     output logic               retry_room,
@@ -64,17 +66,18 @@ module lhn_ingress_retry
   logic [PAIR_CNT_W-1:0] count_q[NUM_AGENTS][CLASSES];  // retries waiting for a grant
   logic [PAIR_CNT_W-1:0] granted_q[NUM_AGENTS][CLASSES];  // grants waiting for a resend
   logic [TRK_W-1:0] promised_q;
-  logic [TRK_W-1:0] awaiting_q;  // grants whose resend has not arrived
   logic took_q;
   msg_t msg_q[MSG_DEPTH];
   logic [MPTR_W-1:0] msg_rd_q;
   logic [MPTR_W-1:0] msg_wr_q;
   logic [MPTR_W:0] msg_used_q;
 
-  // TRACKERS FREE AND NOT PROMISED
+  // TRACKERS FREE AND NOT PROMISED, AND TRACKERS NOT ALLOCATED
   // The free count lags by a cycle, so the candidate taken last cycle is
-  // subtracted too. Trackers freed last cycle are seen one cycle later.
+  // subtracted too. Trackers freed last cycle are seen one cycle later. The
+  // short flags ignore promises and feed the head timers.
   logic [SUM_W-1:0] reserved;
+  logic [SUM_W-1:0] took_sum;
   logic pool_any;
   logic pool_low;
   logic queue_idle;
@@ -83,9 +86,12 @@ module lhn_ingress_retry
     reserved   = SUM_W'(promised_q) + SUM_W'(took_q);
     pool_any   = SUM_W'(free_count) > reserved;
     pool_low   = SUM_W'(free_count) >= reserved + SUM_W'(LOW_MIN_FREE);
-    queue_idle = (queue_used_q == '0) && (awaiting_q == '0);
+    queue_idle = (queue_used_q == '0) && (promised_q == '0);
     admit_high = queue_idle && pool_any;
     admit_low  = queue_idle && pool_low;
+    took_sum   = SUM_W'(took_q);
+    short_high = SUM_W'(free_count) <= took_sum;
+    short_low  = SUM_W'(free_count) < took_sum + SUM_W'(LOW_MIN_FREE);
   end
 
   // GRANT TO THE HEAD PAIR
@@ -162,16 +168,14 @@ module lhn_ingress_retry
       && (granted_q[resend_agent][resend_prio] != '0);
 
   // PROMISES
-  // A grant holds fresh requests back until its resend arrives, and keeps
-  // its tracker promised until P1 takes the resend.
+  // A grant holds its tracker and fresh requests back until P1 takes its
+  // resend, so that no fresh request on the line can slip in ahead of it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       promised_q <= '0;
-      awaiting_q <= '0;
       took_q     <= 1'b0;
     end else begin
       promised_q <= promised_q + TRK_W'(grant_fire) - TRK_W'(resend_take) - TRK_W'(resend_void);
-      awaiting_q <= awaiting_q + TRK_W'(grant_fire) - TRK_W'(resend_use);
       took_q     <= cand_take;
     end
   end

@@ -68,6 +68,8 @@ module tb_ingress
     lhn_req_flit_t flit;
     int unsigned   head_cycle;  // first cycle at the head of its buffer
     logic          exact;       // head_cycle is known, not inferred from a delayed Retry
+    int unsigned   counted;     // cycles at the head with too few trackers unallocated
+    int unsigned   full_cycle;  // cycle in which counted reached HEAD_WAIT
   } sent_t;
   pair_t m_queue[$];
   int unsigned m_count[NUM_AGENTS][2];  // retries waiting for a grant
@@ -191,6 +193,7 @@ module tb_ingress
     pool_alloc = pool_alloc + (taken_last ? 1 : 0) - pool_release;
     pool_release = 0;
     p1.free_count = admit ? TRK_W'(free_shown) : '0;
+    model_count_heads(int'(p1.free_count) - (taken_last ? 1 : 0));
 
     // request port
     if (!send_valid && resend_q.size() != 0) begin
@@ -244,18 +247,31 @@ module tb_ingress
     end
   endtask
 
-  function automatic int unsigned grants_awaiting();
-    int unsigned n;
-    n = 0;
-    for (int a = 0; a < int'(NUM_AGENTS); a++) n += m_granted[a][0] + m_granted[a][1];
-    return n;
+  // MODEL: HEAD TIMERS
+  // A cycle counts when the trackers not allocated, as the slice sees them,
+  // are fewer than the head's class needs. Promises do not matter here.
+  function automatic void model_count_heads(input int unallocated);
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (m_buffer[a].size() != 0 && m_buffer[a][0].head_cycle <= cycle) begin
+        int need;
+        need = m_buffer[a][0].flit.prio ? 1 : int'(LOW_MIN_FREE);
+        if (unallocated < need) begin
+          m_buffer[a][0].counted++;
+          if (m_buffer[a][0].counted == HEAD_WAIT) m_buffer[a][0].full_cycle = cycle;
+        end
+        if (check_retry_timing && m_buffer[a][0].exact && m_buffer[a][0].full_cycle != 0
+            && cycle > m_buffer[a][0].full_cycle + RETRY_LATENCY_MAX)
+          fail($sformatf("no Retry to agent %0d after %0d counted cycles", a, m_buffer[a][0].counted
+               ));
+      end
+    end
   endfunction
 
   // MODEL: ADMISSION OF A REQUEST WITHOUT A GRANT
   function automatic logic model_admits(input logic prio);
     int free_unpromised;
     free_unpromised = int'(POOL) - int'(pool_alloc) - int'(m_promised);
-    if (m_queue.size() != 0 || grants_awaiting() != 0) return 1'b0;
+    if (m_queue.size() != 0 || m_promised != 0) return 1'b0;
     if (free_unpromised < 1) return 1'b0;
     return prio || free_unpromised >= int'(LOW_MIN_FREE);
   endfunction
@@ -268,6 +284,8 @@ module tb_ingress
     entry.flit = flit;
     entry.head_cycle = (m_buffer[a].size() == 0) ? cycle + 1 : 0;
     entry.exact = 1'b1;
+    entry.counted = 0;
+    entry.full_cycle = 0;
     m_buffer[a].push_back(entry);
   endfunction
 
@@ -336,16 +354,17 @@ module tb_ingress
                head.flit.txn,
                head.flit.prio
                ));
-        if ((head.exact || check_retry_timing) && cycle < head.head_cycle + HEAD_WAIT)
-          fail($sformatf(
-               "Retry to agent %0d after %0d cycles at the head", a, cycle - head.head_cycle));
-        if (check_retry_timing && cycle > head.head_cycle + HEAD_WAIT + RETRY_LATENCY_MAX)
-          fail($sformatf(
-               "Retry to agent %0d only after %0d cycles at the head", a, cycle - head.head_cycle));
+        if ((head.exact || check_retry_timing) && head.counted < HEAD_WAIT)
+          fail($sformatf("Retry to agent %0d after %0d counted cycles at the head", a, head.counted
+               ));
+        if (check_retry_timing && head.full_cycle != 0
+            && cycle > head.full_cycle + RETRY_LATENCY_MAX)
+          fail($sformatf("Retry to agent %0d %0d cycles late", a, cycle - head.full_cycle));
         last_retry_cycle[a] = cycle;
         if (m_buffer[a].size() != 0) begin
           m_buffer[a][0].head_cycle = cycle;
           m_buffer[a][0].exact = 1'b0;
+          m_buffer[a][0].counted = 0;
         end
         m_retried[a][c].push_back(head.flit);
         if (m_count[a][c] == 0) m_queue.push_back('{a, c});
@@ -735,9 +754,15 @@ module tb_ingress
       wait_cycles++;
     end
     if (m_promised != 1) fail("no grant for the retried request");
-    send(fresh(5 % NUM_AGENTS, 1'b1, 111));
-    repeat (12) tick();
-    if (take_order.size() != 0) fail("fresh request taken while a grant awaits its resend");
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      send(fresh(5 % NUM_AGENTS, 1'b1, 111));
+      repeat (2 * HEAD_WAIT) tick();
+      if (take_order.size() != 0) fail("fresh request taken while a grant awaits its resend");
+      if (retries_seen != retries_before)
+        fail("Retry of a request refused only because a grant goes first");
+    end
     begin
       lhn_req_flit_t again;
       again = m_retried[4%NUM_AGENTS][0].pop_front();
@@ -745,8 +770,8 @@ module tb_ingress
       send(again);
     end
     repeat (12) tick();
-    if (take_order.size() != 2)
-      fail($sformatf("resend and fresh request expected, taken %p", take_order));
+    if (take_order.size() != 2 || take_order[0] != int'(4 % NUM_AGENTS))
+      fail($sformatf("resend then fresh request expected, taken %p", take_order));
     auto_resend = 1'b1;
 
     // LOW CLASS NEEDS EIGHT FREE UNPROMISED TRACKERS
@@ -763,6 +788,16 @@ module tb_ingress
     release_trackers(2);
     repeat (6) tick();
     if (take_order.size() != 2) fail("low class not taken with eight trackers free");
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      set_pool_free(LOW_MIN_FREE - 1);
+      send(fresh(6 % NUM_AGENTS, 1'b0, 122));
+      repeat (HEAD_WAIT + 8) tick();
+      if (retries_seen != retries_before + 1) fail("low class with seven free not retried");
+      repeat (20) tick();
+      if (m_queue.size() != 0 || m_promised != 0) fail("low-class retry not granted and resent");
+    end
 
     // A SHORT SHORTAGE CAUSES NO RETRY
     $display("test: short shortage");
