@@ -984,7 +984,7 @@ Grants follow the queue, so a retried request waits for at most one grant per pa
 
 The rules above leave some cases open, and the slice settles them as follows:
 
-* The head timer counts only the cycles in which the request is refused while the general trackers that are not allocated (free ones, promised ones included) are fewer than its class needs: one for the high class, eight for the low class. A cycle in which it is refused only because the queue or a grant goes first does not count, and neither does a cycle in which it waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank). The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head.
+* The head timer counts only the cycles in which the request is refused while the general trackers that are not allocated (free ones, whether promised or not) are fewer than its class needs: one for the high class, eight for the low class. A cycle in which it is refused only because the queue or a grant goes first does not count, and neither does a cycle in which it waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank). The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head.
 * At most one Retry and one CreditGrant are decided in a cycle. Heads that reach 64 cycles together get Retry one a cycle, in round-robin order over the agents.
 * When a Retry and a grant are decided in the same cycle, the Retry acts first. A pair that is retried for the first time then enters the queue ahead of the granted pair that returns to the tail, and the Retry leaves on RSP out ahead of the CreditGrant.
 * A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.
