@@ -286,10 +286,91 @@ The register block is an APB4 slave with zero wait states. It holds the modes, d
 
 The walker (not built yet) will visit one set a pass, with at least one P1 slot in sixteen while it has work, and ask for back-invalidations through the reserved trackers. It serves agent removal, filter flush and scrub. The removal logic also holds the confirmation handshake that is needed while a way is quarantined.
 
+Atomic unit
+===========
+
+The atomic unit (lhn_atomic) is an ALU over one data flit. It takes the target flit of the line (idx = addr[5]) and the operand flit, and returns the target flit with the result merged in and the old-value flit for CompData. It is a pipeline of three stages with no stall, so it accepts one operation a cycle, and operations of different trackers overlap. Operations on one line never meet in it, because the hazard unit serializes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - A1
+     - Legality and alignment. The target bytes are shifted down to byte 0 and masked at the operand size, as are the operand (flit bytes 0 to 15) and the compare value (bytes 16 to 31). Signed operands are sign-extended to 64 bits with the top bit inverted, so that one unsigned comparator serves SMIN, SMAX, UMIN and UMAX. The poison of the target words and of the operand words that the operation reads is reduced to one bit.
+   * - A2
+     - The 64-bit add as a 32-bit low half and a carry-selected high half, AND, OR and XOR. The order keys are compared in 32-bit halves, and the CAS value is compared in four 32-bit words.
+   * - A3
+     - The halves are combined into less-than and the 128-bit CAS match. The result is selected, shifted back to the target offset and merged into the target bytes of the flit.
+
+A 32-bit add or compare takes about 1.1 ns at the slow corner, which leaves A2 and A3 well inside the 3.0 ns period. A1 is a 256-bit byte shift and masks. The databuf registers the decoded target flit before A1, so the RAM read and SECDED decode do not share a cycle with the shift.
+
+The unit has flat ports, because it is placed inside the data buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``in_valid``
+     - in
+     - 1
+     - One operation is issued this cycle. There is no ready, every issue is taken.
+   * - ``in_trk``
+     - in
+     - 7
+     - Tracker, returned with the result.
+   * - ``in_op``
+     - in
+     - 4
+     - lhn_atomic_op_e, ADD to CAS only.
+   * - ``in_size``
+     - in
+     - 3
+     - log2 of the operand bytes, 0 to 3 (0 to 4 for CAS).
+   * - ``in_offset``
+     - in
+     - 5
+     - addr[4:0], the first target byte in the flit. Aligned to the size.
+   * - ``in_target``, ``in_target_poison``
+     - in
+     - 256, 4
+     - Line flit idx = addr[5] from the buffer, with its poison.
+   * - ``in_operand``, ``in_operand_poison``
+     - in
+     - 256, 4
+     - The WriteData flit, with its poison.
+   * - ``out_valid``
+     - out
+     - 1
+     - Result of the operation issued three cycles earlier.
+   * - ``out_trk``
+     - out
+     - 7
+     - Tracker of the operation.
+   * - ``out_line``, ``out_line_poison``
+     - out
+     - 256, 4
+     - Target flit to write back. Bytes outside the target are unchanged, and the poison is that of the target flit.
+   * - ``out_old``, ``out_old_poison``
+     - out
+     - 256, 4
+     - CompData payload: the old value from byte 0, zero above. Poison is all ones when a target word or a read operand word is poisoned, and zero otherwise.
+   * - ``out_applied``
+     - out
+     - 1
+     - The result was merged (no poison). A CAS that did not match is applied and writes the old value.
+
+An operation issued in cycle t gives its result in cycle t+3, with exactly one ``out_valid`` per ``in_valid``. Inputs are sampled only in the issue cycle. The tracker answers misaligned and unsupported Atomics with CompErr, so they are never issued, and the checker asserts this. The checker (lhn_atomic_chk) also asserts the latency, the tracker tag, that bytes outside the target and the line poison are kept, that an unapplied operation leaves the flit unchanged, and that the old value is zero above its size.
+
 Later units
 ===========
 
-The atomic unit will take the target flit from the buffer and the operand flit from DAT in, and compute in a three-stage pipeline: operand alignment, a 64-bit add in two 32-bit halves with the logic operations, and the 128-bit compare with the result select. It writes the result flit back to the buffer and returns the old value. The I/O port will keep same-ID order itself, outside the line lists. It holds a tail register per AXI ID with the last tracker of that ID, and a predecessor link per tracker taken from it at allocation, so no search is needed. A write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
+The I/O port will keep same-ID order itself, outside the line lists. It holds a tail register per AXI ID with the last tracker of that ID, and a predecessor link per tracker taken from it at allocation, so no search is needed. A write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
 
 Sizes and budgets
 =================

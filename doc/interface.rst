@@ -618,7 +618,7 @@ An Atomic names its target with addr[5:0], atomic_op and atomic_size. ADD, AND, 
 
 After GoWrite the agent sends one WriteData flit with idx = addr[5], the half of the line that holds the target. Bytes 0 to 15 of that flit carry the operand, and for CAS bytes 16 to 31 carry the compare value, both little-endian and starting at byte 0 (byte 16) whatever the target offset. Bytes above the operand size are ignored.
 
-The slice computes, little-endian at the operand size: ADD wraps, SMIN and SMAX compare signed, UMIN and UMAX unsigned, SWAP stores the operand, and CAS stores the operand when the target equals the compare value. The old value returns in one CompData flit with idx = addr[5], state I, the old value in bytes 0 to size-1 and zero above. When any 64-bit word holding target bytes is poisoned, the target is not updated and all four poison bits of the CompData flit are set.
+The slice computes, little-endian at the operand size: ADD wraps, SMIN and SMAX compare signed, UMIN and UMAX unsigned, SWAP stores the operand, and CAS stores the operand when the target equals the compare value. The old value returns in one CompData flit with idx = addr[5], state I, the old value in bytes 0 to size-1 and zero above. When any 64-bit word holding target bytes is poisoned, the target is not updated and all four poison bits of the CompData flit are set. The same holds when an operand word that the operation reads is poisoned. These are word 0 of the operand flit (words 0 and 1 for a 16-byte CAS), and for CAS also word 2 (words 2 and 3 for 16 bytes), which holds the compare value. The poison of words above them is ignored.
 
 Filter states
 =============

@@ -27,6 +27,7 @@ rtl/tracker/lhn_tracker_rsp.sv
 rtl/tracker/lhn_tracker_table.sv
 rtl/tracker/lhn_tracker.sv
 rtl/snoop/lhn_snoop.sv
+rtl/atomic/lhn_atomic.sv
 rtl/databuf/lhn_databuf_enc.sv
 rtl/databuf/lhn_databuf_dec.sv
 rtl/databuf/lhn_databuf.sv
