@@ -502,6 +502,17 @@ void lhn_model_agent_load(int agent, long long line, const uint32_t *value) {
   check_value(agent, record, record->latest, seen, ~0ULL, "load is not the latest store");
 }
 
+/* A store performed at the home, such as an atomic, while no agent holds the line. */
+void lhn_model_home_store(long long line, const uint32_t *value) {
+  line_t *record = get_line((uint64_t)line);
+  uint64_t stored[WORDS];
+  unpack(value, stored);
+  int holder = other_holder(record, -1);
+  if (holder >= 0)
+    report(-1, record->line, "store at the home while agent %d holds %s", holder, state_name[record->state[holder]]);
+  push_version(record, stored);
+}
+
 /* MEMORY AND DMA EVENTS */
 void lhn_model_mem_write(long long line, const uint32_t *value, long long strb) {
   line_t *record = get_line((uint64_t)line);

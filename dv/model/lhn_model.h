@@ -60,6 +60,7 @@ void lhn_model_agent_store(int agent, long long line, const uint32_t *value);
 void lhn_model_agent_load(int agent, long long line, const uint32_t *value);
 void lhn_model_agent_fill(int agent, long long line, const uint32_t *value, int granted);
 void lhn_model_agent_comp(int agent, long long line, int granted);
+void lhn_model_home_store(long long line, const uint32_t *value);
 
 /* MEMORY AND DMA EVENTS */
 void lhn_model_mem_write(long long line, const uint32_t *value, long long strb);
