@@ -30,6 +30,7 @@ rtl/snoop/lhn_snoop.sv
 rtl/atomic/lhn_atomic.sv
 rtl/databuf/lhn_databuf_enc.sv
 rtl/databuf/lhn_databuf_dec.sv
+rtl/databuf/lhn_databuf_atomic.sv
 rtl/databuf/lhn_databuf.sv
 rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv

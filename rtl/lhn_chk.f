@@ -5,6 +5,7 @@ rtl/common/lhn_rr_arb_chk.sv
 rtl/common/lhn_secded_dec_chk.sv
 rtl/common/lhn_secded_enc_chk.sv
 rtl/atomic/lhn_atomic_chk.sv
+rtl/databuf/lhn_databuf_atomic_chk.sv
 rtl/databuf/lhn_databuf_chk.sv
 rtl/filter/lhn_filter_chk.sv
 rtl/hazard/lhn_hazard_chk.sv
@@ -20,6 +21,7 @@ rtl/common/lhn_rr_arb_bind.sv
 rtl/common/lhn_secded_dec_bind.sv
 rtl/common/lhn_secded_enc_bind.sv
 rtl/atomic/lhn_atomic_bind.sv
+rtl/databuf/lhn_databuf_atomic_bind.sv
 rtl/databuf/lhn_databuf_bind.sv
 rtl/filter/lhn_filter_bind.sv
 rtl/hazard/lhn_hazard_bind.sv

@@ -3,19 +3,30 @@ interface lhn_dataout_if;
   import lhn_pkg::*;
 
   // COMPDATA JOB: both flits of the tracker's line go out on DAT
-  logic                       cd_valid;
-  logic                       cd_ready;
-  logic         [  TRK_W-1:0] cd_trk;
-  logic         [AGENT_W-1:0] cd_agent;
-  logic         [  TXN_W-1:0] cd_txn;
-  lhn_state_e                 cd_state;
+  logic                            cd_valid;
+  logic                            cd_ready;
+  logic           [     TRK_W-1:0] cd_trk;
+  logic           [   AGENT_W-1:0] cd_agent;
+  logic           [     TXN_W-1:0] cd_txn;
+  lhn_state_e                      cd_state;
 
   // LINE EVENT: both flits of a message are stored in the buffer
-  logic                       evt_valid;
-  logic         [  TRK_W-1:0] evt_trk;
-  lhn_buf_evt_e               evt_kind;
-  logic                       evt_poison;  // some word of the line is poisoned
-  logic                       evt_cancel;  // WriteData without valid data, nothing stored
+  logic                            evt_valid;
+  logic           [     TRK_W-1:0] evt_trk;
+  lhn_buf_evt_e                    evt_kind;
+  logic                            evt_poison;  // some word of the line is poisoned
+  logic                            evt_cancel;  // WriteData without valid data, nothing stored
+
+  // ATOMIC JOB: the tracker's next WriteData is an operand
+  logic                            at_valid;
+  logic           [     TRK_W-1:0] at_trk;
+  lhn_atomic_op_e                  at_op;
+  logic           [           2:0] at_size;
+  logic           [LINE_OFS_W-1:0] at_offset;  // addr[5:0]
+
+  // ATOMIC DONE: result in the line, old value queued for DAT out
+  logic                            at_done_valid;
+  logic           [     TRK_W-1:0] at_done_trk;
 
   modport buffer(
       input cd_valid,
@@ -28,7 +39,14 @@ interface lhn_dataout_if;
       output evt_trk,
       output evt_kind,
       output evt_poison,
-      output evt_cancel
+      output evt_cancel,
+      input at_valid,
+      input at_trk,
+      input at_op,
+      input at_size,
+      input at_offset,
+      output at_done_valid,
+      output at_done_trk
   );
 
   modport tracker(
@@ -42,6 +60,13 @@ interface lhn_dataout_if;
       input evt_trk,
       input evt_kind,
       input evt_poison,
-      input evt_cancel
+      input evt_cancel,
+      output at_valid,
+      output at_trk,
+      output at_op,
+      output at_size,
+      output at_offset,
+      input at_done_valid,
+      input at_done_trk
   );
 endinterface

@@ -37,11 +37,12 @@ module lhn_databuf
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
 
   // Bank ports, in round-robin order
-  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned NUM_PORTS = 5;
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
   localparam int unsigned PORT_MEM_WR = 3;
+  localparam int unsigned PORT_ATOMIC = 4;
 
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
@@ -50,14 +51,18 @@ module lhn_databuf
   localparam int unsigned CD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned WR_DEPTH = 4;
+  localparam int unsigned ATOMIC_DEPTH = 4;
 
   typedef struct packed {
-    logic [TRK_W-1:0] trk;
-    logic             idx;
-    lhn_buf_evt_e     kind;
-    logic             cancel;
-    logic             poisoned;  // some word of this flit
-    logic [RAM_W-1:0] row;
+    logic [TRK_W-1:0]   trk;
+    logic               idx;
+    lhn_buf_evt_e       kind;
+    logic               cancel;
+    logic               poisoned;  // some word of this flit
+    logic               atomic;    // operand for the ALU, not stored
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic [RAM_W-1:0]   row;
   } din_t;
 
   typedef struct packed {
@@ -102,12 +107,18 @@ module lhn_databuf
   logic         [   FLIT_DATA_W-1:0] din_in_data;
   logic         [WORDS_PER_FLIT-1:0] din_in_poison;
   logic         [       AGENT_W-1:0] din_in_agent;
+  logic         [         TXN_W-1:0] din_in_txn;
+  logic                              din_in_atomic;
+  logic                              atomic_armed;
+  logic                              atomic_space;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      din_in_valid <= 1'b0;
-      din_in_bad   <= 1'b0;
+      din_in_valid  <= 1'b0;
+      din_in_bad    <= 1'b0;
+      din_in_atomic <= 1'b0;
     end else begin
+      din_in_atomic <= dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA && atomic_armed;
       din_in_valid <= dat_in_valid && (dat_in_flit.opcode == DAT_SNP_RESP_DATA ||
                                        dat_in_flit.opcode == DAT_WRITE_DATA);
       din_in_bad <= dat_in_valid && dat_in_flit.opcode != DAT_SNP_RESP_DATA &&
@@ -124,6 +135,7 @@ module lhn_databuf
       din_in_data   <= dat_in_flit.data;
       din_in_poison <= dat_in_flit.poison;
       din_in_agent  <= dat_in_flit.agent;
+      din_in_txn    <= dat_in_flit.txn;
     end
   end
 
@@ -148,8 +160,11 @@ module lhn_databuf
     din_push.trk      = din_in_trk;
     din_push.idx      = din_in_idx;
     din_push.kind     = din_in_kind;
-    din_push.cancel   = din_in_cancel;
+    din_push.cancel   = din_in_cancel && !din_in_atomic;
     din_push.poisoned = |din_in_poison;
+    din_push.atomic   = din_in_atomic;
+    din_push.agent    = din_in_agent;
+    din_push.txn      = din_in_txn;
   end
 
   lhn_databuf_enc u_din_enc (
@@ -174,19 +189,20 @@ module lhn_databuf
   );
 
   assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
-  assign din_evt_ok = !din_head.idx || din_evt_push_ready;
-  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok;
+  assign din_evt_ok = !din_head.idx || din_head.atomic || din_evt_push_ready;
+  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok &&
+      (!din_head.atomic || atomic_space);
   assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
   assign din_pop = din_head_valid && din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN]);
-  assign din_evt_push = din_pop && din_head.idx;
+  assign din_evt_push = din_pop && din_head.idx && !din_head.atomic;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       din_poison_saved <= '0;
-    end else if (din_pop && !din_head.idx) begin
+    end else if (din_pop && !din_head.idx && !din_head.atomic) begin
       din_poison_saved[din_head.trk[TRK_IDX_W-1:0]] <= din_head.poisoned;
     end
   end
@@ -312,6 +328,109 @@ module lhn_databuf
     end
   end
 
+  // ATOMIC OPERATIONS
+  // The operand waits at the DAT-in head until the ALU has room, then reads
+  // the target flit from the bank its own write would have used.
+  logic                      atomic_start;
+  logic                      atomic_rd_valid;
+  logic [         TRK_W-1:0] atomic_rd_trk;
+  logic [       AGENT_W-1:0] atomic_rd_agent;
+  logic [         TXN_W-1:0] atomic_rd_txn;
+  logic [    BANK_IDX_W-1:0] atomic_rd_bank;
+  logic [   FLIT_DATA_W-1:0] atomic_operand;
+  logic [WORDS_PER_FLIT-1:0] atomic_operand_poison;
+  logic [   FLIT_DATA_W-1:0] atomic_target;
+  logic [WORDS_PER_FLIT-1:0] atomic_target_poison;
+  logic                      atomic_ce;
+  logic                      atomic_ue;
+  logic                      atomic_wb_valid;
+  logic [         TRK_W-1:0] atomic_wb_trk;
+  logic                      atomic_wb_idx;
+  logic [         RAM_W-1:0] atomic_wb_row;
+  logic                      old_valid;
+  logic                      old_pop;
+  logic [         TRK_W-1:0] old_trk;
+  logic [       AGENT_W-1:0] old_agent;
+  logic [         TXN_W-1:0] old_txn;
+  logic                      old_idx;
+  logic [   FLIT_DATA_W-1:0] old_data;
+  logic [WORDS_PER_FLIT-1:0] old_poison;
+
+  assign atomic_start = port_grant[PORT_DAT_IN] && din_head.atomic;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) atomic_rd_valid <= 1'b0;
+    else atomic_rd_valid <= atomic_start;
+  end
+
+  // The operand is sliced from its freshly encoded row, which has no error to correct.
+  always_ff @(posedge clk) begin
+    if (atomic_start) begin
+      atomic_rd_trk   <= din_head.trk;
+      atomic_rd_agent <= din_head.agent;
+      atomic_rd_txn   <= din_head.txn;
+      atomic_rd_bank  <= port_bank[PORT_DAT_IN];
+      for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+        atomic_operand[w*WORD_W+:WORD_W] <= din_head.row[w*CELL_W+:WORD_W];
+        atomic_operand_poison[w]         <= din_head.row[w*CELL_W+CELL_W-1];
+      end
+    end
+  end
+
+  lhn_databuf_dec u_atomic_dec (
+      .row   (bank_rdata[atomic_rd_bank]),
+      .data  (atomic_target),
+      .poison(atomic_target_poison),
+      .ce    (atomic_ce),
+      .ue    (atomic_ue)
+  );
+
+  lhn_databuf_atomic #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W),
+      .DEPTH       (ATOMIC_DEPTH)
+  ) u_atomic (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .arm_valid           (dout.at_valid),
+      .arm_trk             (dout.at_trk),
+      .arm_op              (dout.at_op),
+      .arm_size            (dout.at_size),
+      .arm_offset          (dout.at_offset),
+      .query_trk_valid     (dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA),
+      .query_trk           (dat_in_flit.htrk),
+      .query_armed         (atomic_armed),
+      .space               (atomic_space),
+      .issue_start         (atomic_start),
+      .issue_valid         (atomic_rd_valid),
+      .issue_trk           (atomic_rd_trk),
+      .issue_agent         (atomic_rd_agent),
+      .issue_txn           (atomic_rd_txn),
+      .issue_target        (atomic_target),
+      .issue_target_poison (atomic_target_poison),
+      .issue_operand       (atomic_operand),
+      .issue_operand_poison(atomic_operand_poison),
+      .wb_valid            (atomic_wb_valid),
+      .wb_grant            (port_grant[PORT_ATOMIC]),
+      .wb_trk              (atomic_wb_trk),
+      .wb_idx              (atomic_wb_idx),
+      .wb_row              (atomic_wb_row),
+      .old_valid           (old_valid),
+      .old_pop             (old_pop),
+      .old_trk             (old_trk),
+      .old_agent           (old_agent),
+      .old_txn             (old_txn),
+      .old_idx             (old_idx),
+      .old_data            (old_data),
+      .old_poison          (old_poison),
+      .done_valid          (dout.at_done_valid),
+      .done_trk            (dout.at_done_trk)
+  );
+
+  assign port_req[PORT_ATOMIC]  = atomic_wb_valid;
+  assign port_bank[PORT_ATOMIC] = {atomic_wb_trk[0], atomic_wb_idx};
+  assign port_row[PORT_ATOMIC]  = atomic_wb_trk[TRK_IDX_W-1:1];
+
   // BANKS
   logic [NUM_PORTS-1:0] bank_grant[NUM_BANKS];
 
@@ -321,7 +440,7 @@ module lhn_databuf
     logic                 rr_valid;
     // The one-hot grant is used instead.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [          1:0] rr_idx;
+    logic [          2:0] rr_idx;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                 priority_din;
     logic                 write;
@@ -346,8 +465,14 @@ module lhn_databuf
 
     assign priority_din = din_urgent && req[PORT_DAT_IN];
     assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
-    assign write = bank_grant[b][PORT_DAT_IN] || bank_grant[b][PORT_MEM_RD];
-    assign wdata = bank_grant[b][PORT_DAT_IN] ? din_head.row : mem_row;
+    assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
+        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC];
+
+    always_comb begin
+      if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
+      else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
+      else wdata = mem_row;
+    end
 
     always_comb begin
       addr = '0;
@@ -409,16 +534,29 @@ module lhn_databuf
   );
 
   // DAT OUT LINK
+  // Line flits and atomic old values take turns when both wait.
   logic [LINK_CRD_W-1:0] credits;
+  logic                  send;
+  logic                  old_turn;
 
-  assign out_pop = out_head_valid && credits != '0;
+  assign send    = (out_head_valid || old_valid) && credits != '0;
+  assign old_pop = send && old_valid && (!out_head_valid || old_turn);
+  assign out_pop = send && !old_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_turn <= 1'b0;
+    end else if (send) begin
+      old_turn <= !old_pop;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= '0;
-    end else if (dat_out_lcrd && !out_pop) begin
+    end else if (dat_out_lcrd && !send) begin
       if (credits != CREDIT_MAX) credits <= credits + 1'b1;
-    end else if (!dat_out_lcrd && out_pop) begin
+    end else if (!dat_out_lcrd && send) begin
       credits <= credits - 1'b1;
     end
   end
@@ -427,23 +565,23 @@ module lhn_databuf
     if (!rst_n) begin
       dat_out_valid <= 1'b0;
     end else begin
-      dat_out_valid <= out_pop;
+      dat_out_valid <= send;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_pop) begin
+    if (send) begin
       dat_out_flit.opcode <= DAT_COMP_DATA;
-      dat_out_flit.agent  <= out_head.job.agent;
-      dat_out_flit.txn    <= out_head.job.txn;
-      dat_out_flit.htrk   <= out_head.job.trk;
-      dat_out_flit.state  <= out_head.job.state;
+      dat_out_flit.agent  <= old_pop ? old_agent : out_head.job.agent;
+      dat_out_flit.txn    <= old_pop ? old_txn : out_head.job.txn;
+      dat_out_flit.htrk   <= old_pop ? old_trk : out_head.job.trk;
+      dat_out_flit.state  <= old_pop ? ST_I : out_head.job.state;
       dat_out_flit.dirty  <= 1'b0;
       dat_out_flit.fwded  <= 1'b0;
       dat_out_flit.cancel <= 1'b0;
-      dat_out_flit.idx    <= out_head.idx;
-      dat_out_flit.data   <= out_head.data;
-      dat_out_flit.poison <= out_head.poison;
+      dat_out_flit.idx    <= old_pop ? old_idx : out_head.idx;
+      dat_out_flit.data   <= old_pop ? old_data : out_head.data;
+      dat_out_flit.poison <= old_pop ? old_poison : out_head.poison;
     end
   end
 
@@ -572,45 +710,49 @@ module lhn_databuf
   lhn_err_evt_t out_err;
   lhn_err_evt_t wr_err;
   lhn_err_evt_t din_err;
+  lhn_err_evt_t atomic_err;
   lhn_err_evt_t hold_err;
   logic         hold_valid;
   lhn_err_evt_t err_first;
   lhn_err_evt_t err_second;
+  lhn_err_evt_t err_source [5];
 
   always_comb begin
-    out_err       = '0;
-    out_err.valid = out_inflight && (out_ce || out_ue);
-    out_err.code  = out_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    out_err.agent = out_inflight_job.agent;
-    out_err.trk   = out_inflight_job.trk;
-    wr_err        = '0;
-    wr_err.valid  = wr_inflight && (wr_ce || wr_ue);
-    wr_err.code   = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    wr_err.trk    = wr_inflight_trk;
-    din_err       = '0;
-    din_err.valid = din_in_bad;
-    din_err.code  = ERR_UNEXPECTED;
-    din_err.agent = din_in_agent;
-    din_err.trk   = din_in_trk;
+    out_err          = '0;
+    out_err.valid    = out_inflight && (out_ce || out_ue);
+    out_err.code     = out_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    out_err.agent    = out_inflight_job.agent;
+    out_err.trk      = out_inflight_job.trk;
+    wr_err           = '0;
+    wr_err.valid     = wr_inflight && (wr_ce || wr_ue);
+    wr_err.code      = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    wr_err.trk       = wr_inflight_trk;
+    din_err          = '0;
+    din_err.valid    = din_in_bad;
+    din_err.code     = ERR_UNEXPECTED;
+    din_err.agent    = din_in_agent;
+    din_err.trk      = din_in_trk;
+    atomic_err       = '0;
+    atomic_err.valid = atomic_rd_valid && (atomic_ce || atomic_ue);
+    atomic_err.code  = atomic_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    atomic_err.agent = atomic_rd_agent;
+    atomic_err.trk   = atomic_rd_trk;
   end
+
+  assign err_source[0] = hold_valid ? hold_err : '0;
+  assign err_source[1] = out_err;
+  assign err_source[2] = wr_err;
+  assign err_source[3] = atomic_err;
+  assign err_source[4] = din_err;
 
   always_comb begin
     err_first  = '0;
     err_second = '0;
-    if (hold_valid) begin
-      err_first = hold_err;
-      if (out_err.valid) err_second = out_err;
-      else if (wr_err.valid) err_second = wr_err;
-      else err_second = din_err;
-    end else if (out_err.valid) begin
-      err_first = out_err;
-      if (wr_err.valid) err_second = wr_err;
-      else err_second = din_err;
-    end else if (wr_err.valid) begin
-      err_first  = wr_err;
-      err_second = din_err;
-    end else begin
-      err_first = din_err;
+    for (int i = 4; i >= 0; i--) begin
+      if (err_source[i].valid) begin
+        err_second = err_first;
+        err_first  = err_source[i];
+      end
     end
   end
 

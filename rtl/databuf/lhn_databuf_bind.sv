@@ -39,5 +39,5 @@ bind lhn_databuf lhn_databuf_chk #(
     .bank_grant        (bank_grant),
     .credits           (credits),
     .dat_out_lcrd      (dat_out_lcrd),
-    .send              (out_pop)
+    .send              (send)
 );

@@ -42,9 +42,9 @@ module lhn_databuf_chk
     input logic wr_push_ready,
 
     // BANKS AND LINK
-    input logic [           3:0] port_req,
-    input logic [           3:0] port_grant,
-    input logic [           3:0] bank_grant  [4],
+    input logic [           4:0] port_req,
+    input logic [           4:0] port_grant,
+    input logic [           4:0] bank_grant  [4],
     input logic [LINK_CRD_W-1:0] credits,
     input logic                  dat_out_lcrd,
     input logic                  send

@@ -1,0 +1,276 @@
+// Atomic path of the data buffer: operand table, ALU, write-back and old value.
+module lhn_databuf_atomic
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned RAM_W        = 292,
+    parameter int unsigned DEPTH        = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ARM FROM THE TRACKER
+    input logic                            arm_valid,
+    input logic           [     TRK_W-1:0] arm_trk,
+    input lhn_atomic_op_e                  arm_op,
+    input logic           [           2:0] arm_size,
+    input logic           [LINE_OFS_W-1:0] arm_offset,
+
+    // DAT IN CLASSIFICATION
+    input  logic             query_trk_valid,  // WriteData arriving
+    input  logic [TRK_W-1:0] query_trk,
+    output logic             query_armed,
+
+    // ISSUE FROM THE BANK READ
+    output logic                      space,                // room for one more operation
+    input  logic                      issue_start,          // bank read granted this cycle
+    input  logic                      issue_valid,          // target row decoded this cycle
+    input  logic [         TRK_W-1:0] issue_trk,
+    input  logic [       AGENT_W-1:0] issue_agent,
+    input  logic [         TXN_W-1:0] issue_txn,
+    input  logic [   FLIT_DATA_W-1:0] issue_target,
+    input  logic [WORDS_PER_FLIT-1:0] issue_target_poison,
+    input  logic [   FLIT_DATA_W-1:0] issue_operand,
+    input  logic [WORDS_PER_FLIT-1:0] issue_operand_poison,
+
+    // WRITE-BACK TO THE BANKS
+    output logic             wb_valid,
+    input  logic             wb_grant,
+    output logic [TRK_W-1:0] wb_trk,
+    output logic             wb_idx,
+    output logic [RAM_W-1:0] wb_row,
+
+    // OLD VALUE TO DAT OUT
+    output logic                      old_valid,
+    input  logic                      old_pop,
+    output logic [         TRK_W-1:0] old_trk,
+    output logic [       AGENT_W-1:0] old_agent,
+    output logic [         TXN_W-1:0] old_txn,
+    output logic                      old_idx,
+    output logic [   FLIT_DATA_W-1:0] old_data,
+    output logic [WORDS_PER_FLIT-1:0] old_poison,
+
+    // DONE TO THE TRACKER
+    output logic             done_valid,
+    output logic [TRK_W-1:0] done_trk
+);
+
+  localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned LATENCY = 3;  // of lhn_atomic
+  localparam int unsigned FLIGHT_W = 4;  // bank read, issue register and the ALU stages
+
+  typedef struct packed {
+    lhn_atomic_op_e        op;
+    logic [2:0]            size;
+    logic [LINE_OFS_W-1:0] offset;
+  } param_t;
+
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic               idx;
+  } side_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    logic             idx;
+    logic [RAM_W-1:0] row;
+  } wb_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0]          trk;
+    side_t                     side;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } old_t;
+
+  // OPERAND TABLE
+  // A tracker is armed by its Atomic decision and disarmed by its WriteData,
+  // which then goes to the ALU instead of the line.
+  logic   [NUM_TRACKERS-1:0] armed;
+  param_t                    param [NUM_TRACKERS];
+
+  assign query_armed = armed[query_trk[TRK_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+    end else begin
+      if (query_trk_valid && query_armed) armed[query_trk[TRK_IDX_W-1:0]] <= 1'b0;
+      if (arm_valid) armed[arm_trk[TRK_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid) begin
+      param[arm_trk[TRK_IDX_W-1:0]] <= '{op: arm_op, size: arm_size, offset: arm_offset};
+    end
+  end
+
+  // ISSUE REGISTER
+  param_t                      issue_param;
+  logic                        in_valid;
+  logic   [         TRK_W-1:0] in_trk;
+  param_t                      in_param;
+  side_t                       in_side;
+  logic   [   FLIT_DATA_W-1:0] in_target;
+  logic   [WORDS_PER_FLIT-1:0] in_target_poison;
+  logic   [   FLIT_DATA_W-1:0] in_operand;
+  logic   [WORDS_PER_FLIT-1:0] in_operand_poison;
+
+  assign issue_param = param[issue_trk[TRK_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else in_valid <= issue_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      in_trk            <= issue_trk;
+      in_param          <= issue_param;
+      in_side           <= '{agent: issue_agent, txn: issue_txn, idx: issue_param.offset[5]};
+      in_target         <= issue_target;
+      in_target_poison  <= issue_target_poison;
+      in_operand        <= issue_operand;
+      in_operand_poison <= issue_operand_poison;
+    end
+  end
+
+  // ALU
+  logic                      out_valid;
+  logic [         TRK_W-1:0] out_trk;
+  logic [   FLIT_DATA_W-1:0] out_line;
+  logic [WORDS_PER_FLIT-1:0] out_line_poison;
+  logic [   FLIT_DATA_W-1:0] out_old;
+  logic [WORDS_PER_FLIT-1:0] out_old_poison;
+  logic                      out_applied;
+
+  lhn_atomic u_atomic (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (in_valid),
+      .in_trk           (in_trk),
+      .in_op            (in_param.op),
+      .in_size          (in_param.size),
+      .in_offset        (in_param.offset[4:0]),
+      .in_target        (in_target),
+      .in_target_poison (in_target_poison),
+      .in_operand       (in_operand),
+      .in_operand_poison(in_operand_poison),
+      .out_valid        (out_valid),
+      .out_trk          (out_trk),
+      .out_line         (out_line),
+      .out_line_poison  (out_line_poison),
+      .out_old          (out_old),
+      .out_old_poison   (out_old_poison),
+      .out_applied      (out_applied)
+  );
+
+  // Requester and flit index travel beside the ALU.
+  side_t side_pipe[LATENCY];
+
+  always_ff @(posedge clk) begin
+    side_pipe[0] <= in_side;
+    for (int s = 1; s < LATENCY; s++) side_pipe[s] <= side_pipe[s-1];
+  end
+
+  // WRITE-BACK QUEUE
+  wb_t                wb_push;
+  wb_t                wb_head;
+  logic [COUNT_W-1:0] wb_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               wb_push_ready;  // read by the bound checker
+  logic               old_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wb_push.trk = out_trk;
+  assign wb_push.idx = side_pipe[LATENCY-1].idx;
+
+  lhn_databuf_enc u_wb_enc (
+      .data  (out_line),
+      .poison(out_line_poison),
+      .row   (wb_push.row)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(wb_t)),
+      .DEPTH(DEPTH)
+  ) u_wb_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_valid),
+      .push_ready(wb_push_ready),
+      .push_data (wb_push),
+      .pop_valid (wb_valid),
+      .pop_ready (wb_grant),
+      .pop_data  (wb_head),
+      .count     (wb_count)
+  );
+
+  assign wb_trk = wb_head.trk;
+  assign wb_idx = wb_head.idx;
+  assign wb_row = wb_head.row;
+
+  // The tracker may write the line to memory once the result is in the bank.
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_valid <= 1'b0;
+    else done_valid <= wb_valid && wb_grant;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_valid && wb_grant) done_trk <= wb_head.trk;
+  end
+
+  // OLD VALUE QUEUE
+  old_t               old_push;
+  old_t               old_head;
+  logic [COUNT_W-1:0] old_count;
+
+  assign old_push = '{
+          trk: out_trk,
+          side: side_pipe[LATENCY-1],
+          data: out_old,
+          poison: out_old_poison
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(old_t)),
+      .DEPTH(DEPTH)
+  ) u_old_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_valid),
+      .push_ready(old_push_ready),
+      .push_data (old_push),
+      .pop_valid (old_valid),
+      .pop_ready (old_pop),
+      .pop_data  (old_head),
+      .count     (old_count)
+  );
+
+  assign old_trk    = old_head.trk;
+  assign old_agent  = old_head.side.agent;
+  assign old_txn    = old_head.side.txn;
+  assign old_idx    = old_head.side.idx;
+  assign old_data   = old_head.data;
+  assign old_poison = old_head.poison;
+
+  // RESERVATION
+  // An operation takes room in both queues when its bank read is granted,
+  // because the ALU cannot stall.
+  logic [FLIGHT_W-1:0] flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flight <= '0;
+    else flight <= flight + FLIGHT_W'(issue_start) - FLIGHT_W'(out_valid);
+  end
+
+  assign space = 32'(flight) + 32'(wb_count) < DEPTH && 32'(flight) + 32'(old_count) < DEPTH;
+
+  // UNUSED
+  logic unused_applied;
+  assign unused_applied = out_applied;
+
+endmodule

@@ -1,0 +1,56 @@
+// Assertions for the atomic path of the data buffer.
+module lhn_databuf_atomic_chk
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    arm_valid,
+    input logic [       TRK_W-1:0] arm_trk,
+    input logic [NUM_TRACKERS-1:0] armed,
+    input logic                    space,
+    input logic                    issue_start,
+    input logic                    issue_valid,
+    input logic                    out_valid,
+    input logic                    wb_push_ready,
+    input logic                    old_push_ready,
+    input logic                    wb_valid,
+    input logic                    wb_grant,
+    input logic                    old_valid,
+    input logic                    old_pop,
+    input logic                    done_valid
+);
+
+  localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
+
+  // ARMING
+  a_arm_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(arm_valid));
+  a_arm_once :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !armed[arm_trk[TRK_IDX_W-1:0]]);
+  a_arm_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> 32'(arm_trk) < NUM_TRACKERS);
+
+  // ISSUE
+  a_start_with_space :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_start |-> space);
+  a_issue_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_start |=> issue_valid);
+  a_issue_only_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> $past(issue_start));
+
+  // QUEUES
+  a_wb_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> wb_push_ready);
+  a_old_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> old_push_ready);
+  a_wb_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_grant |-> wb_valid);
+  a_old_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) old_pop |-> old_valid);
+  a_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(wb_valid && wb_grant));
+
+endmodule
