@@ -69,7 +69,7 @@ Units
      - lhn_regs
      - APB registers, modes, error log, walker
 
-The present top level has no I/O port and no atomic unit yet, holds the AXI slave not ready, and has no walker. The sections on them below describe the design that the interface specification asks for.
+The present top level has no I/O port, holds the AXI slave not ready, and has no walker. The sections on them below describe the design that the interface specification asks for.
 
 Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
 
@@ -94,7 +94,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - Snoop job during P6, always accepted. The last answer of a job with the answer summary.
    * - lhn_dataout_if
      - tracker, databuf
-     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel).
+     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel). Atomic jobs at P6 and their completion.
    * - lhn_mem_if
      - tracker, memport
      - Read and write jobs, write completions with their error.
@@ -191,6 +191,17 @@ A tracker holds the request, the set and way of its entry, the expected entry, i
 
 The DMA quota of 32 trackers is counted in the tracker unit and limits the I/O port's candidates at P1.
 
+Atomics
+-------
+
+P1 allocates a tracker for every Atomic and inserts it in the hazard unit, so that a misaligned or unsupported one also waits for its turn on the line. Its decision is CompErr, with no lookup result used and no entry written, and the line is released once the CompErr is sent. A legal Atomic is decided as follows:
+
+* On a hit with holders, SnpUnique goes to every holder, the requester included, and the memory read waits for the answers as with mrd_if_nodata. Without holders, or on a miss, the memory read is issued at once.
+* A hit entry is written empty at P6 (Invalid, or a tombstone when evicting, which wakes the back-invalidation). A miss allocates nothing.
+* The data buffer is armed, and GoWrite, write_back and the WriteData wait are recorded in the tracker.
+
+GoWrite waits until the line is in the buffer, that is, until the answers and the data event are in and no memory read is pending. The atomic done from the buffer stands for the WriteData, and the memory write of the whole line follows it. The line is released after the B response, as for a WriteBack.
+
 Victims and back-invalidation
 -----------------------------
 
@@ -224,7 +235,9 @@ The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit 
 
 Partial data merges by read-modify-write under a per-line byte mask, because the RAM has no write mask. A DMA partial write keeps its own bytes in the line, and snooped dirty data is written only into the bytes that the mask leaves open. A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
 
-CompData jobs from the tracker read both flits (one for an Atomic) and send them on DAT out, one flit a DAT link credit.
+CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
+
+The atomic path sits in lhn_databuf_atomic. The tracker arms it at P6 with the operation, size and addr[5:0] of its Atomic, and the next WriteData to that tracker is taken as the operand. The operand does not write the line. When it reaches the head of the DAT-in FIFO it reads the target flit instead, from the bank that its own write would have used. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target is read, because the unit cannot stall. The operand therefore waits at the DAT-in head while four operations are in flight or queued, which holds up DAT in until DAT out credits drain the old values.
 
 Memory port
 ===========

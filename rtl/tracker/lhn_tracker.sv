@@ -225,6 +225,8 @@ module lhn_tracker
       .rsp_in_flit      (rsp_in_flit),
       .wr_done_valid    (mem.wr_done_valid),
       .wr_done_trk      (mem.wr_done_trk),
+      .atomic_done_valid(dout.at_done_valid),
+      .atomic_done_trk  (dout.at_done_trk),
       .mem_grant_valid  (mem_grant_valid),
       .mem_grant_trk    (mem_grant_trk),
       .mem_grant_write  (mem_grant_write),
@@ -301,6 +303,13 @@ module lhn_tracker
       .cd_grant_trk   (cd_grant_trk)
   );
 
+  // ATOMIC JOB
+  assign dout.at_valid  = act.valid && act.decided && act.atomic;
+  assign dout.at_trk    = act.trk;
+  assign dout.at_op     = act.atomic_req.op;
+  assign dout.at_size   = act.atomic_req.size;
+  assign dout.at_offset = act.atomic_req.offset;
+
   // RSP OUT
   lhn_tracker_rsp #(
       .NUM_TRACKERS(NUM_TRACKERS)
@@ -326,6 +335,7 @@ module lhn_tracker
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
   assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
-                           flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode};
+                           flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode,
+                           new_static.atomic};
 
 endmodule

@@ -79,6 +79,21 @@ module lhn_tracker_decide
     end
   end
 
+  // ATOMIC LEGALITY
+  logic atomic_legal;
+
+  always_comb begin
+    unique case (pass.atomic.op)
+      AOP_ADD, AOP_AND, AOP_OR, AOP_XOR, AOP_SMIN, AOP_SMAX, AOP_UMIN, AOP_UMAX, AOP_SWAP:
+      atomic_legal = pass.atomic.size <= 3'd3;
+      AOP_CAS: atomic_legal = pass.atomic.size <= 3'd4;
+      default: atomic_legal = 1'b0;
+    endcase
+    if ((pass.atomic.offset & LINE_OFS_W'((1 << pass.atomic.size) - 1)) != '0) begin
+      atomic_legal = 1'b0;
+    end
+  end
+
   // REQUEST DECISION
   logic       is_read;
   lhn_fword_t line_word;
@@ -96,6 +111,7 @@ module lhn_tracker_decide
     act.fwd_txn        = pass.txn;
     act.snp_agent      = word.owner;
     act.snp_keep_dirty = moesi;
+    act.atomic_req     = pass.atomic;
     is_read            = 1'b0;
     line_word          = word;
     fixed_word         = word;
@@ -238,6 +254,28 @@ module lhn_tracker_decide
                   line_word          = word;
                   line_word.presence = rest;
                 end
+              end
+            end
+
+            // Every holder is invalidated, the requester included, and the
+            // line goes to memory after the operation.
+            REQ_ATOMIC: begin
+              act.rsp_todo = 1'b1;
+              if (atomic_legal) begin
+                act.atomic     = 1'b1;
+                act.rsp_op     = RSP_GO_WRITE;
+                act.write_back = 1'b1;
+                line_word      = empty_word;
+                if (|holders) begin
+                  act.snp_valid     = 1'b1;
+                  act.snp_op        = SNP_UNIQUE;
+                  act.snp_targets   = holders;
+                  act.mrd_if_nodata = 1'b1;
+                end else begin
+                  act.mrd_todo = 1'b1;
+                end
+              end else begin
+                act.rsp_op = RSP_COMP_ERR;
               end
             end
 

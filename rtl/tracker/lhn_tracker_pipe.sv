@@ -202,21 +202,26 @@ module lhn_tracker_pipe
 
   always_comb begin
     unique case (cand.flit.opcode)
-      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT:
+      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC:
       cand_supported = 1'b1;
       default: cand_supported = 1'b0;
     endcase
   end
 
-  assign take_ing          = init_done && !take_trk && cand_valid && admit;
-  assign cand_take         = take_ing;
+  assign take_ing = init_done && !take_trk && cand_valid && admit;
+  assign cand_take = take_ing;
 
-  assign new_valid         = take_ing;
-  assign new_trk           = free_trk;
-  assign new_static.line   = addr_to_line(cand.flit.addr);
-  assign new_static.agent  = cand.flit.src;
-  assign new_static.txn    = cand.flit.txn;
+  assign new_valid = take_ing;
+  assign new_trk = free_trk;
+  assign new_static.line = addr_to_line(cand.flit.addr);
+  assign new_static.agent = cand.flit.src;
+  assign new_static.txn = cand.flit.txn;
   assign new_static.opcode = cand.flit.opcode;
+  assign new_static.atomic = '{
+          op: cand.flit.atomic_op,
+          size: cand.flit.atomic_size,
+          offset: cand.flit.addr[LINE_OFS_W-1:0]
+      };
 
   // P1 PASS
   always_comb begin
@@ -234,6 +239,7 @@ module lhn_tracker_pipe
       p1.agent       = static_rd.agent;
       p1.txn         = static_rd.txn;
       p1.opcode      = static_rd.opcode;
+      p1.atomic      = static_rd.atomic;
       p1.corr_drop   = corr_drop[cq_trk];
       p1.corr_shared = corr_shared[cq_trk];
       p1.snp_agent   = snp_agent[cq_trk];
@@ -249,6 +255,7 @@ module lhn_tracker_pipe
       p1.agent    = new_static.agent;
       p1.txn      = new_static.txn;
       p1.opcode   = new_static.opcode;
+      p1.atomic   = new_static.atomic;
     end
   end
 
@@ -368,6 +375,6 @@ module lhn_tracker_pipe
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{ins_rsp_valid, ins_rsp_trk, cand.bank, cand.flit.prio, cand.flit.resend,
-                           cand.flit.atomic_op, cand.flit.atomic_size, alloc[NUM_TRACKERS-1:GEN_TRACKERS]};
+                           alloc[NUM_TRACKERS-1:GEN_TRACKERS]};
 
 endmodule

@@ -11,12 +11,20 @@ package lhn_tracker_pkg;
     PASS_BINV    = 2'd2   // back-invalidation
   } lhn_pass_kind_e;
 
+  // ATOMIC TARGET
+  typedef struct packed {
+    lhn_atomic_op_e        op;
+    logic [2:0]            size;
+    logic [LINE_OFS_W-1:0] offset;  // addr[5:0]
+  } lhn_atomic_req_t;
+
   // STATIC FIELDS OF A TRACKER
   typedef struct packed {
     logic [LINE_W-1:0]  line;
     logic [AGENT_W-1:0] agent;
     logic [TXN_W-1:0]   txn;
     lhn_req_op_e        opcode;
+    lhn_atomic_req_t    atomic;
   } lhn_trk_static_t;
 
   // ONE PASS IN P1 TO P5
@@ -32,6 +40,7 @@ package lhn_tracker_pkg;
     logic [AGENT_W-1:0]   agent;
     logic [TXN_W-1:0]     txn;
     lhn_req_op_e          opcode;
+    lhn_atomic_req_t      atomic;
     logic                 corr_drop;    // snooped agent answered I
     logic                 corr_shared;  // snooped owner answered S
     logic [AGENT_W-1:0]   snp_agent;
@@ -93,6 +102,8 @@ package lhn_tracker_pkg;
     logic               repass;
     logic               corrected;
     logic               tomb_wake;      // left a tombstone on the pass line
+    logic               atomic;         // GoWrite after the data, operand to the ALU
+    lhn_atomic_req_t    atomic_req;
 
     // BACK-INVALIDATION
     logic              binv_alloc;

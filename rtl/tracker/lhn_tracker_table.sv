@@ -50,6 +50,8 @@ module lhn_tracker_table
     input lhn_rspi_flit_t             rsp_in_flit,
     input logic                       wr_done_valid,
     input logic           [TRK_W-1:0] wr_done_trk,
+    input logic                       atomic_done_valid,
+    input logic           [TRK_W-1:0] atomic_done_trk,
 
     // JOB GRANTS
     input logic             mem_grant_valid,
@@ -128,6 +130,7 @@ module lhn_tracker_table
   vec_t                                sdata_exp;
   vec_t                                sdata_got;
   vec_t                                rel_sent;
+  vec_t                                atomic;
 
   // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0]            pend_binv;
@@ -146,6 +149,7 @@ module lhn_tracker_table
   vec_t                                evt_v;
   vec_t                                ack_v;
   vec_t                                wr_done_v;
+  vec_t                                atomic_done_v;
   vec_t                                mem_grant_v;
   vec_t                                cd_grant_v;
   vec_t                                rsp_grant_v;
@@ -201,6 +205,7 @@ module lhn_tracker_table
   assign evt_v = onehot(evt_valid && alloc[evt_trk], evt_trk);
   assign ack_v = onehot(ack_ok_event, rsp_in_flit.htrk);
   assign wr_done_v = onehot(wr_done_valid, wr_done_trk);
+  assign atomic_done_v = onehot(atomic_done_valid, atomic_done_trk);
   assign mem_grant_v = onehot(mem_grant_valid, mem_grant_trk);
   assign cd_grant_v = onehot(cd_grant_valid, cd_grant_trk);
   assign rsp_grant_v = onehot(rsp_grant_valid, rsp_grant_trk);
@@ -227,7 +232,8 @@ module lhn_tracker_table
   vec_t sdata_wait;
 
   assign sdata_wait = sdata_exp & ~sdata_got;
-  assign rsp_go = rsp_todo & ~w_snp;
+  // The GoWrite of an Atomic waits until the line is in the buffer.
+  assign rsp_go = rsp_todo & ~w_snp & (~atomic | (data_ok & ~mrd_todo & ~sdata_wait));
   assign cd_go = cd_todo & data_ok & inst_ok & ~w_snp & ~mrd_todo & ~sdata_wait;
   assign mrd_go = mrd_todo;
   assign mwr_go = mwr_todo & data_ok & ~w_snp & ~wd_wait & ~sdata_wait;
@@ -351,6 +357,7 @@ module lhn_tracker_table
       sdata_exp     <= '0;
       sdata_got     <= '0;
       rel_sent      <= '0;
+      atomic        <= '0;
     end else begin
       alloc <= (alloc & ~free_v) | new_v | binv_alloc_v;
 
@@ -388,7 +395,9 @@ module lhn_tracker_table
           ~((wd_ok_event && evt_cancel) ? evt_v : '0)) |
           (act.write_back ? dec_v : '0) | (done_mwr ? done_v : '0);
       w_mwr <= (w_mwr & ~wr_done_v & ~free_v) | (mem_grant_write ? mem_grant_v : '0);
-      wd_wait <= (wd_wait & ~(wd_ok_event ? evt_v : '0) & ~free_v) | (act.write_back ? dec_v : '0);
+      wd_wait <= (wd_wait & ~(wd_ok_event ? evt_v : '0) & ~atomic_done_v & ~free_v) |
+          (act.write_back ? dec_v : '0);
+      atomic <= (atomic & ~free_v) | (act.atomic ? dec_v : '0);
 
       rsp_todo <= (rsp_todo & ~rsp_grant_v & ~free_v) | (act.rsp_todo ? dec_v : '0);
 
@@ -542,6 +551,6 @@ module lhn_tracker_table
                            act.wr_a_valid, act.wr_a_way, act.wr_a_line, act.wr_a_word,
                            act.wr_b_valid, act.wr_b_way, act.wr_b_word, act.snp_op,
                            act.snp_targets, act.snp_keep_dirty, act.fwd_agent, act.fwd_txn,
-                           act.kind, act.binv_alloc};
+                           act.kind, act.binv_alloc, act.atomic_req};
 
 endmodule
