@@ -317,7 +317,7 @@ The atomic unit (lhn_atomic) is an ALU over one data flit. It takes the target f
    * - A3
      - The halves are combined into less-than and the 128-bit CAS match. The result is selected, shifted back to the target offset and merged into the target bytes of the flit.
 
-A 32-bit add or compare takes about 1.1 ns at the slow corner, which leaves A2 and A3 well inside the 3.0 ns period. A1 is a 256-bit byte shift and masks. The databuf registers the decoded target flit before A1, so the RAM read and SECDED decode do not share a cycle with the shift.
+Each stage holds at most one 32-bit carry chain, so the 64-bit add and the 64-bit compare never sit in one stage next to the operand alignment. A1 is a 256-bit byte shift and masks. The data buffer registers the decoded target flit before A1, so the RAM read and SECDED decode do not share a cycle with the shift. The timing of the unit is part of make synth.
 
 The unit has flat ports, because it is placed inside the data buffer.
 
