@@ -237,7 +237,7 @@ Partial data merges by read-modify-write under a per-line byte mask, because the
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker arms it at P6 with the operation, size and addr[5:0] of its Atomic, and the next WriteData to that tracker is taken as the operand. The operand does not write the line. When it reaches the head of the DAT-in FIFO it reads the target flit instead, from the bank that its own write would have used. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target is read, because the unit cannot stall. The operand therefore waits at the DAT-in head while four operations are in flight or queued, which holds up DAT in until DAT out credits drain the old values.
+The atomic path sits in lhn_databuf_atomic. The tracker arms it at P6 with the operation, size and addr[5:0] of its Atomic, and the next WriteData to that tracker is taken as the operand. The operand does not write the line. When it reaches the head of the DAT-in FIFO it reads the target flit instead, from the bank that its own write would have used. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target is read, because the unit cannot stall. The operand therefore waits at the DAT-in head while four operations are in flight or queued, which holds up DAT in until DAT out credits drain the old values.
 
 Memory port
 ===========
