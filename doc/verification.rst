@@ -10,9 +10,10 @@ Testbench
 The top-level testbench (``dv/tb``) contains:
 
 * 32 behavioral caching agents with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data;
+* far atomics from the same agents, on lines in any state including their own, with the operand flit sent on GoWrite and the old value taken from the single CompData flit, and a small share of misaligned or unsupported encodings that must get CompErr;
 * a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
-* the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change;
+* the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change. An atomic is a store in that order. It is performed when its requester gets GoWrite, because the home then holds the line alone, and its result and old value come from our own implementation of the operations (``lhn_atomic_ref.c``), which has a self-test of corner values;
 * a transaction-level home model in the same C library (``lhn_home.c``), fed by the port monitor, which predicts every transaction from the decision tables and compares it with the slice (see `Home model`_);
 * a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck, the retry rules below and the AXI rules, and records snoop latency and ownership transfers;
 * an inclusion checker that reads the filter through its verification view at quiescence and checks inclusion and precision;
@@ -102,6 +103,8 @@ Tests
      - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
    * - unit_databuf, unit_mempath
      - buffer banks, read-after-event ordering, SECDED injection, memory port outstanding limits and R-channel fill
+   * - unit_atomic
+     - every operation, size and aligned offset over pairs of boundary values (0, 1, -1, signed minimum and maximum, the edges of the lower half), then 120,000 random cases biased to the same values with ADD carries through the 32-bit half, CAS compare values equal, one bit off or unrelated, and poison on target words, other words, read operand words and ignored operand words. Issues come back to back and with random gaps, and a reset drops operations in flight. The unit has no ready, so there is no backpressure to apply. Results are compared with the C implementation, and the bench fails when a coverage goal (every operation, size and offset, both CAS outcomes at every size, each poison class) is missed
    * - unit_set_index
      - set index against the assumed slice hash (GF(2) rank and sweep), tag rebuild
    * - unit_model
@@ -150,6 +153,18 @@ Tests
      - the zero Fwd fields of a plain SnpShared, on a seed of its own (every test checks them)
    * - random_*
      - all agents, mixed traffic on a small address pool, 16-set and 4,096-set filters, both modes, reset in mid-traffic with a request in the first cycle the home allows
+   * - atomic_cas_*
+     - CAS matching and not matching at every size, in both halves of an uncached line, with the memory write and the untouched bytes checked, and no entry left behind
+   * - atomic_holders_*
+     - an atomic on a line held M elsewhere (direct transfer on and off), Owned with sharers, Shared by four agents, and held M or S by the requester itself: SnpUnique to every holder, all copies invalidated, the result in memory and no entry left
+   * - atomic_counter_*
+     - 32 agents adding to one 8-byte counter while they also ReadUnique and store to the other words of the line, with the final counter checked against the sum of the adds
+   * - atomic_bad
+     - unsupported operations and sizes and misaligned offsets on a line held M: CompErr, no snoop, no memory access, the owner's copy unchanged, and the legal neighbours of those encodings served
+   * - atomic_poison
+     - a poisoned line word in memory: atomics on it and a 16-byte CAS over it change nothing and return a fully poisoned CompData, an atomic beside it is applied, a poisoned read operand word blocks the update and an unread one does not, the word stays poisoned in memory, and the error log stays empty
+   * - atomic_reset, random_atomic_*
+     - reset with atomics outstanding and an Atomic sent at the first request credit after reset, and mixed random traffic with atomics on 16-set and 4,096-set filters
 
 Retry checks
 ============
@@ -189,5 +204,5 @@ These cases belong to features that are not built yet. Their rules are in the in
      - uncorrectable filter words during agent removal
    * - sr2_tag_error_stale
      - stale WriteBack and Upgrade under unknown presence after a tag error
-   * - DMA partial write, atomics
-     - a DMA partial write to a line modified in an agent, every atomic operation and size, misaligned atomics
+   * - DMA partial write
+     - a DMA partial write to a line modified in an agent

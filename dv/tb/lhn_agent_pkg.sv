@@ -111,6 +111,11 @@ package lhn_agent_pkg;
     longint                             retry_time;  // last Retry seen by the agent
     longint                             resend_time;  // last resend on the REQ port
     longint                             fill_time;
+    logic        [                 3:0] atomic_op;  // lhn_atomic_op_e, 10 to 15 unsupported
+    logic        [                 2:0] atomic_size;
+    logic        [      LINE_OFS_W-1:0] offset;
+    logic        [     FLIT_DATA_W-1:0] operand;
+    logic        [  WORDS_PER_FLIT-1:0] operand_poison;
   endclass
 
   // CACHING AGENT
@@ -135,6 +140,9 @@ package lhn_agent_pkg;
     longint request_hold_until;  // directed requests start from this cycle
     longint answer_hold_until;  // snoop answers leave from this cycle
     longint ack_hold_until;  // CompAcks leave from this cycle
+    int pct_atomic;  // of random actions
+    int pct_atomic_bad;  // of atomics, misaligned or unsupported
+    int counter_offset;  // 8-byte ADD target of every random atomic, -1 for random atomics
     line_t pool[$];
 
     // state
@@ -163,6 +171,11 @@ package lhn_agent_pkg;
     longint stores;
     longint loads;
     longint answered_snoops;
+    longint atomics_done;
+    longint atomic_errors;  // CompErr
+    longint counter_added;
+    logic [FLIT_DATA_W-1:0] last_atomic_old;
+    logic [WORDS_PER_FLIT-1:0] last_atomic_poison;
     longint last_snoop_answer;
     longint last_fill;
     longint data_flits;  // CompData flits received, from the home or forwarded
@@ -193,6 +206,9 @@ package lhn_agent_pkg;
       pct_e_data = 50;
       hold_snoops = 0;
       store_after_fill = 0;
+      pct_atomic = 0;
+      pct_atomic_bad = 0;
+      counter_offset = -1;
       stream_on = 0;
       stream_stride = MAX_AGENTS;
       force_prio = -1;
@@ -293,7 +309,8 @@ package lhn_agent_pkg;
       check_alone(line, "store");
       if (state(line) == ST_E) set_state(line, ST_M);
       value = data_of[line];
-      word = $urandom_range(7);
+      word  = $urandom_range(7);
+      if (counter_offset >= 0) while (word == counter_offset / 8) word = $urandom_range(7);
       value[word*64+:64] = {$urandom(), $urandom()};
       data_of[line] = value;
       stores++;
@@ -392,6 +409,19 @@ package lhn_agent_pkg;
       directed_q.push_back(req);
     endfunction
 
+    function void atomic(line_t line, logic [3:0] op, int size, int offset,
+                         logic [FLIT_DATA_W-1:0] operand, logic [WORDS_PER_FLIT-1:0] poison = '0);
+      lhn_request req = new();
+      req.op = REQ_ATOMIC;
+      req.line = line;
+      req.atomic_op = op;
+      req.atomic_size = 3'(size);
+      req.offset = LINE_OFS_W'(offset);
+      req.operand = operand;
+      req.operand_poison = poison;
+      directed_q.push_back(req);
+    endfunction
+
     function void evict(line_t line);
       lhn_request req = new();
       req.op = REQ_EVICT;
@@ -417,9 +447,95 @@ package lhn_agent_pkg;
               $sformatf(
               "agent %0d directed %s of line %h in a wrong state", id, op_name(want.op), want.line
               ));
+      end else if (want.op == REQ_ATOMIC) begin
+        lhn_request req = make_request(REQ_ATOMIC, want.line);
+        req.atomic_op = want.atomic_op;
+        req.atomic_size = want.atomic_size;
+        req.offset = want.offset;
+        req.operand = want.operand;
+        req.operand_poison = want.operand_poison;
       end else begin
         void'(make_request(want.op, want.line));
       end
+    endfunction
+
+    // ATOMICS
+    function logic [FLIT_DATA_W-1:0] random_flit();
+      logic [FLIT_DATA_W-1:0] flit;
+      for (int w = 0; w < FLIT_DATA_W / 32; w++) flit[w*32+:32] = $urandom();
+      return flit;
+    endfunction
+
+    // Any state of the line. A CAS compares with the latest value half of the time.
+    function void random_atomic(line_t line);
+      lhn_request req = make_request(REQ_ATOMIC, line);
+      int bytes;
+      req.operand = random_flit();
+      req.operand_poison = '0;
+      if (counter_offset >= 0) begin
+        req.atomic_op = AOP_ADD;
+        req.atomic_size = 3'd3;
+        req.offset = LINE_OFS_W'(counter_offset);
+        req.operand[63:0] = 64'(id + 1);
+        return;
+      end
+      req.atomic_op = 4'($urandom_range(AOP_CAS));
+      req.atomic_size = 3'($urandom_range(req.atomic_op == AOP_CAS ? 4 : 3));
+      bytes = 1 << req.atomic_size;
+      req.offset = LINE_OFS_W'($urandom_range(64 / bytes - 1) * bytes);
+      if (req.atomic_op == AOP_CAS && $urandom_range(1) == 0) begin
+        line_data_t value = expected_value(line);
+        for (int b = 0; b < bytes; b++) req.operand[(16+b)*8+:8] = value[(int'(req.offset)+b)*8+:8];
+      end
+      if ($urandom_range(99) < pct_atomic_bad) begin
+        case ($urandom_range(
+            3
+        ))
+          0: req.atomic_op = 4'($urandom_range(15, AOP_CAS + 1));
+          1: req.atomic_size = 3'($urandom_range(7, 5));
+          2: begin
+            req.atomic_op   = 4'($urandom_range(AOP_SWAP));
+            req.atomic_size = 3'd4;
+          end
+          default: begin
+            req.atomic_size = 3'($urandom_range(4, 1));
+            req.offset = req.offset | LINE_OFS_W'(1 << $urandom_range(int'(req.atomic_size) - 1));
+          end
+        endcase
+      end
+    endfunction
+
+    // The model performs the atomic here: the home holds the line alone once it sends GoWrite.
+    function void send_operand(lhn_request req, logic [TRK_W-1:0] htrk);
+      dat_msg_t msg;
+      void'(lhn_ref::atomic_issue(
+          id, req.line, req.atomic_op, req.atomic_size, req.offset, req.operand, req.operand_poison
+      ));
+      latest[req.line] = lhn_ref::latest(req.line);
+      msg.flit = '0;
+      msg.flit.opcode = DAT_WRITE_DATA;
+      msg.flit.agent = AGENT_W'(id);
+      msg.flit.txn = req.txn;
+      msg.flit.htrk = htrk;
+      msg.flit.idx = req.offset[LINE_OFS_W-1];
+      msg.flit.data = req.operand;
+      msg.flit.poison = req.operand_poison;
+      msg.to_agent = 0;
+      dat_out.push_back(msg);
+    endfunction
+
+    function void complete_atomic(lhn_request req, lhn_dat_flit_t flit);
+      if (flit.state != ST_I)
+        tb_error(
+            $sformatf(
+            "agent %0d atomic result for line %h in state %s", id, req.line, state_name(flit.state)
+            ));
+      lhn_ref::atomic_result(id, req.line, flit.idx, flit.data, flit.poison);
+      last_atomic_old = flit.data;
+      last_atomic_poison = flit.poison;
+      atomics_done++;
+      if (counter_offset >= 0 && flit.poison == 0) counter_added += id + 1;
+      finish(req);
     endfunction
 
     // Local actions and new requests on a random line of the pool
@@ -430,6 +546,10 @@ package lhn_agent_pkg;
       if (pool.size() == 0 || $urandom_range(99) >= activity) return;
       line = pool[$urandom_range(pool.size()-1)];
       if (pend.exists(line)) return;
+      if (pct_atomic != 0 && $urandom_range(99) < pct_atomic) begin
+        if (outstanding() < MAX_OUTSTANDING) random_atomic(line);
+        return;
+      end
       st   = state(line);
       roll = $urandom_range(99);
       case (st)
@@ -526,6 +646,11 @@ package lhn_agent_pkg;
       flit.prio = req.prio;
       flit.resend = req.resend;
       flit.addr = {req.line, 6'd0};
+      if (req.op == REQ_ATOMIC) begin
+        flit.addr[LINE_OFS_W-1:0] = req.offset;
+        flit.atomic_op = lhn_atomic_op_e'(req.atomic_op);
+        flit.atomic_size = req.atomic_size;
+      end
       req_out.push_back(flit);
       req_out_owner.push_back(req);
     endfunction
@@ -856,6 +981,10 @@ package lhn_agent_pkg;
           endcase
         end
         RSP_GO_WRITE: begin
+          if (req.op == REQ_ATOMIC) begin
+            send_operand(req, flit.htrk);
+            return;
+          end
           if (req.op != REQ_WRITE_BACK) begin
             tb_error($sformatf("agent %0d GoWrite for %s of line %h", id, op_name(req.op), req.line
                      ));
@@ -887,7 +1016,10 @@ package lhn_agent_pkg;
           use_banked(req.prio);
         end
         RSP_COMP_ERR: begin
-          if (!expect_comp_err)
+          if (req.op == REQ_ATOMIC) begin
+            lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
+            atomic_errors++;
+          end else if (!expect_comp_err)
             tb_error($sformatf("agent %0d CompErr for %s of line %h", id, op_name(req.op), req.line
                      ));
           finish(req);
@@ -905,6 +1037,10 @@ package lhn_agent_pkg;
       data_flits++;
       req = lookup(flit.txn, "CompData");
       if (req == null) return;
+      if (req.op == REQ_ATOMIC) begin
+        complete_atomic(req, flit);
+        return;
+      end
       if (req.op != REQ_READ_SHARED && req.op != REQ_READ_UNIQUE && req.op != REQ_UPGRADE) begin
         tb_error($sformatf("agent %0d CompData for %s of line %h", id, op_name(req.op), req.line));
         return;

@@ -455,7 +455,10 @@ module lhn_mesh
           begin
             automatic dat_item_t item = to_home_dat[a].pop_front();
             dat_in_flit <= item.flit;
-            if (item.flit.opcode == DAT_WRITE_DATA && item.flit.idx) agents[a].last_message_sent();
+            // An atomic operand (dirty and cancel clear) is not the end of its request
+            if (item.flit.opcode == DAT_WRITE_DATA && item.flit.idx &&
+                (item.flit.dirty || item.flit.cancel))
+              agents[a].last_message_sent();
           end
           rr_dat = (a + 1) % NUM_AGENTS;
           break;

@@ -163,6 +163,37 @@ package lhn_ref_pkg;
   localparam int HOME_ANSWER_RESP = 0;
   localparam int HOME_ANSWER_FWDED = 1;
   localparam int HOME_ANSWER_DATA = 2;
+  // ATOMICS
+  import "DPI-C" function void lhn_atomic_model_reset();
+  import "DPI-C" function void lhn_atomic_model_poison(
+    longint line,
+    int mask
+  );
+  import "DPI-C" function int lhn_atomic_model_issue(
+    int agent,
+    longint line,
+    int op,
+    int size_log2,
+    int offset,
+    bit [255:0] operand,
+    int operand_poison
+  );
+  import "DPI-C" function void lhn_atomic_model_comp_err(
+    int agent,
+    longint line,
+    int op,
+    int size_log2,
+    int offset
+  );
+  import "DPI-C" function void lhn_atomic_model_result(
+    int agent,
+    longint line,
+    int idx,
+    bit [255:0] data,
+    int poison
+  );
+  import "DPI-C" function int lhn_atomic_model_final_check();
+  import "DPI-C" function longint lhn_atomic_model_count(int which);
 
   class lhn_ref;
     static longint now;
@@ -175,6 +206,7 @@ package lhn_ref_pkg;
     // Clears the directory and store order, for a DUT reset or a new test.
     static function void reset();
       lhn_model_reset();
+      lhn_atomic_model_reset();
     endfunction
 
     static function void cycle(longint c);
@@ -215,6 +247,39 @@ package lhn_ref_pkg;
       lhn_model_agent_comp(agent, longint'(line), int'(granted));
     endfunction
 
+    // ATOMICS
+    // Words of a line that memory holds poisoned, eight bits a line
+    static function void atomic_poison(logic [LINE_W-1:0] line, logic [7:0] mask);
+      lhn_atomic_model_poison(longint'(line), int'(mask));
+    endfunction
+
+    static function bit atomic_issue(int agent, logic [LINE_W-1:0] line, logic [3:0] op,
+                                     logic [2:0] size, logic [LINE_OFS_W-1:0] offset,
+                                     logic [FLIT_DATA_W-1:0] operand,
+                                     logic [WORDS_PER_FLIT-1:0] poison);
+      known(512'(operand), "atomic_issue", agent, line);
+      return lhn_atomic_model_issue(
+          agent, longint'(line), int'(op), int'(size), int'(offset), operand, int'(poison)
+      ) != 0;
+    endfunction
+
+    static function void atomic_comp_err(int agent, logic [LINE_W-1:0] line, logic [3:0] op,
+                                         logic [2:0] size, logic [LINE_OFS_W-1:0] offset);
+      lhn_atomic_model_comp_err(agent, longint'(line), int'(op), int'(size), int'(offset));
+    endfunction
+
+    static function void atomic_result(int agent, logic [LINE_W-1:0] line, logic idx,
+                                       logic [FLIT_DATA_W-1:0] data,
+                                       logic [WORDS_PER_FLIT-1:0] poison);
+      known(512'(data), "atomic_result", agent, line);
+      lhn_atomic_model_result(agent, longint'(line), int'(idx), data, int'(poison));
+    endfunction
+
+    // Issued, applied, poisoned, CompErr and checked results since reset
+    static function longint atomic_count(int which);
+      return lhn_atomic_model_count(which);
+    endfunction
+
     // MEMORY AND DMA EVENTS
     static function void mem_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb);
       logic [511:0] strobed;
@@ -242,6 +307,7 @@ package lhn_ref_pkg;
     endfunction
 
     static function void final_check();
+      void'(lhn_atomic_model_final_check());
       void'(lhn_model_final_check());
     endfunction
 

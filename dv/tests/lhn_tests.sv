@@ -756,6 +756,7 @@ endtask
 `include "lhn_tests_hazard.sv"
 `include "lhn_tests_retry.sv"
 
+`include "lhn_tests_atomic.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -805,6 +806,13 @@ task automatic run_test(string name);
     "hr1_request": t_hr1_request();
     "hr1_backinval": t_hr1_backinval();
     "hr1_backinval_wait": t_hr1_backinval_wait();
+    "atomic_cas": t_atomic_cas();
+    "atomic_holders": t_atomic_holders();
+    "atomic_counter": t_atomic_counter();
+    "atomic_bad": t_atomic_bad();
+    "atomic_poison": t_atomic_poison();
+    "atomic_reset": t_atomic_reset();
+    "atomic_random": t_atomic_random();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
   finish_test(1, end_errors_expected);

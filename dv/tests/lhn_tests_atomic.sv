@@ -1,0 +1,348 @@
+// ATOMIC HELPERS
+function automatic int atomic_bytes(int size);
+  return 1 << size;
+endfunction
+
+function automatic logic [127:0] line_bytes(line_data_t value, int offset, int count);
+  logic [127:0] bytes = '0;
+  for (int b = 0; b < count; b++) bytes[b*8+:8] = value[(offset+b)*8+:8];
+  return bytes;
+endfunction
+
+// Operand at byte 0 and compare value at byte 16, random above the size
+function automatic logic [FLIT_DATA_W-1:0] atomic_flit(int size, logic [127:0] operand,
+                                                       logic [127:0] compare = '0);
+  logic [FLIT_DATA_W-1:0] flit = agents[0].random_flit();
+  for (int b = 0; b < atomic_bytes(size); b++) begin
+    flit[b*8+:8] = operand[b*8+:8];
+    flit[(16+b)*8+:8] = compare[b*8+:8];
+  end
+  return flit;
+endfunction
+
+function automatic logic [127:0] random128();
+  return {$urandom(), $urandom(), $urandom(), $urandom()};
+endfunction
+
+// Run one atomic to completion and check the old value the agent received
+task automatic run_atomic(int agent, line_t line, lhn_atomic_op_e op, int size, int offset,
+                          logic [FLIT_DATA_W-1:0] operand, string what,
+                          logic [WORDS_PER_FLIT-1:0] poison = '0);
+  longint done = agents[agent].atomics_done;
+  logic [127:0] previous = line_bytes(expected_value(line), offset, atomic_bytes(size));
+  agents[agent].atomic(line, op, size, offset, operand, poison);
+  wait_idle();
+  check(agents[agent].atomics_done == done + 1, $sformatf("%s: no atomic result", what));
+  if (agents[agent].last_atomic_poison == 0) begin
+    logic [FLIT_DATA_W-1:0] old = agents[agent].last_atomic_old;
+    check(old[127:0] == previous && (atomic_bytes(size) == 16 || old >> (8 * atomic_bytes(size
+          )) == 0), $sformatf("%s: old value %h, the line held %h", what, old, previous));
+  end
+endtask
+
+function automatic void expect_target(line_t line, int offset, int size, logic [127:0] value,
+                                      string what);
+  logic [127:0] seen = line_bytes(u_mem.peek(line), offset, atomic_bytes(size));
+  check(seen == value, $sformatf(
+        "%s: memory holds %h at byte %0d, expected %h", what, seen, offset, value));
+endfunction
+
+// The entry was cleared, so a ReadShared misses and gets E without snoops
+task automatic expect_no_entry(int agent, line_t line, string what);
+  u_mesh.clear_stats();
+  do_request(agent, REQ_READ_SHARED, line);
+  check(snoop_total() == 0, $sformatf("%s: a ReadShared after the atomic sent snoops", what));
+  expect_state(agent, line, ST_E, what);
+  agents[agent].evict(line);
+  wait_idle();
+endtask
+
+// CAS AT EVERY SIZE, MATCHING AND NOT
+task automatic t_atomic_cas();
+  for (int size = 0; size <= 4; size++) begin
+    line_t line = plain_line(40 + size);
+    int bytes = atomic_bytes(size);
+    for (int half = 0; half < 2; half++) begin
+      for (int hit = 1; hit >= 0; hit--) begin
+        int offset = half * 32 + $urandom_range(32 / bytes - 1) * bytes;
+        logic [127:0] old = line_bytes(expected_value(line), offset, bytes);
+        logic [127:0] mask = bytes == 16 ? '1 : (128'd1 << (8 * bytes)) - 1;
+        logic [127:0] operand = random128() & mask;
+        logic [127:0] compare = hit ? old : old ^ (128'd1 << $urandom_range(8 * bytes - 1));
+        line_data_t others = u_mem.peek(line);
+        line_data_t after;
+        longint writes = u_mem.aw_count;
+        string what = $sformatf(
+            "CAS %0d bytes at %0d %s", bytes, offset, hit ? "matching" : "not matching"
+        );
+        u_mesh.clear_stats();
+        run_atomic(1 + size, line, AOP_CAS, size, offset, atomic_flit(size, operand, compare),
+                   what);
+        check(snoop_total() == 0, $sformatf("%s: snoops for an uncached line", what));
+        check(u_mem.aw_count - writes == 1, $sformatf("%s: the line was not written to memory", what
+              ));
+        expect_target(line, offset, size, hit ? operand : old, what);
+        after = u_mem.peek(line);
+        for (int b = 0; b < 64; b++)
+        if ((b < offset || b >= offset + bytes) && after[b*8+:8] != others[b*8+:8])
+          tb_error($sformatf("%s: byte %0d outside the target changed", what, b));
+      end
+    end
+    if (size == 0) expect_no_entry(10, line, "CAS on an uncached line");
+  end
+endtask
+
+// LINE HELD BY OTHERS OR BY THE REQUESTER
+task automatic holders_case(int requester, line_t line, int holders, string what);
+  int offset = $urandom_range(7) * 8;
+  line_data_t previous = expected_value(line);
+  u_mesh.clear_stats();
+  run_atomic(requester, line, AOP_ADD, 3, offset, atomic_flit(3, random128()), what);
+  expect_snoops(SNP_UNIQUE, holders, what);
+  for (int a = 0; a < NUM_AGENTS; a++) expect_state(a, line, ST_I, what);
+  check(expected_value(line) != previous, $sformatf("%s: the reference did not store", what));
+  expect_memory(line, what);
+endtask
+
+task automatic t_atomic_holders();
+  line_t line;
+  bit moesi = cfg_moesi;
+
+  // M in another agent, with direct transfer as configured
+  line = plain_line(50);
+  make_dirty(1, line);
+  holders_case(2, line, 1, "atomic on a line held M elsewhere");
+  check(u_mesh.snoop_to[1] == 1, "the M owner was not snooped");
+  expect_no_entry(3, line, "atomic on a line held M elsewhere");
+
+  // O with sharers, built in MOESI
+  line = plain_line(51);
+  build_owned(4, 5, line);
+  do_request(6, REQ_READ_SHARED, line);
+  if (!moesi) set_mode(0, cfg_dct);
+  holders_case(7, line, 3, "atomic on an Owned line with sharers");
+  expect_no_entry(8, line, "atomic on an Owned line with sharers");
+
+  // S in several agents
+  line = plain_line(52);
+  for (int a = 9; a < 13; a++) do_request(a, REQ_READ_SHARED, line);
+  holders_case(13, line, 4, "atomic on a line shared by four agents");
+
+  // the requester's own copy, M and then S with another sharer
+  line = plain_line(53);
+  make_dirty(14, line);
+  holders_case(14, line, 1, "atomic from the M owner");
+  check(u_mesh.snoop_to[14] == 1, "the requester's own M copy was not snooped");
+  do_request(15, REQ_READ_SHARED, line);
+  do_request(16, REQ_READ_SHARED, line);
+  holders_case(15, line, 2, "atomic from a sharer");
+  check(u_mesh.snoop_to[15] == 1, "the requester's own S copy was not snooped");
+  expect_no_entry(17, line, "atomic from a sharer");
+endtask
+
+// SHARED COUNTER UNDER OWNERSHIP TRAFFIC
+task automatic t_atomic_counter();
+  line_t line = plain_line(60);
+  int word = $urandom_range(7);
+  line_data_t first = initial_line(line);
+  line_data_t last;
+  logic [63:0] start = first[word*64+:64];
+  logic [63:0] added = '0;
+  longint stores = 0;
+  longint wanted = NUM_AGENTS * 8;
+  longint total;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].pool.delete();
+    agents[a].pool.push_back(line);
+    agents[a].counter_offset = word * 8;
+    agents[a].counter_added = 0;
+    agents[a].atomics_done = 0;
+    agents[a].stores = 0;
+    agents[a].activity = $urandom_range(60, 20);
+    agents[a].pct_atomic = $urandom_range(70, 30);
+    agents[a].pct_read_unique = 100;
+    agents[a].pct_store = 60;
+    agents[a].pct_evict = 10;
+    agents[a].capacity = 2;
+    agents[a].random_on = 1;
+  end
+  do begin
+    wait_cycles(100);
+    total = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) total += agents[a].atomics_done;
+  end while (total < wanted);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+  wait_idle();
+  flush_caches();
+
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    added += 64'(agents[a].counter_added);
+    stores += agents[a].stores;
+    check(agents[a].atomics_done != 0, $sformatf("agent %0d did not add to the counter", a));
+    agents[a].counter_offset = -1;
+    agents[a].pct_atomic = 0;
+  end
+  last = u_mem.peek(line);
+  $display("atomic counter: %0d adds, %0d stores, counter %h after starting at %h", total, stores,
+           last[word*64+:64], start);
+  check(stores != 0, "no stores to the counter line");
+  check(last[word*64+:64] == start + added, $sformatf(
+        "counter holds %h, expected %h", last[word*64+:64], start + added));
+endtask
+
+// MISALIGNED AND UNSUPPORTED ENCODINGS
+typedef struct {
+  int op;
+  int size;
+  int offset;
+} atomic_encoding_t;
+
+task automatic t_atomic_bad();
+  atomic_encoding_t bad[$] = '{
+      '{10, 0, 0},
+      '{11, 1, 2},
+      '{12, 2, 4},
+      '{13, 3, 8},
+      '{14, 0, 5},
+      '{15, 4, 16},
+      '{AOP_ADD, 4, 0},
+      '{AOP_SWAP, 4, 16},
+      '{AOP_UMIN, 5, 0},
+      '{AOP_CAS, 5, 0},
+      '{AOP_CAS, 6, 0},
+      '{AOP_CAS, 7, 0},
+      '{AOP_ADD, 1, 1},
+      '{AOP_AND, 2, 2},
+      '{AOP_SMAX, 3, 4},
+      '{AOP_CAS, 4, 8},
+      '{AOP_CAS, 3, 60},
+      '{AOP_UMAX, 2, 63},
+      '{AOP_XOR, 1, 33}
+  };
+  line_t line = plain_line(70);
+  line_data_t value;
+  longint reads;
+  longint writes;
+  longint errors_before = lhn_ref::atomic_count(3);
+  make_dirty(1, line);
+  value = expected_value(line);
+  u_mesh.clear_stats();
+  reads  = u_mem.ar_count;
+  writes = u_mem.aw_count;
+  foreach (bad[i]) begin
+    agents[2+i].atomic(line, 4'(bad[i].op), bad[i].size, bad[i].offset, atomic_flit(
+                       bad[i].size > 4 ? 4 : bad[i].size, random128(), random128()));
+  end
+  wait_idle();
+  foreach (bad[i])
+    check(agents[2+i].atomic_errors == 1, $sformatf(
+          "op %0d size %0d offset %0d: %0d CompErr",
+          bad[i].op,
+          bad[i].size,
+          bad[i].offset,
+          agents[2+i].atomic_errors
+          ));
+  check(lhn_ref::atomic_count(3) - errors_before == bad.size(), "CompErr count");
+  check(snoop_total() == 0, "an unsupported atomic sent snoops");
+  check(u_mem.ar_count == reads && u_mem.aw_count == writes, "an unsupported atomic used memory");
+  expect_state(1, line, ST_M, "owner after unsupported atomics");
+  check(agents[1].data(line) == value, "owner's copy changed");
+  agents[1].do_load(line);
+
+  // legal neighbours of the refused encodings
+  run_atomic(2, line, AOP_UMAX, 0, 63, atomic_flit(0, random128()), "UMAX at byte 63");
+  run_atomic(3, line, AOP_CAS, 4, 48, atomic_flit(4, random128(), random128()), "CAS at byte 48");
+  check(agents[2].atomic_errors == 1 && agents[3].atomic_errors == 1, "legal atomic refused");
+endtask
+
+// POISONED LINE WORDS AND OPERANDS
+task automatic t_atomic_poison();
+  line_t line = plain_line(80);
+  logic [7:0] poison = 8'h04;  // word 2, bytes 16 to 23
+  line_data_t value = expected_value(line);
+  u_mem.poisoned[line] = poison;
+  lhn_ref::atomic_poison(line, poison);
+
+  run_atomic(1, line, AOP_ADD, 3, 16, atomic_flit(3, 128'd1), "ADD on a poisoned word");
+  check(agents[1].last_atomic_poison == 4'hF, "ADD on a poisoned word: CompData not poisoned");
+  run_atomic(2, line, AOP_CAS, 4, 16, atomic_flit(4, random128(), line_bytes(value, 16, 16)),
+             "CAS over a poisoned word");
+  check(agents[2].last_atomic_poison == 4'hF, "CAS over a poisoned word: CompData not poisoned");
+  check(u_mem.peek(line) == value, "a poisoned atomic changed the line");
+
+  run_atomic(3, line, AOP_SWAP, 2, 40, atomic_flit(2, random128()), "SWAP beside a poisoned word");
+  check(agents[3].last_atomic_poison == 0, "SWAP beside a poisoned word: CompData poisoned");
+  check(u_mem.peek(line) != value, "SWAP beside a poisoned word did not store");
+
+  value = expected_value(line);
+  run_atomic(4, line, AOP_ADD, 3, 48, atomic_flit(3, 128'd5), "ADD with a poisoned operand", 4'h1);
+  check(agents[4].last_atomic_poison == 4'hF, "ADD with a poisoned operand: CompData not poisoned");
+  check(u_mem.peek(line) == value, "ADD with a poisoned operand changed the line");
+  run_atomic(5, line, AOP_ADD, 3, 48, atomic_flit(3, 128'd5),
+             "ADD with an unread operand word poisoned", 4'h8);
+  check(agents[5].last_atomic_poison == 0, "poison on an unread operand word reached the CompData");
+  check(u_mem.peek(line) != value, "ADD with an unread operand word poisoned did not store");
+  check(u_mem.poisoned[line] == poison, $sformatf(
+        "memory poison %h after the atomics, expected %h", u_mem.poisoned[line], poison));
+endtask
+
+// RESET WITH ATOMICS IN FLIGHT, THEN AN ATOMIC AT THE FIRST CREDIT
+function automatic int atomics_pending();
+  int count = 0;
+  for (int a = 0; a < NUM_AGENTS; a++)
+  foreach (agents[a].pend[l]) if (agents[a].pend[l].op == REQ_ATOMIC) count++;
+  return count;
+endfunction
+
+task automatic t_atomic_reset();
+  line_t pool[$];
+  int hold;
+  longint done;
+  for (int k = 0; k < 24; k++) pool.push_back(set_line(0, k));
+  for (int k = 0; k < 8; k++) pool.push_back(plain_line(90 + k));
+  randomize_agents(pool);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].pct_atomic = 30;
+  wait_cycles($urandom_range(3000, 1000));
+  while (atomics_pending() < 4) @(posedge clk);
+  $display("atomic reset: reset at cycle %0d with %0d atomics outstanding", cycle,
+           atomics_pending());
+
+  hold = u_mesh.in_delay_max;
+  u_mesh.in_delay_min = 0;
+  u_mesh.in_delay_max = 0;
+  reset_all($urandom_range(20, 2));
+  done = agents[0].atomics_done;
+  agents[0].atomic(pool[0], AOP_ADD, 3, 8, atomic_flit(3, random128()));
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  while (u_mesh.first_req_after_reset < 0) @(posedge clk);
+  check(agents[0].pend.exists(pool[0]
+        ) && agents[0].pend[pool[0]].op == REQ_ATOMIC &&
+            agents[0].pend[pool[0]].port_time == u_mesh.first_req_after_reset,
+        "the first request after reset was not the atomic");
+  $display("atomic reset: first request credit at cycle %0d, atomic on the port at cycle %0d",
+           u_mesh.first_crd_after_reset, u_mesh.first_req_after_reset);
+  check(u_mesh.first_req_after_reset == u_mesh.first_crd_after_reset + 1,
+        "the atomic after reset was not sent in the first allowed cycle");
+  u_mesh.in_delay_max = hold;
+  while (agents[0].atomics_done == done) @(posedge clk);
+  check(agents[0].last_atomic_poison == 0, "the atomic after reset was poisoned");
+  wait_cycles(5000);
+endtask
+
+// RANDOM TRAFFIC WITH ATOMICS
+task automatic t_atomic_random();
+  line_t pool[$];
+  int cycles;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
+  randomize_agents(pool);
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].pct_atomic = $urandom_range(40, 5);
+    agents[a].pct_atomic_bad = 5;
+  end
+  wait_cycles(cycles);
+  $display("random atomics: %0d requests completed by cycle %0d, atomics issued %0d, CompErr %0d",
+           completions, cycle, lhn_ref::atomic_count(0), lhn_ref::atomic_count(3));
+  check(lhn_ref::atomic_count(0) > 100, "fewer than 100 atomics performed");
+endtask
