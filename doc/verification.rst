@@ -158,11 +158,17 @@ Tests
    * - atomic_holders_*
      - an atomic on a line held M elsewhere (direct transfer on and off), Owned with sharers, Shared by four agents, and held M or S by the requester itself: SnpUnique to every holder, all copies invalidated, the result in memory and no entry left
    * - atomic_counter_*
-     - 32 agents adding to one 8-byte counter while they also ReadUnique and store to the other words of the line, with the final counter checked against the sum of the adds
+     - 32 agents adding to one 8-byte counter while they also ReadUnique and store to the other words of the line, with the final counter checked against the sum of the adds, once with 90% of the link credits held back a cycle
    * - atomic_bad
      - unsupported operations and sizes and misaligned offsets on a line held M: CompErr, no snoop, no memory access, the owner's copy unchanged, and the legal neighbours of those encodings served
    * - atomic_poison
      - a poisoned line word in memory: atomics on it and a 16-byte CAS over it change nothing and return a fully poisoned CompData, an atomic beside it is applied, a poisoned read operand word blocks the update and an unread one does not, the word stays poisoned in memory, and the error log stays empty
+   * - atomic_full_set
+     - an atomic miss in a full filter set takes no victim and sends no snoop, and an atomic on a resident line frees its way for the next miss
+   * - atomic_writeback_crossing_*
+     - an atomic that snoops an owner whose WriteBack waits behind it, with the old value taken from the writeback buffer
+   * - atomic_victim*
+     - a new line taking a victim in a full set while atomics arrive for all 16 resident lines
    * - atomic_reset, random_atomic_*
      - reset with atomics outstanding and an Atomic sent at the first request credit after reset, and mixed random traffic with atomics on 16-set and 4,096-set filters
 

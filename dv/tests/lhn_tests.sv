@@ -813,6 +813,9 @@ task automatic run_test(string name);
     "atomic_poison": t_atomic_poison();
     "atomic_reset": t_atomic_reset();
     "atomic_random": t_atomic_random();
+    "atomic_full_set": t_atomic_full_set();
+    "atomic_writeback_crossing": t_atomic_writeback_crossing();
+    "atomic_victim": t_atomic_victim();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
   finish_test(1, end_errors_expected);

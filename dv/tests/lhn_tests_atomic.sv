@@ -151,6 +151,8 @@ task automatic t_atomic_counter();
   longint stores = 0;
   longint wanted = NUM_AGENTS * 8;
   longint total;
+  int hold_pct;
+  if ($value$plusargs("lcrd_hold=%d", hold_pct)) u_mesh.lcrd_hold_pct = hold_pct;
   for (int a = 0; a < NUM_AGENTS; a++) begin
     agents[a].pool.delete();
     agents[a].pool.push_back(line);
@@ -345,4 +347,68 @@ task automatic t_atomic_random();
   $display("random atomics: %0d requests completed by cycle %0d, atomics issued %0d, CompErr %0d",
            completions, cycle, lhn_ref::atomic_count(0), lhn_ref::atomic_count(3));
   check(lhn_ref::atomic_count(0) > 100, "fewer than 100 atomics performed");
+endtask
+
+// FULL FILTER SET
+// An atomic miss allocates no entry, so it takes no victim in a full set.
+task automatic t_atomic_full_set();
+  line_t held[16];
+  line_t other = set_line(2, 16);
+  for (int k = 0; k < 16; k++) held[k] = set_line(2, k);
+  for (int k = 0; k < 16; k++) agents[k].request(REQ_READ_SHARED, held[k]);
+  wait_idle();
+  u_mesh.clear_stats();
+  run_atomic(20, other, AOP_XOR, 2, 12, atomic_flit(2, random128()), "atomic on a full set");
+  check(snoop_total() == 0, "an atomic miss in a full set sent snoops");
+  for (int k = 0; k < 16; k++) expect_state(k, held[k], ST_E, "holder in the full set");
+  expect_memory(other, "atomic on a full set");
+
+  // an atomic on a held line frees its way, which the next miss takes without a victim
+  holders_case(21, held[5], 1, "atomic on a line of the full set");
+  expect_no_entry(22, other, "miss after an atomic freed a way");
+endtask
+
+// WRITEBACK CROSSING
+// The owner's WriteBack waits in the mesh while the atomic snoops it.
+task automatic t_atomic_writeback_crossing();
+  line_t line = plain_line(85);
+  make_dirty(1, line);
+  u_mesh.req_delay_extra[1] = 300;
+  agents[1].evict(line);
+  wait_cycles(10);
+  u_mesh.clear_stats();
+  run_atomic(2, line, AOP_SMAX, 3, 32, atomic_flit(3, random128()),
+             "atomic crossing the owner's WriteBack");
+  u_mesh.req_delay_extra[1] = 0;
+  check(agents[1].answered_snoops != 0, "the WriteBack did not cross the atomic's snoop");
+  expect_snoops(SNP_UNIQUE, 1, "atomic crossing the owner's WriteBack");
+  expect_memory(line, "atomic crossing the owner's WriteBack");
+  expect_no_entry(3, line, "atomic crossing the owner's WriteBack");
+endtask
+
+// VICTIM LINES
+// A new line takes a victim in a full set while atomics arrive for every resident line.
+task automatic t_atomic_victim();
+  line_t held[16];
+  line_t incoming = set_line(3, 16);
+  int offset = $urandom_range(12);
+  for (int k = 0; k < 16; k++) held[k] = set_line(3, k);
+  for (int k = 0; k < 16; k++) begin
+    if (k % 2 == 0) agents[k].request(REQ_READ_UNIQUE, held[k]);
+    else agents[k].request(REQ_READ_SHARED, held[k]);
+  end
+  wait_idle();
+  for (int k = 0; k < 16; k += 2) agents[k].do_store(held[k]);
+  u_mesh.clear_stats();
+  agents[16].request(REQ_READ_SHARED, incoming);
+  wait_cycles(offset);
+  for (int k = 0; k < 16; k++)
+    agents[17+(k%15)].atomic(held[k], AOP_ADD, 3, 8 * (k % 8), atomic_flit(3, 128'(k + 1)));
+  wait_idle();
+  $display("atomic victim: atomics sent %0d cycles after the new line", offset);
+  check(agents[16].state(incoming) != ST_I, "the new line was not filled");
+  for (int k = 0; k < 16; k++) begin
+    expect_state(k, held[k], ST_I, "resident line after its atomic");
+    expect_memory(held[k], "resident line after its atomic");
+  end
 endtask
