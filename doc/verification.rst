@@ -156,11 +156,11 @@ Tests
    * - atomic_cas_*
      - CAS matching and not matching at every size, in both halves of an uncached line, with the memory write and the untouched bytes checked, and no entry left behind
    * - atomic_holders_*
-     - an atomic on a line held M elsewhere (direct transfer on and off), Owned with sharers, Shared by four agents, and held M or S by the requester itself: SnpUnique to every holder, all copies invalidated, the result in memory and no entry left
+     - an atomic on a line held M elsewhere (direct transfer on and off), E elsewhere answered with and without data, Owned with sharers, Shared by four agents, and held M or S by the requester itself: SnpUnique to every holder, all copies invalidated, the result in memory and no entry left
    * - atomic_counter_*
      - 32 agents adding to one 8-byte counter while they also ReadUnique and store to the other words of the line, with the final counter checked against the sum of the adds, once with 90% of the link credits held back a cycle
    * - atomic_bad
-     - unsupported operations and sizes and misaligned offsets on a line held M: CompErr, no snoop, no memory access, the owner's copy unchanged, and the legal neighbours of those encodings served
+     - unsupported operations and sizes and misaligned offsets on a line held M, from other agents and from the owner: CompErr, no snoop, no memory access, the owner's copy unchanged, and the legal neighbours of those encodings served
    * - atomic_poison
      - a poisoned line word in memory: atomics on it and a 16-byte CAS over it change nothing and return a fully poisoned CompData, an atomic beside it is applied, a poisoned read operand word blocks the update and an unread one does not, the word stays poisoned in memory, and the error log stays empty
    * - atomic_full_set

@@ -115,6 +115,17 @@ task automatic t_atomic_holders();
   check(u_mesh.snoop_to[1] == 1, "the M owner was not snooped");
   expect_no_entry(3, line, "atomic on a line held M elsewhere");
 
+  // E in another agent, answering with and without the clean data
+  for (int with_data = 0; with_data < 2; with_data++) begin
+    line = plain_line(54 + with_data);
+    agents[18].pct_e_data = with_data ? 100 : 0;
+    do_request(18, REQ_READ_SHARED, line);
+    expect_state(18, line, ST_E, "building an E copy");
+    holders_case(19, line, 1,
+                 with_data ? "atomic on an E line answered with data" :
+                     "atomic on an E line answered without data");
+  end
+
   // O with sharers, built in MOESI
   line = plain_line(51);
   build_owned(4, 5, line);
@@ -245,8 +256,14 @@ task automatic t_atomic_bad();
           agents[2+i].atomic_errors
           ));
   check(lhn_ref::atomic_count(3) - errors_before == bad.size(), "CompErr count");
+  check(u_mem.ar_count == reads && u_mem.aw_count == writes, "an unsupported atomic used memory");
   check(snoop_total() == 0, "an unsupported atomic sent snoops");
   check(u_mem.ar_count == reads && u_mem.aw_count == writes, "an unsupported atomic used memory");
+  u_mesh.clear_stats();
+  agents[1].atomic(line, 4'(12), 0, 0, atomic_flit(0, random128()));
+  wait_idle();
+  check(agents[1].atomic_errors == 1, "the owner's own unsupported atomic did not get CompErr");
+  check(snoop_total() == 0, "the owner's own unsupported atomic sent snoops");
   expect_state(1, line, ST_M, "owner after unsupported atomics");
   check(agents[1].data(line) == value, "owner's copy changed");
   agents[1].do_load(line);
