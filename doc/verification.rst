@@ -161,6 +161,8 @@ Tests
      - 32 agents adding to one 8-byte counter while they also ReadUnique and store to the other words of the line, with the final counter checked against the sum of the adds, once with 90% of the link credits held back a cycle
    * - atomic_bad
      - unsupported operations and sizes and misaligned offsets on a line held M, from other agents and from the owner: CompErr, no snoop, no memory access, the owner's copy unchanged, and the legal neighbours of those encodings served
+   * - atomic_comp_err_fields
+     - the CompErr of an unsupported atomic carries htrk, state and prio zero
    * - atomic_poison
      - a poisoned line word in memory: atomics on it and a 16-byte CAS over it change nothing and return a fully poisoned CompData, an atomic beside it is applied, a poisoned read operand word blocks the update and an unread one does not, the word stays poisoned in memory, and the error log stays empty
    * - atomic_full_set

@@ -176,6 +176,7 @@ package lhn_agent_pkg;
     longint counter_added;
     logic [FLIT_DATA_W-1:0] last_atomic_old;
     logic [WORDS_PER_FLIT-1:0] last_atomic_poison;
+    lhn_rsp_flit_t last_comp_err;
     longint last_snoop_answer;
     longint last_fill;
     longint data_flits;  // CompData flits received, from the home or forwarded
@@ -1016,6 +1017,7 @@ package lhn_agent_pkg;
           use_banked(req.prio);
         end
         RSP_COMP_ERR: begin
+          last_comp_err = flit;
           if (req.op == REQ_ATOMIC) begin
             lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
             atomic_errors++;

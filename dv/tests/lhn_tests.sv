@@ -816,6 +816,7 @@ task automatic run_test(string name);
     "atomic_full_set": t_atomic_full_set();
     "atomic_writeback_crossing": t_atomic_writeback_crossing();
     "atomic_victim": t_atomic_victim();
+    "atomic_comp_err_fields": t_atomic_comp_err_fields();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
   finish_test(1, end_errors_expected);

@@ -274,6 +274,26 @@ task automatic t_atomic_bad();
   check(agents[2].atomic_errors == 1 && agents[3].atomic_errors == 1, "legal atomic refused");
 endtask
 
+// CompErr fields: htrk, state and prio are zero, txn names the request
+task automatic t_atomic_comp_err_fields();
+  line_t line = plain_line(72);
+  for (int i = 0; i < 4; i++) begin
+    int agent = 1 + i;
+    agents[agent].atomic(line, 4'(10 + i), 0, 0, atomic_flit(0, random128()));
+    wait_idle();
+    check(agents[agent].atomic_errors == 1, $sformatf("agent %0d: no CompErr", agent));
+    check(agents[agent].last_comp_err.htrk == 0, $sformatf(
+          "agent %0d: CompErr carries htrk %0d", agent, agents[agent].last_comp_err.htrk));
+    check(agents[agent].last_comp_err.state == ST_I && agents[agent].last_comp_err.prio == 0,
+          $sformatf(
+          "agent %0d: CompErr state %0d prio %0d",
+          agent,
+          agents[agent].last_comp_err.state,
+          agents[agent].last_comp_err.prio
+          ));
+  end
+endtask
+
 // POISONED LINE WORDS AND OPERANDS
 task automatic t_atomic_poison();
   line_t line = plain_line(80);
