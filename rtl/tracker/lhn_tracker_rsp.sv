@@ -80,7 +80,7 @@ module lhn_tracker_rsp
         rsp_out_flit.opcode <= rsp_op[arb_idx];
         rsp_out_flit.tgt    <= agent[arb_idx];
         rsp_out_flit.txn    <= txn[arb_idx];
-        rsp_out_flit.htrk   <= TRK_W'(arb_idx);
+        rsp_out_flit.htrk   <= (rsp_op[arb_idx] == RSP_COMP_ERR) ? '0 : TRK_W'(arb_idx);
         rsp_out_flit.state  <= rsp_state[arb_idx];
         rsp_out_flit.prio   <= 1'b0;
       end
