@@ -275,12 +275,23 @@ task automatic t_atomic_bad();
 endtask
 
 // CompErr fields: htrk, state and prio are zero, txn names the request
+// A ReadUnique held by an unanswered snoop keeps tracker 0 busy, so a CompErr
+// that wrongly carried its own tracker would show a nonzero htrk.
 task automatic t_atomic_comp_err_fields();
   line_t line = plain_line(72);
+  line_t busy = plain_line(73);
+  make_dirty(10, busy);
+  agents[10].hold_snoops = 1;
+  agents[11].request(REQ_READ_UNIQUE, busy);
+  wait_cycles(100);
   for (int i = 0; i < 4; i++) begin
     int agent = 1 + i;
+    int waited = 0;
     agents[agent].atomic(line, 4'(10 + i), 0, 0, atomic_flit(0, random128()));
-    wait_idle();
+    while (agents[agent].atomic_errors == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
     check(agents[agent].atomic_errors == 1, $sformatf("agent %0d: no CompErr", agent));
     check(agents[agent].last_comp_err.htrk == 0, $sformatf(
           "agent %0d: CompErr carries htrk %0d", agent, agents[agent].last_comp_err.htrk));
@@ -292,6 +303,9 @@ task automatic t_atomic_comp_err_fields();
           agents[agent].last_comp_err.prio
           ));
   end
+  agents[10].hold_snoops = 0;
+  wait_idle();
+  expect_state(11, busy, ST_M, "ReadUnique that held a tracker");
 endtask
 
 // POISONED LINE WORDS AND OPERANDS
