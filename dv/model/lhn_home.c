@@ -140,6 +140,8 @@ enum {
   COV_BACK_INVAL_DIRTY,
   COV_VICTIM_MARKED,
   COV_TOMBSTONE,
+  COV_RETRY,
+  COV_CREDIT_GRANT,
   COV_COUNT
 };
 
@@ -176,6 +178,8 @@ static const char *cover_name[COV_COUNT] = {
     "back-invalidation with dirty data",
     "victim marked evicting",
     "tombstone",
+    "Retry",
+    "CreditGrant",
 };
 
 /* MODEL STATE */
@@ -878,6 +882,14 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     case LHN_RSP_COMP:
     case LHN_RSP_GO_WRITE:
       break;
+    case LHN_RSP_RETRY:
+      /* A retried request never reached the pipeline. Its resend opens it again. */
+      if (tgt >= 0 && tgt < AGENTS && txn >= 0 && txn < TXNS) home.req[tgt][txn].open = 0;
+      cover(COV_RETRY);
+      return;
+    case LHN_RSP_CREDIT_GRANT:
+      cover(COV_CREDIT_GRANT);
+      return;
     default:
       fail(NULL, "response opcode %d to agent %d txn %d is not modelled", op, tgt, txn);
       return;
