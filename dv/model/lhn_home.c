@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "lhn_atomic_ref.h"
 #include "lhn_model.h"
 
 #define AGENTS LHN_MODEL_AGENTS
@@ -46,7 +47,7 @@ typedef struct {
   int count;
 } check_queue_t;
 
-enum { EXPECT_NONE, EXPECT_DATA, EXPECT_COMP_M, EXPECT_GO_WRITE, EXPECT_COMP_I };
+enum { EXPECT_NONE, EXPECT_DATA, EXPECT_COMP_M, EXPECT_GO_WRITE, EXPECT_COMP_I, EXPECT_ATOMIC, EXPECT_COMP_ERR };
 enum { READ_NONE, READ_ALWAYS, READ_IF_NO_DATA };
 
 typedef struct {
@@ -78,6 +79,8 @@ typedef struct {
   int response;
   int read_rule;
   int grant_shared; /* ReadShared: S when the entry showed another holder */
+  int atomic_legal;
+  int atomic_idx;   /* half of the line that holds the target */
 
   /* seen at the ports */
   uint32_t snooped;
@@ -97,6 +100,7 @@ typedef struct {
   int acked;
   int write_data;
   int cancelled;
+  int go_write;
   int early_count;
   snoop_seen_t early[AGENTS];
   int ahead;         /* the view differed just before the start */
@@ -108,6 +112,9 @@ typedef struct {
   int open;
   int op;
   uint64_t line;
+  int atomic_op;
+  int atomic_size;
+  int offset; /* addr[5:0] */
 } request_t;
 
 /* COVER POINTS */
@@ -142,6 +149,9 @@ enum {
   COV_TOMBSTONE,
   COV_RETRY,
   COV_CREDIT_GRANT,
+  COV_AT_HOLDERS,
+  COV_AT_MISS,
+  COV_AT_COMP_ERR,
   COV_COUNT
 };
 
@@ -180,6 +190,9 @@ static const char *cover_name[COV_COUNT] = {
     "tombstone",
     "Retry",
     "CreditGrant",
+    "Atomic on holders",
+    "Atomic miss",
+    "Atomic CompErr",
 };
 
 /* MODEL STATE */
@@ -211,6 +224,7 @@ static home_t home = {.num_agents = AGENTS, .filter_sets = 4096};
 static const char *state_name[] = {"I", "S", "E", "M", "O", "?", "?", "?"};
 static const char *fstate_name[] = {"Invalid", "Shared", "Unique", "Owned"};
 static const char *op_name[] = {"ReadShared", "ReadUnique", "Upgrade", "WriteBack", "Evict", "Atomic", "?", "?"};
+static const char *response_name[] = {"Comp", "GoWrite", "Retry", "CreditGrant", "CompErr", "?", "?", "?"};
 static const char *snoop_name[] = {"SnpShared", "SnpSharedFwd", "SnpUnique", "SnpUniqueFwd",
                                    "SnpData", "SnpInvalidate", "?", "?"};
 
@@ -427,6 +441,19 @@ static void predict(trk_t *t) {
         t->row = e->owner == t->agent ? COV_EV_OWNED_OWNER : COV_EV_OWNED_SHARER;
       break;
 
+    case LHN_REQ_ATOMIC:
+      if (!t->atomic_legal) {
+        t->response = EXPECT_COMP_ERR;
+        t->row = COV_AT_COMP_ERR;
+        break;
+      }
+      t->response = EXPECT_ATOMIC;
+      t->targets = holders;
+      t->snoop_op = LHN_SNP_UNIQUE;
+      t->read_rule = holders ? READ_IF_NO_DATA : READ_ALWAYS;
+      t->row = holders ? COV_AT_HOLDERS : COV_AT_MISS;
+      break;
+
     default:
       t->response = EXPECT_NONE;
       fail(t, "%s is not modelled at the home", op_name[t->op & 7]);
@@ -454,6 +481,9 @@ static entry_t table_entry(const trk_t *t) {
     case LHN_REQ_EVICT:
       if (!(holders & q)) return *e;
       break;
+    case LHN_REQ_ATOMIC:
+      if (t->response != EXPECT_ATOMIC) return *e;
+      return make_entry(0, NO_AGENT, 0, e->evicting);
     default:
       return *e;
   }
@@ -471,7 +501,7 @@ static entry_t final_entry(const trk_t *t) {
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     return gone;
   }
-  if (!t->targets) return table_entry(t);
+  if (!t->targets || t->op == LHN_REQ_ATOMIC) return table_entry(t);
 
   uint32_t q = 1u << t->agent;
   uint32_t presence = holders_of(e);
@@ -515,6 +545,8 @@ static int write_allowed(const trk_t *t) {
       return t->dirty_answers > 0;
     case LHN_REQ_WRITE_BACK:
       return t->response == EXPECT_GO_WRITE && t->write_data && !t->cancelled;
+    case LHN_REQ_ATOMIC:
+      return t->response == EXPECT_ATOMIC && t->write_data;
     default:
       return 0;
   }
@@ -524,7 +556,8 @@ static void check_write(trk_t *t) {
   if (t->writes > 1) fail(t, "memory write %d, one at most is due", t->writes);
   else if (t->writes && !write_allowed(t))
     fail(t, "memory write that is not due (%d dirty answers%s)", t->dirty_answers,
-         t->op == LHN_REQ_WRITE_BACK && !t->back_inval ? ", no WriteData with data" : "");
+         (t->op == LHN_REQ_WRITE_BACK || t->op == LHN_REQ_ATOMIC) && !t->back_inval ? ", no WriteData with data"
+                                                                                   : "");
 }
 
 static void check_read(trk_t *t) {
@@ -594,8 +627,15 @@ static void release(trk_t *t, int forced, const char *when) {
       used += snprintf(what + used, sizeof(what) - used, " the response");
     if ((t->response == EXPECT_DATA || t->response == EXPECT_COMP_M) && !t->acked)
       used += snprintf(what + used, sizeof(what) - used, " CompAck");
-    if (t->response == EXPECT_GO_WRITE && !t->write_data)
+    if (t->response == EXPECT_ATOMIC && !t->go_write)
+      used += snprintf(what + used, sizeof(what) - used, " GoWrite");
+    if ((t->response == EXPECT_GO_WRITE || t->response == EXPECT_ATOMIC) && !t->write_data)
       used += snprintf(what + used, sizeof(what) - used, " WriteData");
+    if (t->response == EXPECT_ATOMIC && !t->response_seen)
+      used += snprintf(what + used, sizeof(what) - used, " CompData");
+    if (t->response == EXPECT_ATOMIC && !t->writes)
+      used += snprintf(what + used, sizeof(what) - used, " a memory write");
+    else
     if (write_allowed(t) && !t->writes) used += snprintf(what + used, sizeof(what) - used, " a memory write");
     else if (t->writes > t->write_acks) used += snprintf(what + used, sizeof(what) - used, " the B response");
     if (t->read_rule == READ_ALWAYS && !t->reads)
@@ -637,6 +677,9 @@ static void try_release(trk_t *t) {
         break;
       case EXPECT_COMP_I:
         if (!t->response_seen) return;
+        break;
+      case EXPECT_ATOMIC:
+        if (!t->response_seen || !t->write_data || !t->writes) return;
         break;
       default:
         return;
@@ -758,6 +801,8 @@ static void bind(trk_t *t, int agent, int txn, const char *what) {
   t->agent = agent;
   t->txn = txn;
   t->op = r->op;
+  t->atomic_legal = lhn_atomic_legal(r->atomic_op, r->atomic_size, r->offset);
+  t->atomic_idx = r->offset >> 5 & 1;
   r->open = 0;
   predict(t);
   cover(t->row);
@@ -820,6 +865,17 @@ void lhn_home_request(int agent, int txn, int op, long long line) {
   r->open = 1;
   r->op = op;
   r->line = (uint64_t)line & ((1ULL << 42) - 1);
+  r->atomic_op = 0;
+  r->atomic_size = 0;
+  r->offset = 0;
+}
+
+void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offset) {
+  if (agent < 0 || agent >= AGENTS || txn < 0 || txn >= TXNS) return;
+  request_t *r = &home.req[agent][txn];
+  r->atomic_op = atomic_op;
+  r->atomic_size = size_log2;
+  r->offset = offset & 63;
 }
 
 /* SNOOPS */
@@ -881,6 +937,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   switch (op) {
     case LHN_RSP_COMP:
     case LHN_RSP_GO_WRITE:
+    case LHN_RSP_COMP_ERR:
       break;
     case LHN_RSP_RETRY:
       /* A retried request never reached the pipeline. Its resend opens it again. */
@@ -899,15 +956,14 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   trk_t *bound = tracker(htrk);
   if (bound && bound->active && bound->bound && bound->agent == tgt && bound->txn == txn) r = NULL;
   if (r && !r->open) {
-    fail(NULL, "%s to agent %d txn %d, which has no request waiting", op == LHN_RSP_COMP ? "Comp" : "GoWrite", tgt,
-         txn);
+    fail(NULL, "%s to agent %d txn %d, which has no request waiting", response_name[op], tgt, txn);
     return;
   }
 
   /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */
   trk_t instant;
   trk_t *t;
-  if (r && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
+  if (r && (op == LHN_RSP_COMP_ERR || (op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE))) {
     home_line_t *record = get_line(r->line);
     if (record->active >= 0) {
       trk_t *old = &home.trk[record->active];
@@ -930,17 +986,30 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     t->agent = tgt;
     t->txn = txn;
     t->op = r->op;
+    t->atomic_legal = lhn_atomic_legal(r->atomic_op, r->atomic_size, r->offset);
     t->active = 1;
     take_view(t, record);
     predict(t);
     cover(t->row);
     check_ahead(t);
   } else {
-    t = start_request(htrk, tgt, txn, op == LHN_RSP_COMP ? "Comp" : "GoWrite");
+    t = start_request(htrk, tgt, txn, response_name[op]);
     if (!t || !t->bound) return;
   }
 
-  if (op == LHN_RSP_GO_WRITE) {
+  if (op == LHN_RSP_COMP_ERR) {
+    if (t->response != EXPECT_COMP_ERR)
+      fail(t, "CompErr, %s due", t->response == EXPECT_ATOMIC ? "GoWrite for a legal Atomic" : "another response");
+    if (htrk != 0) fail(t, "CompErr names tracker %d, zero due", htrk);
+  } else if (t->response == EXPECT_COMP_ERR) {
+    fail(t, "%s, CompErr due for an illegal Atomic", response_name[op]);
+  } else if (op == LHN_RSP_GO_WRITE && t->response == EXPECT_ATOMIC) {
+    check_answers_in(t, "GoWrite");
+    if (!t->data_answers && !t->reads) fail(t, "GoWrite before the line came from a snoop or a memory read");
+    if (t->go_write) fail(t, "second GoWrite");
+    t->go_write = 1;
+    return;
+  } else if (op == LHN_RSP_GO_WRITE) {
     if (t->response != EXPECT_GO_WRITE)
       fail(t, "GoWrite, %s due", t->response == EXPECT_COMP_I ? "Comp(I) as a stale WriteBack" : "another response");
   } else if (t->response == EXPECT_COMP_M) {
@@ -950,7 +1019,9 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     if (state != LHN_ST_I) fail(t, "Comp(%s), Comp(I) due", state_name[state & 7]);
   } else {
     fail(t, "Comp(%s), %s due", state_name[state & 7],
-         t->response == EXPECT_DATA ? "CompData" : t->response == EXPECT_GO_WRITE ? "GoWrite" : "nothing");
+         t->response == EXPECT_DATA ? "CompData"
+         : (t->response == EXPECT_GO_WRITE || t->response == EXPECT_ATOMIC) ? "GoWrite"
+                                                                             : "nothing");
   }
   if (t->response_seen) fail(t, "second response");
   t->response_seen = 1;
@@ -971,6 +1042,18 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
 void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
   trk_t *t = start_request(htrk, tgt, txn, "CompData");
   if (!t || !t->bound) return;
+
+  if (t->response == EXPECT_ATOMIC) {
+    if (!t->write_data) fail(t, "CompData(%s) before the operand WriteData", state_name[state & 7]);
+    if (state != LHN_ST_I) fail(t, "CompData(%s), CompData(I) due", state_name[state & 7]);
+    if (idx != t->atomic_idx) fail(t, "CompData flit idx %d, idx %d due (addr[5])", idx, t->atomic_idx);
+    if (t->response_seen) fail(t, "second CompData flit, one is due");
+    t->response_seen = 1;
+    t->granted = state;
+    t->data_flits++;
+    try_release(t);
+    return;
+  }
 
   if (idx == 0) {
     if (t->response != EXPECT_DATA) {
@@ -1012,12 +1095,14 @@ void lhn_home_comp_ack(int src, int htrk) {
 void lhn_home_write_data(int src, int htrk, int cancel) {
   trk_t *t = tracker(htrk);
   if (!t) return;
-  if (!t->active || !t->bound || t->agent != src || t->response != EXPECT_GO_WRITE || !t->response_seen) {
+  int sent = t->response == EXPECT_ATOMIC ? t->go_write : t->response == EXPECT_GO_WRITE && t->response_seen;
+  if (!t->active || !t->bound || t->agent != src || !sent) {
     fail(t->active ? t : NULL, "WriteData from agent %d to tracker %d, which sent it no GoWrite", src, htrk);
     return;
   }
+  if (t->write_data) fail(t, "second WriteData");
   t->write_data = 1;
-  t->cancelled = cancel != 0;
+  t->cancelled = t->response == EXPECT_GO_WRITE && cancel != 0;
   if (t->cancelled) cover(COV_WRITE_CANCEL);
   check_write(t);
   try_release(t);

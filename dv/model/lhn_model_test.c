@@ -1,6 +1,7 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "lhn_atomic_ref.h"
 #include "lhn_model.h"
 
 static int failures;
@@ -855,6 +856,160 @@ static void home_extra_target(void) {
   expect("home: snoop to an agent without a copy", 1);
 }
 
+/* ATOMICS AT THE HOME */
+static void atomic_request(int agent, int txn, long long line, int op, int size_log2, int offset) {
+  port();
+  lhn_home_request(agent, txn, LHN_REQ_ATOMIC, line);
+  lhn_home_atomic(agent, txn, op, size_log2, offset);
+}
+
+/* GoWrite, operand, old value and the whole-line write, once the line is in the buffer. */
+static void atomic_finish(int agent, int txn, int htrk, long long line, int state, int idx, int write) {
+  port();
+  lhn_home_response(agent, txn, htrk, LHN_RSP_GO_WRITE, LHN_ST_I);
+  port();
+  lhn_home_write_data(agent, htrk, 0);
+  port();
+  lhn_home_data(agent, txn, htrk, state, idx);
+  if (!write) return;
+  port();
+  lhn_home_mem_write(htrk, line);
+  port();
+  lhn_home_mem_b(htrk);
+}
+
+/* Agents 0 and 1 share the line in MESI. */
+static void shared_pair(long long line) {
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 2, 4, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x3);
+}
+
+/* Sharers, the requester among them, are invalidated and the line read after the last answer. */
+static void atomic_on_sharers(long long line) {
+  atomic_request(1, 3, line, LHN_AOP_ADD, 3, 40);
+  port();
+  lhn_home_snoop(6, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_snoop(6, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(1, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_answer(0, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(6, line);
+  atomic_finish(1, 3, 6, line, LHN_ST_I, 1, 1);
+}
+
+static void home_atomic_holders(void) {
+  long long line = 0x5600;
+  home_start(0, 0);
+  shared_pair(line);
+  atomic_on_sharers(line);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect("home: Atomic on sharers including the requester", 0);
+}
+
+static void home_atomic_miss(void) {
+  long long line = 0x5700;
+  home_start(1, 1);
+  atomic_request(2, 4, line, LHN_AOP_CAS, 4, 16);
+  port();
+  lhn_home_mem_read(7, line);
+  atomic_finish(2, 4, 7, line, LHN_ST_I, 0, 1);
+  view(line, 0, 0, 0, 0);
+
+  /* misaligned and unsupported, both on a held line */
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  atomic_request(0, 2, line, LHN_AOP_ADD, 2, 2);
+  port();
+  lhn_home_response(0, 2, 0, LHN_RSP_COMP_ERR, LHN_ST_I);
+  atomic_request(1, 5, line, LHN_AOP_SWAP, 4, 0);
+  port();
+  lhn_home_response(1, 5, 0, LHN_RSP_COMP_ERR, LHN_ST_I);
+  view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
+  lhn_home_final_check();
+  expect("home: Atomic miss, misaligned and unsupported", 0);
+}
+
+/* Show one view with the evicting flag. */
+static void show_evicting(long long line, int drain, int found, int fstate, int owner, long long presence) {
+  long long due;
+  for (int i = 0; i < 500 && !drain; i++) port();
+  while (lhn_home_check_due(&due, drain))
+    if (due == line) lhn_home_filter(line, found, 1, fstate, owner, presence);
+}
+
+/* The dirty owner's line is marked as a victim, and the Atomic leaves a tombstone. */
+static void home_atomic_tombstone(void) {
+  long long line = 0x5800;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  show_evicting(line, 0, 1, LHN_FS_UNIQUE, 0, 0x1);
+  show_evicting(line, 1, 1, LHN_FS_UNIQUE, 0, 0x1);
+  atomic_request(3, 1, line, LHN_AOP_UMAX, 0, 63);
+  port();
+  lhn_home_snoop(8, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 8, LHN_ANSWER_DATA, LHN_ST_I, 1, 0);
+  atomic_finish(3, 1, 8, line, LHN_ST_I, 1, 1);
+  show_evicting(line, 0, 1, LHN_FS_INVALID, 0, 0);
+  show_evicting(line, 1, 1, LHN_FS_INVALID, 0, 0);
+  lhn_home_final_check();
+  expect("home: Atomic on an evicting entry leaves a tombstone", 0);
+}
+
+/* The requester, the only holder, is never snooped. The read then also comes before its answer. */
+static void home_atomic_requester_unsnooped(void) {
+  long long line = 0x6600;
+  home_start(0, 0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  atomic_request(0, 2, line, LHN_AOP_OR, 1, 6);
+  port();
+  lhn_home_mem_read(5, line);
+  atomic_finish(0, 2, 5, line, LHN_ST_I, 0, 1);
+  expect("home: Atomic without the snoop to the requester", 2);
+}
+
+static void home_atomic_no_write(void) {
+  long long line = 0x6700;
+  home_start(0, 0);
+  atomic_request(1, 1, line, LHN_AOP_XOR, 2, 8);
+  port();
+  lhn_home_mem_read(4, line);
+  atomic_finish(1, 1, 4, line, LHN_ST_I, 0, 0);
+  lhn_home_final_check();
+  expect("home: Atomic without its memory write", 1);
+}
+
+static void home_atomic_wrong_state(void) {
+  long long line = 0x6800;
+  home_start(0, 0);
+  atomic_request(1, 1, line, LHN_AOP_SMIN, 3, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  atomic_finish(1, 1, 4, line, LHN_ST_E, 0, 1);
+  lhn_home_final_check();
+  expect("home: Atomic CompData(E) where I is due", 1);
+}
+
+static void home_atomic_entry_kept(void) {
+  long long line = 0x6900;
+  home_start(0, 0);
+  shared_pair(line);
+  atomic_on_sharers(line);
+  view(line, 1, LHN_FS_UNIQUE, 1, 0x2);
+  lhn_home_final_check();
+  expect("home: entry left valid after an Atomic", 1);
+}
+
 int main(void) {
   lhn_model_max_prints(1000);
 
@@ -908,6 +1063,13 @@ int main(void) {
   home_keep_dirty();
   home_early_read();
   home_extra_target();
+  home_atomic_holders();
+  home_atomic_miss();
+  home_atomic_tombstone();
+  home_atomic_requester_unsnooped();
+  home_atomic_no_write();
+  home_atomic_wrong_state();
+  home_atomic_entry_kept();
 
   printf("%d cases, %d failed\n", cases, failures);
   return failures ? 1 : 0;

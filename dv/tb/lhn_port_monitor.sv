@@ -578,6 +578,9 @@ module lhn_port_monitor
       open_count[a]++;
       requests[a][t] = r;
       lhn_home_request(a, t, int'(r.op), longint'(line));
+      if (r.op == REQ_ATOMIC)
+        lhn_home_atomic(a, t, int'(req_flit.atomic_op), int'(req_flit.atomic_size),
+                        int'(req_flit.addr[5:0]));
     end
   endfunction
 
@@ -896,6 +899,8 @@ module lhn_port_monitor
       return;
     end
     if (r.op == REQ_ATOMIC) begin
+      lhn_home_data(q, t, int'(dat_out_flit.htrk), int'(dat_out_flit.state),
+                    int'(dat_out_flit.idx));
       home_final(q, t, dat_out_flit.htrk, "CompData");
       requests[q][t].comp_err = 1'b1;  // no CompAck expected for the single-flit atomic result
       try_close(q, t);
@@ -1049,7 +1054,7 @@ module lhn_port_monitor
         if (!requests[x][t].write_half && requests[x][t].op != REQ_ATOMIC)
           bad_input($sformatf("WriteData second flit first for %s", req_name(x, t)));
         write_valid[x][h] = 1'b0;
-        if (requests[x][t].op != REQ_ATOMIC) lhn_home_write_data(x, h, int'(dat_in_flit.cancel));
+        lhn_home_write_data(x, h, int'(dat_in_flit.cancel));
         requests[x][t].go_write   = 1'b0;
         requests[x][t].write_half = 1'b0;
         if (requests[x][t].op == REQ_WRITE_BACK) begin

@@ -95,6 +95,13 @@ package lhn_ref_pkg;
     int op,
     longint line
   );
+  import "DPI-C" function void lhn_home_atomic(
+    int agent,
+    int txn,
+    int atomic_op,
+    int size_log2,
+    int offset
+  );
   import "DPI-C" function void lhn_home_snoop(
     int htrk,
     int tgt,
