@@ -97,6 +97,7 @@ module tb_databuf;
   int unsigned cancels;
   int unsigned credits_given;
   int unsigned din_rate;  // percent of cycles with a DAT-in flit
+  logic directed_din;  // DAT in driven by a directed phase
   logic mem_taken;  // handshakes at the last clock edge
   logic cd_taken;
   logic wreq_taken;
@@ -354,7 +355,7 @@ module tb_databuf;
 
     // DAT in, flits of different messages interleaved
     dat_in_valid = 1'b0;
-    if ($urandom_range(0, 99) < din_rate) begin
+    if (!directed_din && $urandom_range(0, 99) < din_rate) begin
       trk = pick_tracker(T_DAT_IN);
       if (trk >= 0) begin
         logic idx;
@@ -377,7 +378,9 @@ module tb_databuf;
     end
 
     // a CompData arriving on DAT in is logged, now and then
-    if (!dat_in_valid && err_expected.size() == 0 && $urandom_range(0, 199) == 0) begin
+    if (!directed_din && !dat_in_valid && err_expected.size() == 0 && $urandom_range(
+            0, 199
+        ) == 0) begin
       err_t err;
       dat_in_valid = 1'b1;
       dat_in_flit = '0;
@@ -470,6 +473,109 @@ module tb_databuf;
     end
   endtask
 
+  // DIRECTED: DAT IN FIFO AT ITS URGENT LEVEL
+  // Odd trackers store lines first and their reads wait. Even trackers then
+  // take DAT in on every cycle while memory R beats to even trackers contend
+  // for the same banks, so the DAT-in FIFO fills up, and the odd lines are
+  // read on the other two banks meanwhile. DAT in sends every first flit
+  // before the second ones and runs in descending tracker order against
+  // ascending reads, so a write that lands in the wrong bank hits a line that
+  // is still to be read.
+  localparam int unsigned URGENT_LINES = 16;
+
+  task automatic set_message(input int trk, input lhn_buf_evt_e kind);
+    message[trk].next_idx = 1'b0;
+    message[trk].cancel = 1'b0;
+    message[trk].kind = kind;
+    for (int idx = 0; idx < 2; idx++) begin
+      message[trk].data[idx]   = random_data();
+      message[trk].poison[idx] = random_poison();
+    end
+    state[trk] = kind == EVT_MEM_DATA ? T_MEM : T_DAT_IN;
+    messages++;
+  endtask
+
+  task automatic send_dat_in(input int trk);
+    logic idx;
+    idx = message[trk].next_idx;
+    dat_in_valid = 1'b1;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = message[trk].kind == EVT_WRITE_DATA ? DAT_WRITE_DATA : DAT_SNP_RESP_DATA;
+    dat_in_flit.agent = AGENT_W'($urandom());
+    dat_in_flit.htrk = TRK_W'(trk);
+    dat_in_flit.state = ST_I;
+    dat_in_flit.dirty = 1'b1;
+    dat_in_flit.idx = idx;
+    dat_in_flit.data = message[trk].data[idx];
+    dat_in_flit.poison = message[trk].poison[idx];
+    message[trk].next_idx = 1'b1;
+    if (idx) state[trk] = T_EVENT;
+  endtask
+
+  task automatic quiet_inputs();
+    dat_in_valid = 1'b0;
+    dout.cd_valid = 1'b0;
+    mem_wdata.req_valid = 1'b0;
+    mem_wdata.rsp_ready = 1'b1;
+    dat_out_lcrd = 1'b0;
+    if (!mem_rdata.valid || mem_taken) mem_rdata.valid = 1'b0;
+  endtask
+
+  task automatic urgent_dat_in();
+    int unsigned urgent_cycles;
+
+    // odd lines, reads held
+    for (int i = 0; i < URGENT_LINES; i++) begin
+      int trk;
+      trk = 2 * i + 1;
+      set_message(trk, EVT_SNOOP_DATA);
+      for (int idx = 0; idx < 2; idx++) begin
+        @(negedge clk);
+        cycle++;
+        check_outputs();
+        quiet_inputs();
+        send_dat_in(trk);
+        take_handshakes();
+      end
+    end
+    repeat (10) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      quiet_inputs();
+      take_handshakes();
+    end
+
+    // burst on the even banks, reads of the odd lines alongside
+    for (int i = 0; i < URGENT_LINES; i++) begin
+      set_message(2 * i, i % 2 == 0 ? EVT_SNOOP_DATA : EVT_WRITE_DATA);
+      set_message(2 * (URGENT_LINES + i), EVT_MEM_DATA);
+    end
+    directed_din  = 1'b1;
+    urgent_cycles = 0;
+    for (int k = 0; k < 2 * URGENT_LINES; k++) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b0);
+      send_dat_in(2 * (URGENT_LINES - 1 - k % URGENT_LINES));
+      take_handshakes();
+      if (u_dut.din_urgent) urgent_cycles++;
+    end
+    directed_din = 1'b0;
+
+    // drain, every read checked against the model
+    while (busy() && cycle < WATCHDOG) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b0);
+      take_handshakes();
+    end
+    $display("urgent DAT in: %0d cycles at the urgent level", urgent_cycles);
+    if (urgent_cycles == 0) fail("DAT-in FIFO never reached its urgent level");
+  endtask
+
   function automatic logic busy();
     for (int t = 0; t < NUM_TRACKERS; t++) if (state[t] != T_IDLE) return 1'b1;
     return 1'b0;
@@ -484,6 +590,7 @@ module tb_databuf;
     messages = 0;
     credits_given = 0;
     din_rate = 60;
+    directed_din = 1'b0;
     mem_taken = 1'b0;
     cd_taken = 1'b0;
     wreq_taken = 1'b0;
@@ -528,6 +635,14 @@ module tb_databuf;
       drive_inputs(1'b1);
       take_handshakes();
     end
+    repeat (20) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      drive_inputs(1'b0);
+      take_handshakes();
+    end
+    urgent_dat_in();
     repeat (20) begin
       @(negedge clk);
       cycle++;
