@@ -9,7 +9,14 @@ RTL_F  := rtl/lhn.f
 CHK_F  := rtl/lhn_chk.f
 SV_SRC := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth mutants clean
+# Testbench builds go through ccache where it is installed. Mutant copies then
+# recompile only the mutated unit, and the cache is kept under the build folder.
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE   := ccache
+  export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
+
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth mutants clean
 
 all: lint test elab
 
@@ -32,10 +39,13 @@ lint-format:
 	done; exit $$status
 
 # TEST
-test:
-	bash dv/unit/run_unit.sh $(BUILD)/unit; unit=$$?; \
-	bash dv/run_tests.sh $(BUILD)/test; top=$$?; \
-	test $$unit -eq 0 -a $$top -eq 0
+test: test-unit test-top
+
+test-unit:
+	LHN_JOBS=$(JOBS) bash dv/unit/run_unit.sh $(BUILD)/unit
+
+test-top:
+	LHN_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
 
 # SYNTHESIS AND TIMING (outside CI)
 FILTER_SETS ?= 4096
@@ -54,7 +64,7 @@ model:
 
 # PLANTED FAULTS (deliberate test bugs, applied to copies)
 mutants:
-	bash dv/mutants/run.sh -j 2 $(BUILD)/mutants
+	bash dv/mutants/run.sh -j $(JOBS) $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

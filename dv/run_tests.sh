@@ -4,7 +4,7 @@ set -u
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 BUILD=${1:-${LHN_BUILD_DIR:-$ROOT/build/test}}
 mkdir -p "$BUILD" && BUILD=$(cd "$BUILD" && pwd)
-JOBS=${LHN_JOBS:-2}
+JOBS=${LHN_JOBS:-$(nproc)}
 TIMEOUT=${LHN_TEST_TIMEOUT:-600}
 LIST=${LHN_TESTLIST:-$ROOT/dv/tests/cases/testlist}
 KNOWN=$ROOT/dv/known_issues.txt
@@ -13,16 +13,31 @@ cd "$ROOT" || exit 2
 mkdir -p "$BUILD/logs"
 
 # BUILD
+# One testbench per filter size, all built at once. The top-level tests run
+# long enough that -O1 pays for its longer build (the bandwidth, fairness and
+# large random tests run about nine times faster than at -O0). The mutant runs
+# set LHN_TB_OPT=-O0 because their few short tests do not pay for it.
+opt=${LHN_TB_OPT:--O1}
+build_one() {
+  local sets=$1
+  mkdir -p "$BUILD/sets$sets"
+  verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+    --output-split 3000 --output-split-cfuncs 3000 \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
+    --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
+    --Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
+    -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$sets.log" 2>&1
+  echo $? >"$BUILD/logs/build_$sets.rc"
+}
+
 sizes=$(grep -v '^\s*#' "$LIST" | grep -o '+sets=[0-9]*' | sort -u | cut -d= -f2)
 for sets in $sizes; do
   echo "building testbench with FILTER_SETS=$sets"
-  # The generated C++ is compiled without optimization: the build then takes
-  # under a minute instead of several, for slower but still short test runs.
-  if ! verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-      --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
-      -Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
-      -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f > "$BUILD/logs/build_$sets.log" 2>&1; then
+  build_one "$sets" &
+done
+wait
+for sets in $sizes; do
+  if [ "$(cat "$BUILD/logs/build_$sets.rc")" != 0 ]; then
     tail -40 "$BUILD/logs/build_$sets.log"
     echo "build with FILTER_SETS=$sets failed"
     echo "0 passed, 1 failed"

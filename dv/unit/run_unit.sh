@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 build=$(realpath -m "$1")
 shift
 mkdir -p "$build"
-jobs=${LHN_JOBS:-2}
+jobs=${LHN_JOBS:-$(nproc)}
 time_limit=${LHN_UNIT_TIMEOUT:-600}
 
 common=$(echo rtl/common/lhn_pkg.sv rtl/common/lhn_*_if.sv rtl/common/lhn_fifo.sv rtl/common/lhn_rr_arb.sv \
@@ -26,24 +26,21 @@ tests=(
   "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/unit/atomic/tb_atomic.sv|+seed=1"
 )
 
-passed=0
-failed=0
-for entry in "${tests[@]}"; do
-  IFS='|' read -r name top sources run_args <<<"$entry"
-  if (($# > 0)) && [[ " $* " != *" $name "* ]]; then continue; fi
-  dir=$build/$name
+# ONE TEST
+# The unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
+run_one() {
+  local name=$1 top=$2 sources=$3 run_args=$4
+  local dir=$build/$name status
   mkdir -p "$dir"
 
   # BUILD
-  # The unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j "$jobs" \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 1 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $dir/build.log)"
     echo "TEST $name FAIL build"
-    failed=$((failed + 1))
-    continue
+    return
   fi
 
   # RUN
@@ -52,12 +49,37 @@ for entry in "${tests[@]}"; do
   status=$?
   if ((status == 124)); then
     echo "TEST $name TIMEOUT after ${time_limit}s (see $dir/run.log)"
-    failed=$((failed + 1))
   elif ((status == 0)) && grep -qE '^(TEST [a-z_]+ )?PASS' "$dir/run.log" && ! grep -qE '^(TEST [a-z_]+ )?FAIL|%Error' "$dir/run.log"; then
     echo "TEST $name PASS"
-    passed=$((passed + 1))
   else
     echo "TEST $name FAIL (exit $status, see $dir/run.log)"
+  fi
+}
+
+# BUILD AND RUN, JOBS AT A TIME
+names=()
+running=0
+for entry in "${tests[@]}"; do
+  IFS='|' read -r name top sources run_args <<<"$entry"
+  if (($# > 0)) && [[ " $* " != *" $name "* ]]; then continue; fi
+  names+=("$name")
+  run_one "$name" "$top" "$sources" "$run_args" >"$build/$name.result" &
+  running=$((running + 1))
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# REPORT
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  cat "$build/$name.result"
+  if grep -q "^TEST $name PASS" "$build/$name.result"; then
+    passed=$((passed + 1))
+  else
     failed=$((failed + 1))
   fi
 done
