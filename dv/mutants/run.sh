@@ -8,7 +8,7 @@ usage() {
   exit 2
 }
 
-jobs=2
+jobs=$(nproc)
 while getopts "j:" option; do
   case $option in
     j) jobs=$OPTARG ;;
@@ -47,23 +47,39 @@ run_test() {
       echo "crash"
     fi
   else
-    grep -E "^$test_name[[:space:]]" "$tree/dv/tests/cases/testlist" >"$tree/testlist.one"
-    if [[ ! -s $tree/testlist.one ]]; then
+    # Top-level rows may name several tests, separated by commas.
+    local names one
+    IFS=',' read -r -a names <<<"$test_name"
+    : >"$tree/testlist.one"
+    for one in "${names[@]}"; do
+      grep -E "^$one[[:space:]]" "$tree/dv/tests/cases/testlist" >>"$tree/testlist.one"
+    done
+    if (($(wc -l <"$tree/testlist.one") != ${#names[@]})); then
       echo "no-test"
       return
     fi
-    (cd "$tree" && LHN_JOBS=1 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
+    (cd "$tree" && LHN_JOBS=1 LHN_TB_OPT=-O0 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
     if grep -q "^build with FILTER_SETS=.* failed" "$out"; then
       echo "build-error"
-    elif grep -q "^PASS  $test_name$" "$out"; then
-      echo "pass"
-    elif grep -q "^FAIL  $test_name: time-out" "$out"; then
-      echo "timeout"
-    elif grep -qE "^TEST $test_name FAIL|Assertion failed|watchdog" "$tree/build/logs/$test_name.log" 2>/dev/null; then
-      echo "fail"
-    else
-      echo "crash"
+      return
     fi
+    for one in "${names[@]}"; do
+      if grep -qE "^TEST $one FAIL|Assertion failed|watchdog" "$tree/build/logs/$one.log" 2>/dev/null; then
+        echo "fail"
+        return
+      fi
+    done
+    for one in "${names[@]}"; do
+      if grep -q "^FAIL  $one: time-out" "$out"; then
+        echo "timeout"
+        return
+      fi
+      if ! grep -q "^PASS  $one$" "$out"; then
+        echo "crash"
+        return
+      fi
+    done
+    echo "pass"
   fi
 }
 
@@ -118,8 +134,14 @@ done <"$table"
 # BASELINE AND MUTANTS, JOBS AT A TIME
 # Every named test must also pass on the unmutated RTL, or a failure says
 # nothing. The baseline runs share the pool with the mutants and are checked
-# before any result is reported.
-mapfile -t tests < <(printf '%s\n' "${row_test[@]}" | sort -u)
+# before any result is reported. Its top-level tests run as one list so that
+# they share one build per filter size.
+mapfile -t tests < <(printf '%s\n' "${row_test[@]}" | tr ',' '\n' | sort -u)
+base_units=()
+base_top=()
+for test_name in "${tests[@]}"; do
+  if [[ $test_name == unit_* ]]; then base_units+=("$test_name"); else base_top+=("$test_name"); fi
+done
 copy_tree "$build/base"
 running=0
 throttle() {
@@ -130,10 +152,15 @@ throttle() {
   fi
 }
 
-for test_name in "${tests[@]}"; do
+for test_name in "${base_units[@]}"; do
   run_test "$build/base" "$test_name" "$build/base/$test_name.log" >"$build/base/$test_name.result" &
   throttle
 done
+if ((${#base_top[@]})); then
+  top_list=$(IFS=','; echo "${base_top[*]}")
+  run_test "$build/base" "$top_list" "$build/base/top.log" >"$build/base/top.result" &
+  throttle
+fi
 
 for id in "${ids[@]}"; do
   if grep -q "^$id	" "$waivers" 2>/dev/null; then
@@ -146,11 +173,16 @@ done
 wait
 
 baseline_ok=1
-for test_name in "${tests[@]}"; do
+for test_name in "${base_units[@]}"; do
   result=$(cat "$build/base/$test_name.result")
   echo "baseline $test_name: $result"
   [[ $result == pass ]] || baseline_ok=0
 done
+if ((${#base_top[@]})); then
+  result=$(cat "$build/base/top.result")
+  echo "baseline top-level tests ($top_list): $result"
+  [[ $result == pass ]] || baseline_ok=0
+fi
 ((baseline_ok)) || { echo "baseline failed, mutant results are not valid"; exit 1; }
 
 # REPORT
