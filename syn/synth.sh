@@ -54,22 +54,39 @@ if {[catch {
   set area 0.0
   set macros 0
   array set unit_cells {}
+  array set unit_flops {}
+  array set unit_macros {}
+  array set unit_area {}
   foreach inst [get_cells -hierarchical *] {
     if {[get_property \$inst is_hierarchical]} { continue }
     set lib_cell [get_property \$inst liberty_cell]
-    incr cells
-    set area [expr {\$area + [get_property \$lib_cell area]}]
-    if {[string match fake* [get_property \$inst ref_name]]} { incr macros }
+    set ref [get_property \$inst ref_name]
+    set cell_area [get_property \$lib_cell area]
     set unit [unit_of [get_full_name \$inst]]
-    if {![info exists unit_cells(\$unit)]} { set unit_cells(\$unit) 0 }
+    if {![info exists unit_cells(\$unit)]} {
+      set unit_cells(\$unit) 0
+      set unit_flops(\$unit) 0
+      set unit_macros(\$unit) 0
+      set unit_area(\$unit) 0.0
+    }
+    incr cells
     incr unit_cells(\$unit)
+    set area [expr {\$area + \$cell_area}]
+    set unit_area(\$unit) [expr {\$unit_area(\$unit) + \$cell_area}]
+    if {[string match DFF* \$ref]} { incr unit_flops(\$unit) }
+    if {[string match fake* \$ref]} {
+      incr macros
+      incr unit_macros(\$unit)
+      puts "macro: [get_full_name \$inst] (\$ref)"
+    }
   }
   puts "FILTER_SETS $sets"
   puts "run time: $seconds s, peak memory: [expr {$kbytes / 1024}] MB"
   puts "cells: \$cells (macros: \$macros)"
   puts [format "area: %.1f um2" \$area]
+  puts [format "  %-12s %8s %8s %6s %12s" unit cells flops macros "area um2"]
   foreach unit [lsort [array names unit_cells]] {
-    puts [format "  %-12s %8d" \$unit \$unit_cells(\$unit)]
+    puts [format "  %-12s %8d %8d %6d %12.1f" \$unit \$unit_cells(\$unit) \$unit_flops(\$unit) \$unit_macros(\$unit) \$unit_area(\$unit)]
   }
 
   # SETUP
@@ -101,4 +118,6 @@ if {[catch {
 }
 EOF
 sta -no_splash -exit "sta_sets$sets.tcl" | tee "sta_sets$sets.txt"
-grep -q '^worst setup slack' "sta_sets$sets.txt"
+for section in '^cells: ' '^area: ' '^worst setup slack: ' '^worst 10 paths:'; do
+  grep -q "$section" "sta_sets$sets.txt" || { echo "synth.sh: report section missing: $section" >&2; exit 1; }
+done
