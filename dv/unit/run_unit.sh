@@ -12,10 +12,11 @@ common=$(echo rtl/common/lhn_pkg.sv rtl/common/lhn_*_if.sv rtl/common/lhn_fifo.s
   rtl/common/lhn_secded_enc.sv rtl/common/lhn_secded_dec.sv rtl/common/lhn_ram_1p.sv rtl/common/lhn_ram_1r1w.sv \
   rtl/common/*_chk.sv rtl/common/*_bind.sv)
 
-# UNIT TESTS: name, top module, sources, run arguments
+# UNIT TESTS: name, top module, sources, run arguments, C++ optimization
+# The hazard bench runs for minutes at -O0, so its build is optimized.
 tests=(
   "unit_set_index|lhn_set_index_tb|rtl/common/lhn_pkg.sv dv/unit/setindex/lhn_set_index_tb.sv|"
-  "unit_hazard|tb_hazard|$(tr '\n' ' ' <dv/unit/hazard/tb_hazard.f)|+seed=1"
+  "unit_hazard|tb_hazard|$(tr '\n' ' ' <dv/unit/hazard/tb_hazard.f)|+seed=1|-O1"
   "unit_ingress|tb_ingress|$(tr '\n' ' ' <dv/unit/ingress/tb_ingress.f)|+seed=1"
   "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv|+seed=1"
   "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
@@ -27,16 +28,16 @@ tests=(
 )
 
 # ONE TEST
-# The unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
+# Most unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
 run_one() {
-  local name=$1 top=$2 sources=$3 run_args=$4
+  local name=$1 top=$2 sources=$3 run_args=$4 opt=${5:--O0}
   local dir=$build/$name status
   mkdir -p "$dir"
 
   # BUILD
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 1 \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $dir/build.log)"
     echo "TEST $name FAIL build"
@@ -60,10 +61,10 @@ run_one() {
 names=()
 running=0
 for entry in "${tests[@]}"; do
-  IFS='|' read -r name top sources run_args <<<"$entry"
+  IFS='|' read -r name top sources run_args opt <<<"$entry"
   if (($# > 0)) && [[ " $* " != *" $name "* ]]; then continue; fi
   names+=("$name")
-  run_one "$name" "$top" "$sources" "$run_args" >"$build/$name.result" &
+  run_one "$name" "$top" "$sources" "$run_args" "$opt" >"$build/$name.result" &
   running=$((running + 1))
   if ((running >= jobs)); then
     wait -n
