@@ -76,23 +76,23 @@ make lint test elab
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness, dr7_fairness_classes) |
 | Clock | 333 MHz on ASAP7 | not measured, ABC does not finish mapping the hazard unit (see the known issues) | make synth |
-| CI time | ten minutes on 8 cores | not shown: lint, test and elab took 26.8 minutes and make mutants 16.8 minutes at a load average of 15 to 21 | .ci/run |
-| Planted faults | every fault killed, at most two waived | 26 of 30 killed in the first complete run (16.8 minutes at a load average of 15 to 18), 28 after M28 and M29 were run against the tests that reach their lines, M23 and M25 waived | make mutants |
+| CI time | ten minutes on 8 cores | not shown: lint, test and elab took 26.8 minutes at a load average of 19 to 21, make mutants 8.4 minutes at 11 to 17 | .ci/run |
+| Planted faults | every fault killed, at most two waived | 28 killed, M23 and M25 waived, in 8.4 minutes at a load average of 11 to 17 | make mutants |
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst.
 
 The planted-fault table (dv/mutants/table.tsv) holds 30 deliberate test bugs, 15 of them in control logic: three each in the hazard, ingress, filter, snoop, data buffer, memory port and register units, run against their unit tests, and nine in the tracker, each run against two top-level tests that exercise its line. dv/mutants/draw.sh drew the lines with shuf and picked each fault from its fixed operator list. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out.
 
-In the first complete make mutants run, four tracker rows survived their named tests. M28 and M29 were then run against the Upgrade and writeback-crossing ReadShared tests, which reach their lines, and were killed (a cycle watchdog and a reference-model error), so the table names those tests now. M23 and M25 are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks and the other banks serve reads. The mutant gives DAT in its bank on every request, so the FIFO never reaches the urgent level and the bench reports it.
+In the first complete make mutants run (16.8 minutes at a load average of 15 to 18, with a cold compiler cache for the top-level builds), 26 rows were killed and four tracker rows survived their named tests. M28 and M29 were then run against the Upgrade and writeback-crossing ReadShared tests, which reach their lines, and were killed (a cycle watchdog and a reference-model error), so the table names those tests now. M23 and M25 are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks and the other banks serve reads. The mutant gives DAT in its bank on every request, so the FIFO never reaches the urgent level and the bench reports it.
 
-The CI times were taken on a shared 8-core machine while other builds ran at normal priority and ours ran under nice 10, so they are not the time on an idle machine. Lint, test and elab used 1,571 CPU-seconds and make mutants 1,853.
+The CI times were taken on a shared 8-core machine while other builds ran at normal priority and ours ran under nice 10, so they are not the time on an idle machine. Lint, test and elab used 1,571 CPU-seconds from a clean build folder. The 8.4-minute make mutants run used 672 CPU-seconds and found most objects in the compiler cache that the earlier runs had filled, and the first run with a cold cache for the top-level builds used 1,853.
 
 ## Known issues
 
-- make synth does not finish. With the pipelined hazard unit, ABC still makes no progress on that unit (42,180 generic gates at 4,096 sets) after more than 20 minutes, so there is no cell count, area or timing figure for the slice yet, and 333 MHz is not shown. A run with the hazard unit black-boxed and the rest of the slice flattened handed ABC 221,685 generic gates in one piece and was stopped after 71 minutes.
+- make synth does not finish. With the pipelined hazard unit, ABC still makes no progress on that unit (42,180 generic gates at both 4,096 and 256 sets), for more than 30 minutes at 4,096 sets while the other units before it in the run mapped, so there is no cell count, area or timing figure for the slice yet, and 333 MHz is not shown. A run with the hazard unit black-boxed and the rest of the slice flattened handed ABC 221,685 generic gates in one piece and was stopped after 71 minutes.
 - The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
 - Mutants M23 and M25 (tracker) survive their tests and are waived. Their reasons were worked out from the RTL and were not proved with eqy or mcy. M25 only adds one stall cycle, and no test measures it.
 - make model takes longer than the five-minute budget for three of the four message-model configurations (up to 15 minutes on a loaded machine). The models leave out what doc/protocol_check.rst lists, and the pipeline model does not reach the tombstone wake or the re-pass for want of a reserved tracker.
-- CI (.ci/run, make lint test elab and then make mutants) is not shown within the ten-minute aim. On the loaded machine it took 43.6 minutes in two parts. In the lint, test and elab part, unit_hazard, then built at -O0 and needing 109 CPU-seconds, ran past the 600-second wall-clock limit, and its bench is now built at -O1.
+- CI (.ci/run, make lint test elab and then make mutants) is not shown within the ten-minute aim. On the loaded machine, lint, test and elab alone took 26.8 minutes. In the lint, test and elab part, unit_hazard, then built at -O0 and needing 109 CPU-seconds, ran past the 600-second wall-clock limit, and its bench is now built at -O1.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
