@@ -60,7 +60,7 @@ First review
      - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
      - area
      - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros, and the layout configuration is chosen when layout starts.
-     - make synth cell count at full size and at the layout configuration, not yet obtained because ABC does not finish mapping the hazard unit. Before mapping at 4,096 sets, the hazard unit is 42,180 generic gates, and the rest of the slice, measured with the unit left out just before the pipelined hazard unit landed, is 221,685, so the layout will have to go unit by unit or at reduced sizes, and the choice waits for the cell counts.
+     - make synth cell count at full size and at the layout configuration, not yet obtained because make synth has not finished. Before mapping at 4,096 sets, the hazard unit is 42,180 generic gates, and the rest of the slice, measured with the unit left out just before the pipelined hazard unit landed, is 221,685, so the layout will have to go unit by unit or at reduced sizes, and the choice waits for the cell counts.
    * - DR10
      - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
      - minor

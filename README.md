@@ -75,7 +75,7 @@ make lint test elab
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness, dr7_fairness_classes) |
-| Clock | 333 MHz on ASAP7 | not measured, ABC does not finish mapping the hazard unit (see the known issues) | make synth |
+| Clock | 333 MHz on ASAP7 | not measured, make synth has not finished (see the known issues) | make synth |
 | CI time | ten minutes on 8 cores | not shown: lint, test and elab took 26.8 minutes at a load average of 19 to 21, make mutants 8.4 minutes at 11 to 17 | .ci/run |
 | Planted faults | every fault killed, at most two waived | 28 killed, M23 and M25 waived, in 8.4 minutes at a load average of 11 to 17 | make mutants |
 
@@ -89,7 +89,7 @@ The CI times were taken on a shared 8-core machine while other builds ran at nor
 
 ## Known issues
 
-- make synth does not finish. With the pipelined hazard unit, ABC still makes no progress on that unit (42,180 generic gates at both 4,096 and 256 sets), for more than 30 minutes at 4,096 sets while the other units before it in the run mapped, so there is no cell count, area or timing figure for the slice yet, and 333 MHz is not shown. A run with the hazard unit black-boxed and the rest of the slice flattened handed ABC 221,685 generic gates in one piece and was stopped after 71 minutes.
+- make synth has not finished yet. ABC mapped the pipelined hazard unit (42,180 generic gates) only after about 45 minutes at 4,096 sets and about 25 minutes at 256 sets on the loaded machine, and both runs were still mapping the remaining units when these results were written, so there is no cell count, area or timing figure for the slice yet, and 333 MHz is not shown. A run with the hazard unit black-boxed and the rest of the slice flattened handed ABC 221,685 generic gates in one piece and was stopped after 71 minutes.
 - The ingress buffers (about 5,500 flops) are not in register-file macros, because all 32 heads are read in the same cycle.
 - Mutants M23 and M25 (tracker) survive their tests and are waived. Their reasons were worked out from the RTL and were not proved with eqy or mcy. M25 only adds one stall cycle, and no test measures it.
 - make model takes longer than the five-minute budget for three of the four message-model configurations (up to 15 minutes on a loaded machine). The models leave out what doc/protocol_check.rst lists, and the pipeline model does not reach the tombstone wake or the re-pass for want of a reserved tracker.
