@@ -11,7 +11,6 @@ This document gives what is seen at the ports and registers. It is written so th
 The following features are specified here but are not built yet:
 
 * the I/O-coherent AXI slave (the present top level holds it not ready and never responds)
-* far atomics (requests with opcode Atomic)
 * agent removal, filter flush and scrub (AGENT_EN reads all ones)
 
 Clock, reset and parameters
@@ -956,6 +955,7 @@ Same filter set
 * A read that finds no victim (no back-invalidation tracker free, or no way that may be taken) makes another pass later. It is not retried. At most four back-invalidations are in progress.
 * A free way is Invalid, not evicting and not quarantined. A tombstone is neither free nor a victim.
 * Transactions on the victim line that are already active, or wait ahead of the back-invalidation, proceed normally and keep the evicting flag.
+* When a pass leaves a tombstone, whether the back-invalidation hands the way over before the next request on the victim line becomes active is not visible at the ports and is free. That request then either finds the tombstone and writes its entry with the evicting flag kept, or misses and allocates a fresh entry.
 * Hand-over: any pass that leaves an evicting entry without holders writes a tombstone and wakes the back-invalidation of that line. In every one of its passes, the back-invalidation checks its way. When the way no longer holds the victim line, or holds a tombstone, it writes the reading transaction's entry into the way, tells the read, and frees its tracker at once. When it is the active transaction and the victim still has holders, it sends SnpUnique to every holder and writes the new entry in the same pass. It then keeps the victim line locked until the answers are in and any dirty data has been written to memory.
 * Until the back-invalidation's snoops are answered, the victim line may have no entry. Inclusion then holds in the form given in `Targets and invariants`_.
 * When the victim way turns out to be quarantined, the back-invalidation ends without snoops and the read picks a way again in a new pass.
