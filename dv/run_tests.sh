@@ -13,11 +13,11 @@ cd "$ROOT" || exit 2
 mkdir -p "$BUILD/logs"
 
 # BUILD
-# One testbench per filter size, all built at once. The top-level tests run
-# long enough that -O1 pays for its longer build (the bandwidth, fairness and
-# large random tests run about nine times faster than at -O0). The mutant runs
-# set LHN_TB_OPT=-O0 because their few short tests do not pay for it.
-opt=${LHN_TB_OPT:--O1}
+# One testbench per filter size, all built at once. Verilator inlines every
+# test task into one coroutine of about 135,000 lines, which gcc takes well
+# over ten minutes to compile at -O1 and under two at -O0, so the C++ is built
+# without optimization unless LHN_TB_OPT asks otherwise.
+opt=${LHN_TB_OPT:--O0}
 build_one() {
   local sets=$1
   mkdir -p "$BUILD/sets$sets"
