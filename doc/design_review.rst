@@ -50,7 +50,7 @@ First review
      - Fairness. A grant is in flight to A when B1 finishes on the line. The freed tracker is not promised, and B1's next request allocates ahead of A's resend, which makes 32 transfers. With a weighted class arbiter, younger high-class retries also overtake an older low-class one.
      - target missed
      - One retry queue of (agent, class) pairs in first-retry order. A grant awaiting its resend blocks fresh allocation like a queued retry. The class sets admission only.
-     - dr7_fairness_classes, with both classes and background traffic (retry is not built, so trackers are not held short)
+     - dr7_fairness_classes (both classes, background traffic and a short tracker pool, Retry asserted), fairness_retry, dr7_grant_in_flight
    * - DR8
      - Streaming needs 0.45 ReadShared and 0.45 Evict passes a cycle. An in-order P1 that waits for a bank being written saturates near 0.8 passes a cycle, which is 80% of the R channel.
      - target missed
@@ -92,8 +92,8 @@ Second review
    * - SR3
      - Retry lock-in. Once one request is retried, every later request without a grant is retried too until the queue drains, and each resend competes for the agent's request credits. Under streaming load the slice settles near half the read bandwidth.
      - target missed
-     - A new request without a grant waits up to 64 cycles in its ingress buffer before it gets Retry. A resend uses its own ingress slot and needs no request credit, because the grant is its credit.
-     - sr3_retry_bandwidth (planned)
+     - A new request without a grant waits in its ingress buffer and gets Retry only after 64 cycles in which too few general trackers were unallocated for its class. Cycles in which only the order rule held it back do not count, because counting them kept every request on the retry path at 40% fill. A resend uses its own ingress slot and needs no request credit, because the grant is its credit.
+     - sr3_retry_bandwidth (fails, see the known issues: 87.4% fill and no Retry under its all-low-class stimulus), random_retry_*
    * - SR4
      - With the index line[11:0] XOR line[23:12], the XOR of set bits i, i+4 and i+8 equals slice bit i of the assumed slice hash. One slice uses 256 of its 4,096 sets, so the filter covers a sixteenth of its size and victims back-invalidate live lines.
      - target missed
