@@ -763,6 +763,7 @@ module lhn_port_monitor
              rsp_out_flit.state
              ));
       queue_grant(q, p);
+      lhn_home_response(q, 0, 0, int'(rsp_out_flit.opcode), 0);
       return;
     end
     if (!(rsp_out_flit.opcode inside {RSP_COMP, RSP_GO_WRITE, RSP_RETRY, RSP_COMP_ERR})) begin
