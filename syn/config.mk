@@ -30,6 +30,10 @@ export VERILOG_DEFINES    = -DLHN_FAKERAM
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 
+# The area script still buffers and sizes for the clock. The speed script's five
+# restructuring rounds took more than half an hour on each of the larger units.
+export ABC_AREA = 1
+
 # An empty adder map keeps Yosys from building ripple chains of full-adder cells.
 export ADDER_MAP_FILE :=
 
