@@ -13,13 +13,13 @@ cd "$ROOT" || exit 2
 mkdir -p "$BUILD/logs"
 
 # BUILD
-# One testbench per filter size, all built at once. Verilator inlines every
-# test task into one coroutine of about 135,000 lines, which gcc takes well
-# over ten minutes to compile at -O1 and under two at -O0, so the C++ is built
-# without optimization unless LHN_TB_OPT asks otherwise.
-opt=${LHN_TB_OPT:--O0}
+# One testbench per filter size, all built at once and shared by every test of
+# that size. The tests are class methods (see lhn_tb.sv), so no process grows
+# too large for gcc and the C++ is optimized.
+opt=${LHN_TB_OPT:--O1}
 build_one() {
   local sets=$1
+  local start=$SECONDS
   mkdir -p "$BUILD/sets$sets"
   verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 \
@@ -28,6 +28,7 @@ build_one() {
     --Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
     -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$sets.log" 2>&1
   echo $? >"$BUILD/logs/build_$sets.rc"
+  echo $((SECONDS - start)) >"$BUILD/logs/build_$sets.seconds"
 }
 
 sizes=$(grep -v '^\s*#' "$LIST" | grep -o '+sets=[0-9]*' | sort -u | cut -d= -f2)
@@ -54,11 +55,15 @@ run_one() {
   local seed
   seed=$(echo "$*" | grep -o '+seed=[0-9]*' | cut -d= -f2)
   local log="$BUILD/logs/$name.log"
+  local start
+  start=$(date +%s.%N)
   timeout "$TIMEOUT" "$BUILD/sets$sets/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "$@" \
     > "$log" 2>&1
   echo $? > "$log.rc"
+  echo "$start $(date +%s.%N)" | awk '{ printf "%.1f\n", $2 - $1 }' >"$log.seconds"
 }
 
+run_start=$SECONDS
 running=0
 while read -r name args; do
   case "$name" in '' | '#'*) continue ;; esac
@@ -70,6 +75,7 @@ while read -r name args; do
   fi
 done < "$LIST"
 wait
+run_seconds=$((SECONDS - run_start))
 
 # REPORT
 passed=0
@@ -120,6 +126,18 @@ if [ -n "$random_logs" ]; then
       for (i = 0; i < n; i++) printf "      %-44s %s\n", order[i], hits[order[i]] ? hits[order[i]] : "not hit"
     }'
 fi
+
+# TIMES
+for sets in $sizes; do
+  echo "build with FILTER_SETS=$sets: $(cat "$BUILD/logs/build_$sets.seconds") s"
+done
+grep -v '^\s*#' "$LIST" | awk '$1 != "" { print $1 }' | while read -r name; do
+  echo "$name $(cat "$BUILD/logs/$name.log.seconds" 2>/dev/null || echo 0)"
+done | sort -k2,2 -g -r >"$BUILD/logs/times.txt"
+awk -v jobs="$JOBS" '{ sum += $2; if (NR == 1) { longest = $2; name = $1 } }
+  END { printf "test run time: %.0f s summed over %d tests, longest %.0f s (%s), %d at a time\n", sum, NR, longest, name, jobs }' \
+  "$BUILD/logs/times.txt"
+echo "test run wall time: $run_seconds s"
 
 echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]

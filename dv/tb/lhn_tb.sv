@@ -531,7 +531,18 @@ module lhn_tb;
   endtask
 
   // TEST LIBRARY
-  `include "lhn_tests.sv"
+  // Processes that the tests watch the ports with
+  `include "lhn_probes.sv"
+
+  // The tests are methods of one class. Verilator inlines every module task into
+  // its caller, which made the test dispatch one coroutine too large for gcc to
+  // optimize, and it never inlines class methods. Files in dv/tests therefore
+  // hold class members only, and processes go into lhn_probes.sv.
+  class lhn_test_lib;
+    `include "lhn_tests.sv"
+  endclass
+
+  lhn_test_lib tests;
 
   initial begin
     rst_n = 1'b0;
@@ -546,7 +557,8 @@ module lhn_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     void'($urandom(seed));
     for (int a = 0; a < NUM_AGENTS; a++) agents[a] = new(a);
-    run_test(test_name);
+    tests = new;
+    tests.run_test(test_name);
   end
 
   final begin

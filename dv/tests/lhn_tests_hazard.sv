@@ -2,53 +2,6 @@
 
 localparam longint HOLD_ALWAYS = 64'h7FFF_FFFF_FFFF_FFFF;
 
-// PORT PROBE
-bit hr1_on;
-int hr1_waiter;  // agent whose REQ flit starts the case
-line_t hr1_req_line;
-int hr1_releaser;  // agent whose first RSP in flit releases the predecessor
-line_t hr1_line;  // line whose snoops are counted
-longint hr1_cycle;
-longint hr1_req_at;
-longint hr1_release_at;
-int hr1_data_flits;  // CompData flits to the waiter at the DAT port
-longint hr1_received_base;
-int hr1_comps;  // Comp to the waiter
-int hr1_snoops;  // snoops on hr1_line
-int hr1_waiter_snoops;  // of these, to the waiter
-int hr1_releaser_snoops;  // of these, to the releaser
-lhn_snp_op_e hr1_snoop_op;
-longint hr1_snoop_at;
-longint hr1_data_at;
-
-always @(posedge clk) begin
-  hr1_cycle++;
-  if (rst_n && hr1_on) begin
-    if (req_valid && int'(req_flit.src) == hr1_waiter && addr_to_line(
-            req_flit.addr
-        ) == hr1_req_line)
-      hr1_req_at = hr1_cycle;
-    if (rsp_in_valid && int'(rsp_in_flit.src) == hr1_releaser && hr1_release_at < 0)
-      hr1_release_at = hr1_cycle;
-    if (snp_valid && snp_flit.line == hr1_line) begin
-      if (hr1_snoops == 0) begin
-        hr1_snoop_op = snp_flit.opcode;
-        hr1_snoop_at = hr1_cycle;
-      end
-      hr1_snoops++;
-      if (int'(snp_flit.tgt) == hr1_waiter) hr1_waiter_snoops++;
-      if (int'(snp_flit.tgt) == hr1_releaser) hr1_releaser_snoops++;
-    end
-    if (dat_out_valid && dat_out_flit.opcode == DAT_COMP_DATA && int'(dat_out_flit.agent) == hr1_waiter)
-    begin
-      if (hr1_data_flits == 0) hr1_data_at = hr1_cycle;
-      hr1_data_flits++;
-    end
-    if (rsp_out_valid && rsp_out_flit.opcode == RSP_COMP && int'(rsp_out_flit.tgt) == hr1_waiter)
-      hr1_comps++;
-  end
-end
-
 function automatic void hr1_arm(int waiter, line_t req_line, int releaser, line_t line);
   hr1_waiter = waiter;
   hr1_req_line = req_line;
