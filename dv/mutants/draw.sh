@@ -1,13 +1,35 @@
 #!/usr/bin/env bash
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-[[ $# -ge 3 ]] || { echo "usage: draw.sh UNIT COUNT TEST [SEED]"; exit 2; }
+usage() {
+  echo "usage: draw.sh [-f FILE] [-m REGEX] UNIT COUNT TEST [SEED]"
+  exit 2
+}
+
+# -f and -m narrow the draw to one file of the unit and to lines matching a
+# pattern, for rows on logic that the earlier draws never reached.
+only_file=
+only_match=
+while getopts "f:m:" option; do
+  case $option in
+    f) only_file=$OPTARG ;;
+    m) only_match=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[[ $# -ge 3 ]] || usage
 unit=$1
 count=$2
 test_name=$3
 seed=${4:-lhn-$unit}
 table=dv/mutants/table.tsv
 [[ -d rtl/$unit ]] || { echo "no RTL folder for unit $unit"; exit 2; }
+sources=(rtl/"$unit"/*.sv)
+if [[ -n $only_file ]]; then
+  [[ $only_file == rtl/$unit/*.sv && -f $only_file ]] || { echo "no file $only_file in unit $unit"; exit 2; }
+  sources=("$only_file")
+fi
 
 # OPERATORS (old, new), first match on the line wins
 operators=(
@@ -68,8 +90,9 @@ random_source() {
 # generate blocks, reset conditions, trailing comments or lines that occur
 # twice in their file (run.sh finds the line by its text).
 mapfile -t shuffled < <(
-  grep -nH -E "(==|!=|&&|\|\||1'b[01]| < | \+ | - | & | \| |~|!)" rtl/"$unit"/*.sv |
+  grep -nH -E "(==|!=|&&|\|\||1'b[01]| < | \+ | - | & | \| |~|!)" "${sources[@]}" |
     grep -v -E '_chk\.sv:|_bind\.sv:' |
+    grep -E -- "${only_match:-.}" |
     grep -v -E ':[0-9]+:\s*(//|logic|localparam|parameter|input|output|assert|assume|cover|`|for\b|if \(!rst_n\))' |
     grep -v -E 'begin\s*:\s*g_|//|	' |
     shuf --random-source=<(random_source "$seed")
