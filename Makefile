@@ -59,8 +59,10 @@ elab:
 	LHN_FILTER_SETS=$(LAYOUT_SETS) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
 
 # PROTOCOL MODELS (outside CI)
+# MODELS picks runs by name (msg_mesi, msg_mesi_dct, msg_moesi, msg_moesi_dct, pipe)
+MODELS ?=
 model:
-	bash dv/protocol/run_models.sh $(BUILD)/model
+	bash dv/protocol/run_models.sh $(BUILD)/model $(MODELS)
 
 # PLANTED FAULTS (deliberate test bugs, applied to copies)
 mutants:

@@ -85,13 +85,22 @@ one filter set of two ways and three lines.
   come first, then a new agent request or the next write of a DMA same-ID
   pair. A pass enters only when no pass of its set sits in P2 to P6. There is
   no other bypass.
-* P1 allocates the tracker, makes the hazard insert and reads the row. The
-  insert result is the one the pass carries from P2 on. P5 decides from the
-  row read at P1, and P6 writes the whole row, allocates the reserved tracker
-  for a victim and wakes the back-invalidation of a line that became a
-  tombstone.
-* A waiting tracker's pass is dropped at P5. A released line wakes its
-  successor, which re-passes.
+* P1 allocates the tracker, registers the hazard insert and reads the row.
+  The insert is linked at the end of P3, after the releases of that cycle and
+  of the two before, so those releases are folded into the result. The result
+  is carried with the pass from P4 and is also written to the tracker's hazard
+  record. P5 decides only on the carried result and the row read at P1. P6
+  writes the whole row, allocates the reserved tracker for a victim and wakes
+  the back-invalidation of a line that became a tombstone.
+* A release of the predecessor from P4 on is not in the result. It makes the
+  successor active, sets its record and wakes it. The pass in flight is then
+  dropped at P5 as a waiting one, and the tracker is decided by its next
+  pass.
+* A pass that makes no insert carries the record as read at P1. A
+  back-invalidation that finishes at P6 releases the line or unlinks itself
+  according to its record. The model sets the record in the cycle of the
+  release, which stands for the look-back of the back-invalidation record in
+  the design.
 * A back-invalidation enters through its own P1 pass, is inserted right behind
   the victim line's active transaction, checks its way in every pass, hands
   the way over and frees itself when it finds a tombstone or another line in
@@ -102,9 +111,11 @@ one filter set of two ways and three lines.
 
 The model checks one active transaction per line, inclusion in the form
 above, a line in at most one way, every evicting way with its
-back-invalidation, at most one pass of a tracker and of the set in the
-pipeline, no second decision pass for one transaction, and the liveness
-property that every tracker drains.
+back-invalidation, a hazard record that matches the lists for every linked
+tracker, at most one pass of a tracker and of the set in the pipeline, no
+second decision pass for one transaction, and the liveness property that
+every tracker drains. Reading the result of a pass before P4 is an error,
+because the model leaves it undefined until the link.
 
 Results
 -------
@@ -114,6 +125,11 @@ host. The state counts are exact, the times depend on the load. Only the
 MESI direct-transfer run and the pipeline run met the five-minute budget for
 one model run. The other message runs are a known issue until the message
 model is cut down further.
+
+The pipeline run is the one with the hazard result carried from P4, measured
+by ``make model MODELS=pipe`` with ``MODEL_THREADS=1``. Before that change the
+same model explored 764,131 states. The message runs were not repeated,
+because their model did not change.
 
 .. list-table::
    :header-rows: 1
@@ -145,9 +161,9 @@ model is cut down further.
      - 895
    * - pipe
      - pass
-     - 764,131
-     - 1,933,522
-     - 23
+     - 1,206,619
+     - 3,160,972
+     - 272
 
 What the models leave out
 -------------------------
@@ -207,6 +223,16 @@ snoop data that nobody keeps broke the dirty-data property after 8 steps
 the pipeline model was not conclusive: with the tombstone wake removed, the
 pipeline model still passes with the same state count, so the wake path is
 not exercised at the modelled size (see the next list).
+
+Finding HR1 was checked the same way on a copy of the pipeline model. With P5
+deciding on the live active flag instead of the carried result, the model
+fails with a second decision pass after 26 rules: a DMA write releases the
+line while an agent read that linked behind it is in P4, the read is decided
+at P5 and decided again by the pass that its wake starts. The cover points of
+the pipeline run show that releases fall into every part of the insert: 82,638
+hits for a release folded into an insert in P1 to P3, 20,979 for a release of
+a request's predecessor while the request's pass is in P4 to P6, and 312 for
+the same with a back-invalidation.
 
 Cover points show paths that the runs do not reach:
 

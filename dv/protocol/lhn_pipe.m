@@ -38,7 +38,8 @@ type
     kind: Kind;
     line: LineId;
     agent: Agent;               -- K_READ and K_EVICT
-    inserted: boolean;          -- hazard insert done
+    inserted: boolean;          -- linked in the hazard lists
+    active: boolean;            -- hazard record: result at P4, then releases
     want_pass: boolean;         -- woken, waiting for P1
     in_pipe: boolean;
     decided: boolean;           -- active pass done
@@ -54,7 +55,8 @@ type
   Pass: record
     valid: boolean;
     trk: TrkId;
-    active: boolean;            -- hazard result, known at P2
+    insert: boolean;            -- pass makes the hazard insert
+    active: boolean;            -- hazard result, carried from P4
     snap: Row;                  -- row read at P1
     -- P5 results
     write: boolean;
@@ -250,6 +252,20 @@ var l: LineId;
 begin
   l := trk[t].line;
   if !is_active(t) then error "release by a tracker that is not active"; end;
+  cover "release folded into an insert in P1 to P3"
+    exists s: Stage do
+      s <= 3 & pipe[s].valid & pipe[s].insert & trk[pipe[s].trk].line = l
+    end;
+  cover "predecessor of a request released after its link, pass in P4 to P6"
+    exists s: Stage do
+      s >= 4 & pipe[s].valid & pipe[s].insert & trk[pipe[s].trk].line = l &
+      trk[pipe[s].trk].kind = K_READ & !pipe[s].active
+    end;
+  cover "predecessor of a back-invalidation released after its link, pass in P4 to P6"
+    exists s: Stage do
+      s >= 4 & pipe[s].valid & pipe[s].insert & trk[pipe[s].trk].line = l &
+      trk[pipe[s].trk].kind = K_BACK_INV & !pipe[s].active
+    end;
   if wl[l].len = 0 then
     wl[l].active := false;
     undefine wl[l].act;
@@ -261,8 +277,21 @@ begin
     end;
     wl[l].len := wl[l].len - 1;
     undefine wl[l].q[wl[l].len];
+    trk[n].active := true;
     trk[n].want_pass := true;
   end;
+end;
+
+-- The insert registered at P1 is compared at P2 and linked at P3, after the
+-- releases of that cycle. The result travels with the pass from P4 and is
+-- also the tracker's record.
+procedure link(var p: Pass);
+var t: TrkId;
+begin
+  t := p.trk;
+  hazard_insert(t, trk[t].kind = K_BACK_INV);
+  p.active := is_active(t);
+  trk[t].active := p.active;
 end;
 
 -- P5 DECISION
@@ -420,6 +449,7 @@ begin
     trk[b].kind := K_BACK_INV;
     trk[b].line := filter[p.victim_way].tag;
     trk[b].inserted := false;
+    trk[b].active := false;
     trk[b].want_pass := true;
     trk[b].in_pipe := false;
     trk[b].decided := false;
@@ -442,9 +472,9 @@ begin
     r := trk[t].read_trk;
     trk[r].installed := true;
     if p.finish then
-      if is_active(t) then
+      if trk[t].active then
         hazard_release(t);
-      elsif trk[t].inserted then
+      else
         hazard_unlink(t);
       end;
       clear_tracker(t);
@@ -631,6 +661,7 @@ begin
       pipe[STAGES + 1 - s] := pipe[STAGES - s];
     end;
   end;
+  if pipe[4].valid & pipe[4].insert then link(pipe[4]); end;
   if pipe[5].valid then decide(pipe[5]); end;
   clear_pass(1);
 end;
@@ -641,10 +672,12 @@ begin
   pipe[1].trk := t;
   trk[t].in_pipe := true;
   trk[t].want_pass := false;
-  if !trk[t].inserted then
-    hazard_insert(t, trk[t].kind = K_BACK_INV);
+  pipe[1].insert := !trk[t].inserted;
+  if pipe[1].insert then
+    undefine pipe[1].active;
+  else
+    pipe[1].active := trk[t].active;
   end;
-  pipe[1].active := is_active(t);
   pipe[1].snap := filter;
 end;
 
@@ -678,6 +711,7 @@ ruleset a: Agent do
     trk[t].line := ingress[a].line;
     trk[t].agent := a;
     trk[t].inserted := false;
+    trk[t].active := false;
     trk[t].in_pipe := false;
     trk[t].decided := false;
     trk[t].installed := false;
@@ -701,6 +735,7 @@ begin
   trk[t].line := dma_line[dma_issued];
   trk[t].chain_pos := dma_issued;
   trk[t].inserted := false;
+  trk[t].active := false;
   trk[t].in_pipe := false;
   trk[t].decided := false;
   for b: Agent do trk[t].snoops[b] := false; end;
@@ -734,6 +769,11 @@ invariant "a line occupies at most one way"
     forall j: WayId do
       (i != j & filter[i].valid & filter[j].valid) -> filter[i].tag != filter[j].tag
     end
+  end;
+
+invariant "the hazard record of a linked tracker matches its list"
+  forall t: TrkId do
+    (trk[t].busy & trk[t].inserted) -> trk[t].active = is_active(t)
   end;
 
 invariant "at most one pass of a tracker in flight"

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
-# Builds and runs the rumur protocol models. Usage: run_models.sh BUILD_DIR
+# Builds and runs the rumur protocol models. Usage: run_models.sh BUILD_DIR [MODEL ...]
 set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${1:-build/model}"
 limit="${MODEL_TIME_LIMIT:-1800}"
+threads="${MODEL_THREADS:-0}"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
+shift $(($# > 0 ? 1 : 0))
+only=" $* "
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -31,6 +34,7 @@ for run in "${runs[@]}"; do
   name="$1"
   src="$here/$2"
   shift 2
+  if [ "$only" != "  " ] && [[ $only != *" $name "* ]]; then continue; fi
   model="$build/$name.m"
   cp "$src" "$model"
   for setting in "$@"; do
@@ -43,7 +47,7 @@ for run in "${runs[@]}"; do
     fi
   done
 
-  if ! rumur --output "$build/$name.c" "$model" >"$build/$name.rumur.log" 2>&1 ||
+  if ! rumur --threads "$threads" --output "$build/$name.c" "$model" >"$build/$name.rumur.log" 2>&1 ||
      ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread >"$build/$name.cc.log" 2>&1; then
     printf '%-16s %-8s\n' "$name" "BUILD"
     status=1
