@@ -20,6 +20,10 @@ when a run exceeds ``MODEL_TIME_LIMIT`` seconds (1,800 by default).
 An unhit cover point is listed but does not fail the run, because some paths
 are unreachable by design (see the findings below).
 
+``MODELS`` picks runs by name (for example ``make model MODELS=pipe``), and
+``MODEL_THREADS`` sets the number of verifier threads, which by default is one
+per hardware thread.
+
 The message-level model is run once per mode. The mode bits are constants
 (``MODE_MOESI``, ``MODE_DCT``) that the script overrides.
 
