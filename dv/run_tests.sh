@@ -17,12 +17,17 @@ mkdir -p "$BUILD/logs"
 # that size. The tests are class methods (see lhn_tb.sv), so no process grows
 # too large for gcc and the C++ is optimized.
 opt=${LHN_TB_OPT:--O1}
+
+# Verilator would join its C++ files into one group per build job. They are
+# kept apart, which costs more compile time in a cold build but lets ccache
+# hand the mutant copies every file that their RTL change leaves alone.
+groups=${LHN_OUTPUT_GROUPS:-0}
 build_one() {
   local sets=$1
   local start=$SECONDS
   mkdir -p "$BUILD/sets$sets"
   verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-    --output-split 3000 --output-split-cfuncs 3000 \
+    --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
     --Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \

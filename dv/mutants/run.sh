@@ -58,7 +58,7 @@ run_test() {
       echo "no-test"
       return
     fi
-    (cd "$tree" && LHN_JOBS=1 LHN_TB_OPT=-O0 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
+    (cd "$tree" && LHN_JOBS=1 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
     if grep -q "^build with FILTER_SETS=.* failed" "$out"; then
       echo "build-error"
       return
@@ -92,7 +92,7 @@ copy_tree() {
 # ONE MUTANT
 run_mutant() {
   local id=$1 file=$2 old=$3 new=$4 test_name=$5
-  local copy=$build/$id outcome
+  local copy=$build/$id outcome start=$SECONDS
 
   copy_tree "$copy"
   if ! python3 - "$copy/$file" "$old" "$new" <<'PY'; then
@@ -115,6 +115,7 @@ PY
     pass) outcome=survived ;;
   esac
   printf '%s\t%s\t%s\n' "$id" "$outcome" "$test_name" >"$copy/outcome"
+  echo $((SECONDS - start)) >"$copy/seconds"
 }
 
 # SELECTED ROWS
@@ -162,13 +163,31 @@ if ((${#base_top[@]})); then
   throttle
 fi
 
-for id in "${ids[@]}"; do
-  if grep -q "^$id	" "$waivers" 2>/dev/null; then
-    printf '%s\twaived\t%s\n' "$id" "${row_test[$id]}" >"$build/$id.waived"
-    continue
+# Rows with unit tests go first. Rows with top-level tests wait for the
+# baseline's testbench builds, so that ccache holds every file a mutant copy
+# leaves unchanged and each copy recompiles only the files its change touches.
+base_built() {
+  local sizes built
+  [[ -s $build/base/top.result ]] && return 0
+  sizes=$(grep -c '^building testbench' "$build/base/top.log" 2>/dev/null)
+  built=$(find "$build/base/build/logs" -name 'build_*.rc' 2>/dev/null | wc -l)
+  ((${sizes:-0} > 0 && built == sizes))
+}
+
+for pass in unit top; do
+  if [[ $pass == top && -n ${top_list:-} ]]; then
+    until base_built; do sleep 5; done
   fi
-  run_mutant "$id" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}" "${row_test[$id]}" &
-  throttle
+  for id in "${ids[@]}"; do
+    if [[ ${row_test[$id]} == unit_* ]]; then row_pass=unit; else row_pass=top; fi
+    [[ $row_pass == "$pass" ]] || continue
+    if grep -q "^$id	" "$waivers" 2>/dev/null; then
+      printf '%s\twaived\t%s\n' "$id" "${row_test[$id]}" >"$build/$id.waived"
+      continue
+    fi
+    run_mutant "$id" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}" "${row_test[$id]}" &
+    throttle
+  done
 done
 wait
 
@@ -200,9 +219,10 @@ for id in "${ids[@]}"; do
 done
 
 while IFS=$'\t' read -r id outcome test_name; do
+  seconds=$(cat "$build/$id/seconds" 2>/dev/null || echo 0)
   case $outcome in
-    killed) echo "$id killed by $test_name" ;;
-    survived) echo "$id SURVIVED $test_name" ;;
+    killed) echo "$id killed by $test_name ($seconds s)" ;;
+    survived) echo "$id SURVIVED $test_name ($seconds s)" ;;
     waived) echo "$id waived" ;;
     *) echo "$id not decided ($outcome, not a kill), see $build/$id/run.log" ;;
   esac
