@@ -69,6 +69,10 @@ make mutants
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make mutants | planted faults against their tests |
 
+The top-level testbench is built once per filter size, and every test of that size runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
+
+The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+
 ## Measured results
 
 | target | requirement | measured | measured by |
@@ -79,24 +83,35 @@ make mutants
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes). fairness_retry: 31 counted by the agents, 32 by the port monitor (known issue) | make test (dr7_fairness_classes, fairness_retry) |
 | Clock | 333 MHz on ASAP7 | not measured, make synth has not finished (see the known issues) | make synth |
-| CI time | ten minutes on 8 cores | 14.2 minutes for lint, test, elab and make mutants from a clean clone with a cold compiler cache, on an 8-core machine with nothing else building (an earlier run of the same code took 18.5) | .ci/run |
-| Planted faults | every fault killed, at most two waived | 31 of 33 killed, M23 and M25 waived | make mutants |
+| CI time | ten minutes on 8 cores | 14.2 minutes with the testbench at -O0, for lint, test, elab and make mutants from a clean clone with a cold compiler cache, on an 8-core machine with nothing else building (an earlier run of the same code took 18.5). Not yet measured with the testbench at -O1 (see the known issues) | .ci/run |
+| Planted faults | every fault killed, at most two waived | 31 of the first 33 rows killed, M23 and M25 waived. M36 to M39 not yet run (see the known issues) | make mutants |
 
-Both rumur models pass under make model (message model in four mode configurations, pipeline model), with the state counts in doc/protocol_check.rst.
+The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only, and CI on a quiet machine will give the real figures.
 
-The planted-fault table (dv/mutants/table.tsv) holds 33 deliberate test bugs, 17 of them in control logic, drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port and registers run against their unit tests, the atomic unit against unit_atomic, and the tracker and the data buffer's atomic path against two top-level tests each that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL, and later draws added rows for the atomic unit, the data buffer and ingress.
+| figure | testbench at -O0, test tasks inlined | testbench at -O1, tests as class methods | measured by |
+|---|---|---|---|
+| generated C++ at 4,096 sets | 435,771 lines, one function of 135,574 | 322,513 lines, largest file 14,531 | dv/run_tests.sh build folder |
+| build at 4,096 sets, Verilator files grouped | 128 s wall, 196 s user (load 5) | 126 s wall, 219 s user (load 8) | dv/run_tests.sh, one test in the list |
+| build at 4,096 sets, Verilator files ungrouped | not measured | 417 s wall, 379 s user (load 26 to 29) | dv/run_tests.sh, one test in the list |
+| miss_mesi, dr8_bandwidth, fairness, random_big_filter_8 | 15.5, 151.0, 67.0, 122.8 s | 3.9, 30.4, 11.5, 27.7 s | both binaries run side by side, one pair at a time |
+| all 99 top-level tests | not measured | 862 s summed, longest 60 s (atomic_counter_moesi) | dv/run_tests.sh, two at a time |
+
+Both rumur models pass under make model (message model in four mode configurations, pipeline model with the hazard result carried from P4), with the state counts in doc/protocol_check.rst.
+
+The planted-fault table (dv/mutants/table.tsv) holds 37 deliberate test bugs, 21 of them in control logic, drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port and registers run against their unit tests, the atomic unit against unit_atomic, and the tracker and the data buffer's atomic path against two top-level tests each that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL, and later draws added rows for the atomic unit, the data buffer and ingress. M36 to M39 sit on the tracker's retry path. They were drawn with draw.sh narrowed to one file and a line pattern (-f, -m): M36 on the free-count register that the tracker sends to ingress, run against retry_headroom and dr7_grant_in_flight, and M37 to M39 on the RSP-out turns between tracker responses and ingress Retry and CreditGrant, run against random_retry_mesi_9 and dr7_fairness_classes.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 ## Known issues
 
 - make synth has not finished, so there is no cell count, area or timing figure for the slice, and 333 MHz is not shown. ABC mapped the pipelined hazard unit (42,180 generic gates) after about 45 minutes at 4,096 sets and 25 minutes at 256 sets on a loaded machine, and the runs were stopped while the remaining units were being mapped. A run with the hazard unit black-boxed handed ABC 221,685 generic gates for the rest of the slice and was stopped after 71 minutes.
-- CI takes 14.2 minutes, above the ten-minute aim. Verilator inlines every top-level test task into one coroutine of about 135,000 lines, which gcc compiles in under two minutes at -O0 but in over ten at -O1, so the top-level testbench is built at -O0 and its long tests run unoptimized.
+- CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. That saving was not measured.
+- Mutants M36 to M39 are drawn and committed but have not been run. Their first run was stopped because a cold baseline build at one job could not finish on the loaded host. Each must be killed by its tests, or get a test, when make mutants next runs.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
 - The ingress buffers (about 5,500 flops) and the resend slots (an estimated 11,500 more, not yet counted by synthesis) are not in register-file macros, because every head is read in the same cycle.
 - The home model does not check that a victim was due or legal, that a read whose set was full sends CompData only after its entry is installed, or the operand WriteData of an atomic. Four of its cover points are not hit by the random tests (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled).
-- The pipeline protocol model (make model) still takes the hazard result at P2, as before the hazard unit was pipelined, and has not been rerun. make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists.
+- make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
 - lhn_databuf.sv is about 720 lines, above the 600-line guide for one module. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in.
