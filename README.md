@@ -84,7 +84,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes). fairness_retry: 31 counted by the agents, 32 by the port monitor (known issue) | make test (dr7_fairness_classes, fairness_retry) |
 | Clock | 333 MHz on ASAP7 | not measured, make synth has not finished (see the known issues) | make synth |
 | CI time | ten minutes on 8 cores | 14.2 minutes with the testbench at -O0, for lint, test, elab and make mutants from a clean clone with a cold compiler cache, on an 8-core machine with nothing else building (an earlier run of the same code took 18.5). Not yet measured with the testbench at -O1 (see the known issues) | .ci/run |
-| Planted faults | every fault killed, at most two waived | 31 of the first 33 rows killed, M23 and M25 waived. M36 to M39 not yet run (see the known issues) | make mutants |
+| Planted faults | every fault killed, at most two waived | 31 of the first 33 rows killed, M23 and M25 waived (make mutants). M36 to M39 killed in runs by hand, not yet under make mutants (see the known issues) | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only, and CI on a quiet machine will give the real figures.
 
@@ -106,7 +106,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 - make synth has not finished, so there is no cell count, area or timing figure for the slice, and 333 MHz is not shown. ABC mapped the pipelined hazard unit (42,180 generic gates) after about 45 minutes at 4,096 sets and 25 minutes at 256 sets on a loaded machine, and the runs were stopped while the remaining units were being mapped. A run with the hazard unit black-boxed handed ABC 221,685 generic gates for the rest of the slice and was stopped after 71 minutes.
 - CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. That saving was not measured.
-- Mutants M36 to M39 are drawn and committed but have not been run. Their first run was stopped because a cold baseline build at one job could not finish on the loaded host. Each must be killed by its tests, or get a test, when make mutants next runs.
+- Mutants M36 to M39 have not been run by make mutants, whose cold baseline build at one job could not finish on the loaded host. They were run by hand against the 4,096-set test of each row, on a testbench built from the mutated RTL that reused the objects of every generated file the change left identical. All four were killed: M36 by the a_free_count assertion in retry_headroom and dr7_grant_in_flight, M37 and M38 by the cycle watchdog in dr7_fairness_classes, and M39 by the a_trk_turn assertion in dr7_fairness_classes. random_retry_mesi_9, a 16-set test, was not run for M37 to M39.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
 - The ingress buffers (about 5,500 flops) and the resend slots (an estimated 11,500 more, not yet counted by synthesis) are not in register-file macros, because every head is read in the same cycle.
