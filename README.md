@@ -105,7 +105,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 ## Known issues
 
 - make synth has not finished, so there is no cell count, area or timing figure for the slice, and 333 MHz is not shown. ABC mapped the pipelined hazard unit (42,180 generic gates) after about 45 minutes at 4,096 sets and 25 minutes at 256 sets on a loaded machine, and the runs were stopped while the remaining units were being mapped. A run with the hazard unit black-boxed handed ABC 221,685 generic gates for the rest of the slice and was stopped after 71 minutes.
-- CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. That saving was not measured.
+- CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. Each of M36 to M39 changed one to four of about 200 generated files, but the time of a make mutants run with a warm cache was not measured.
 - Mutants M36 to M39 have not been run by make mutants, whose cold baseline build at one job could not finish on the loaded host. They were run by hand against the 4,096-set test of each row, on a testbench built from the mutated RTL that reused the objects of every generated file the change left identical. All four were killed: M36 by the a_free_count assertion in retry_headroom and dr7_grant_in_flight, M37 and M38 by the cycle watchdog in dr7_fairness_classes, and M39 by the a_trk_turn assertion in dr7_fairness_classes. random_retry_mesi_9, a 16-set test, was not run for M37 to M39.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
