@@ -531,7 +531,7 @@ module lhn_tb;
   endtask
 
   // TEST LIBRARY
-  // Processes that the tests watch the ports with
+  // Port probes of the tests
   `include "lhn_probes.sv"
 
   // The tests are methods of one class. Verilator inlines every module task into
