@@ -1,0 +1,130 @@
+// DMA bursts between the I/O port, the coherence pipeline and the data buffer.
+interface lhn_dma_if;
+  import lhn_pkg::*;
+
+  // CANDIDATE TO P1
+  logic cand_valid;  // offered only when the P1 interlock allows it
+  logic cand_write;
+  logic [LINE_W-1:0] cand_line;
+  logic [SET_W_MAX-1:0] cand_set;
+  logic [BANK_W-1:0] cand_bank;
+  logic cand_take;
+  logic [TRK_W-1:0] cand_trk;  // tracker allocated by the take
+
+  // P1 CONSTRAINTS FOR THIS CYCLE
+  logic [BANKS-1:0] blk_bank;
+  logic [4:0] blk_set_valid;
+  logic [4:0][SET_W_MAX-1:0] blk_set;
+
+  // WRITE BURSTS
+  logic wdone_valid;  // every W beat of the tracker is in its line
+  logic [TRK_W-1:0] wdone_trk;
+  logic wdone_full;  // the strobes covered all 64 bytes
+  logic wr_ready_valid;  // visible except for same-ID order
+  logic [TRK_W-1:0] wr_ready_trk;
+  logic wr_ready_err;  // memory B error
+  logic wr_release_valid;  // release the line and free the tracker
+  logic [TRK_W-1:0] wr_release_trk;
+
+  // READ BURSTS
+  logic rd_ready_valid;  // the line is final in the buffer
+  logic [TRK_W-1:0] rd_ready_trk;
+  logic rd_done_valid;  // every R beat has been read out
+  logic [TRK_W-1:0] rd_done_trk;
+
+  // W BEATS INTO THE BUFFER
+  logic bw_valid;
+  logic bw_ready;
+  logic [TRK_W-1:0] bw_trk;
+  logic bw_idx;
+  logic [FLIT_DATA_W-1:0] bw_data;
+  logic [FLIT_BYTES-1:0] bw_strb;
+
+  // R BEATS OUT OF THE BUFFER, ANSWERED IN ORDER
+  logic br_req_valid;
+  logic br_req_ready;
+  logic [TRK_W-1:0] br_req_trk;
+  logic br_req_idx;
+  logic br_rsp_valid;  // always taken
+  logic [FLIT_DATA_W-1:0] br_rsp_data;
+  logic [WORDS_PER_FLIT-1:0] br_rsp_poison;
+
+  modport ioport(
+      output cand_valid,
+      output cand_write,
+      output cand_line,
+      output cand_set,
+      output cand_bank,
+      input cand_take,
+      input cand_trk,
+      input blk_bank,
+      input blk_set_valid,
+      input blk_set,
+      output wdone_valid,
+      output wdone_trk,
+      output wdone_full,
+      input wr_ready_valid,
+      input wr_ready_trk,
+      input wr_ready_err,
+      output wr_release_valid,
+      output wr_release_trk,
+      input rd_ready_valid,
+      input rd_ready_trk,
+      output rd_done_valid,
+      output rd_done_trk,
+      output bw_valid,
+      input bw_ready,
+      output bw_trk,
+      output bw_idx,
+      output bw_data,
+      output bw_strb,
+      output br_req_valid,
+      input br_req_ready,
+      output br_req_trk,
+      output br_req_idx,
+      input br_rsp_valid,
+      input br_rsp_data,
+      input br_rsp_poison
+  );
+
+  modport tracker(
+      input cand_valid,
+      input cand_write,
+      input cand_line,
+      input cand_set,
+      input cand_bank,
+      output cand_take,
+      output cand_trk,
+      output blk_bank,
+      output blk_set_valid,
+      output blk_set,
+      input wdone_valid,
+      input wdone_trk,
+      input wdone_full,
+      output wr_ready_valid,
+      output wr_ready_trk,
+      output wr_ready_err,
+      input wr_release_valid,
+      input wr_release_trk,
+      output rd_ready_valid,
+      output rd_ready_trk,
+      input rd_done_valid,
+      input rd_done_trk
+  );
+
+  modport databuf(
+      input bw_valid,
+      output bw_ready,
+      input bw_trk,
+      input bw_idx,
+      input bw_data,
+      input bw_strb,
+      input br_req_valid,
+      output br_req_ready,
+      input br_req_trk,
+      input br_req_idx,
+      output br_rsp_valid,
+      output br_rsp_data,
+      output br_rsp_poison
+  );
+endinterface
