@@ -17,9 +17,6 @@ interface lhn_dma_if;
   logic [4:0][SET_W_MAX-1:0] blk_set;
 
   // WRITE BURSTS
-  logic wdone_valid;  // every W beat of the tracker is in its line
-  logic [TRK_W-1:0] wdone_trk;
-  logic wdone_full;  // the strobes covered all 64 bytes
   logic wr_ready_valid;  // visible except for same-ID order
   logic [TRK_W-1:0] wr_ready_trk;
   logic wr_ready_err;  // memory B error
@@ -39,13 +36,15 @@ interface lhn_dma_if;
   logic bw_idx;
   logic [FLIT_DATA_W-1:0] bw_data;
   logic [FLIT_BYTES-1:0] bw_strb;
+  logic bw_last;  // last beat of the burst
 
   // R BEATS OUT OF THE BUFFER, ANSWERED IN ORDER
   logic br_req_valid;
   logic br_req_ready;
   logic [TRK_W-1:0] br_req_trk;
   logic br_req_idx;
-  logic br_rsp_valid;  // always taken
+  logic br_rsp_valid;
+  logic br_rsp_ready;
   logic [FLIT_DATA_W-1:0] br_rsp_data;
   logic [WORDS_PER_FLIT-1:0] br_rsp_poison;
 
@@ -60,9 +59,6 @@ interface lhn_dma_if;
       input blk_bank,
       input blk_set_valid,
       input blk_set,
-      output wdone_valid,
-      output wdone_trk,
-      output wdone_full,
       input wr_ready_valid,
       input wr_ready_trk,
       input wr_ready_err,
@@ -78,11 +74,13 @@ interface lhn_dma_if;
       output bw_idx,
       output bw_data,
       output bw_strb,
+      output bw_last,
       output br_req_valid,
       input br_req_ready,
       output br_req_trk,
       output br_req_idx,
       input br_rsp_valid,
+      output br_rsp_ready,
       input br_rsp_data,
       input br_rsp_poison
   );
@@ -98,9 +96,6 @@ interface lhn_dma_if;
       output blk_bank,
       output blk_set_valid,
       output blk_set,
-      input wdone_valid,
-      input wdone_trk,
-      input wdone_full,
       output wr_ready_valid,
       output wr_ready_trk,
       output wr_ready_err,
@@ -119,11 +114,13 @@ interface lhn_dma_if;
       input bw_idx,
       input bw_data,
       input bw_strb,
+      input bw_last,
       input br_req_valid,
       output br_req_ready,
       input br_req_trk,
       input br_req_idx,
       output br_rsp_valid,
+      input br_rsp_ready,
       output br_rsp_data,
       output br_rsp_poison
   );
