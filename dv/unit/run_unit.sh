@@ -23,8 +23,10 @@ tests=(
   "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"
   "unit_databuf|tb_databuf|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
   "unit_mempath|tb_mempath|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
+  "unit_databuf_dma|tb_databuf_dma|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf_dma.sv|+seed=1"
   "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"
-  "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/unit/atomic/tb_atomic.sv|+seed=1"
+  "unit_ioport|tb_ioport|$common $(echo rtl/ioport/lhn_ioport_pkg.sv rtl/ioport/lhn_ioport_order.sv rtl/ioport/lhn_ioport.sv) dv/unit/ioport/tb_ioport.sv|+seed=1"
+  "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/unit/atomic/tb_atomic.sv|+seed=1"
 )
 
 # ONE TEST
@@ -90,7 +92,7 @@ if (($# == 0)) || [[ " $* " == *" unit_model "* ]]; then
   dir=$build/unit_model
   mkdir -p "$dir"
   if ! cc -std=c99 -Wall -Wextra -Werror -O1 -I dv/model -o "$dir/model_test" dv/model/lhn_model_test.c \
-    dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_atomic_ref.c >"$dir/build.log" 2>&1; then
+    dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/model/lhn_atomic_ref.c >"$dir/build.log" 2>&1; then
     echo "TEST unit_model FAIL build (see $dir/build.log)"
     failed=$((failed + 1))
   elif timeout "$time_limit" "$dir/model_test" >"$dir/run.log" 2>&1 && grep -q '^[0-9]* cases, 0 failed$' "$dir/run.log"; then
