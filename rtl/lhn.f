@@ -9,6 +9,7 @@ rtl/common/lhn_dataout_if.sv
 rtl/common/lhn_buf_wr_if.sv
 rtl/common/lhn_buf_rd_if.sv
 rtl/common/lhn_csr_if.sv
+rtl/common/lhn_dma_if.sv
 rtl/common/lhn_fifo.sv
 rtl/common/lhn_rr_arb.sv
 rtl/common/lhn_secded_enc.sv
@@ -34,4 +35,7 @@ rtl/databuf/lhn_databuf_atomic.sv
 rtl/databuf/lhn_databuf.sv
 rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv
+rtl/ioport/lhn_ioport_pkg.sv
+rtl/ioport/lhn_ioport_order.sv
+rtl/ioport/lhn_ioport.sv
 rtl/top/lhn_top.sv

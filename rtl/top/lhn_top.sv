@@ -74,16 +74,18 @@ module lhn_top
     input  logic                      m_axi_rvalid,
     output logic                      m_axi_rready,
 
-    // AXI4 I/O-COHERENT SLAVE (inputs unused until the port is built)
-    /* verilator lint_off UNUSEDSIGNAL */
+    // AXI4 I/O-COHERENT SLAVE
     input  logic [ S_AXI_ID_W-1:0] s_axi_awid,
     input  logic [       PA_W-1:0] s_axi_awaddr,
     input  logic [            7:0] s_axi_awlen,
     input  logic [            2:0] s_axi_awsize,
     input  logic [            1:0] s_axi_awburst,
+    // Exclusives are served as normal accesses, and AxCACHE and AxPROT are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   s_axi_awlock,
     input  logic [            3:0] s_axi_awcache,
     input  logic [            2:0] s_axi_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_axi_awvalid,
     output logic                   s_axi_awready,
     input  logic [FLIT_DATA_W-1:0] s_axi_wdata,
@@ -100,9 +102,11 @@ module lhn_top
     input  logic [            7:0] s_axi_arlen,
     input  logic [            2:0] s_axi_arsize,
     input  logic [            1:0] s_axi_arburst,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   s_axi_arlock,
     input  logic [            3:0] s_axi_arcache,
     input  logic [            2:0] s_axi_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_axi_arvalid,
     output logic                   s_axi_arready,
     output logic [ S_AXI_ID_W-1:0] s_axi_rid,
@@ -111,7 +115,6 @@ module lhn_top
     output logic                   s_axi_rlast,
     output logic                   s_axi_rvalid,
     input  logic                   s_axi_rready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB
     input  logic [11:0] paddr,
@@ -138,6 +141,7 @@ module lhn_top
   lhn_buf_wr_if mem_rdata ();
   lhn_buf_rd_if mem_wdata ();
   lhn_csr_if csr ();
+  lhn_dma_if dma ();
 
   // REQUEST INGRESS
   lhn_ingress #(
@@ -294,17 +298,44 @@ module lhn_top
       .irq    (irq)
   );
 
-  // I/O-COHERENT SLAVE, NOT YET BUILT: never ready, never responds
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready  = 1'b0;
-  assign s_axi_bid     = '0;
-  assign s_axi_bresp   = 2'b00;
-  assign s_axi_bvalid  = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid     = '0;
-  assign s_axi_rdata   = '0;
-  assign s_axi_rresp   = 2'b00;
-  assign s_axi_rlast   = 1'b0;
-  assign s_axi_rvalid  = 1'b0;
+  // I/O-COHERENT SLAVE
+  lhn_ioport #(
+      .FILTER_SETS(FILTER_SETS),
+      .S_AXI_ID_W (S_AXI_ID_W)
+  ) u_ioport (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (csr.init_done),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .dma          (dma.ioport)
+  );
 
 endmodule
