@@ -10,6 +10,7 @@ rtl/databuf/lhn_databuf_chk.sv
 rtl/filter/lhn_filter_chk.sv
 rtl/hazard/lhn_hazard_chk.sv
 rtl/ingress/lhn_ingress_chk.sv
+rtl/ioport/lhn_ioport_chk.sv
 rtl/memport/lhn_memport_chk.sv
 rtl/regs/lhn_regs_chk.sv
 rtl/snoop/lhn_snoop_chk.sv
@@ -26,6 +27,7 @@ rtl/databuf/lhn_databuf_bind.sv
 rtl/filter/lhn_filter_bind.sv
 rtl/hazard/lhn_hazard_bind.sv
 rtl/ingress/lhn_ingress_bind.sv
+rtl/ioport/lhn_ioport_bind.sv
 rtl/memport/lhn_memport_bind.sv
 rtl/regs/lhn_regs_bind.sv
 rtl/snoop/lhn_snoop_bind.sv

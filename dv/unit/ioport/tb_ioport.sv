@@ -1,5 +1,4 @@
 // Unit testbench of the I/O port: AXI bursts against a burst model written from the AXI4 address rules.
-`timescale 1ns / 1ps
 module tb_ioport;
   import lhn_pkg::*;
 
