@@ -69,7 +69,7 @@ Units
      - lhn_regs
      - APB registers, modes, error log, walker
 
-The present top level has no I/O port, holds the AXI slave not ready, and has no walker. The sections on them below describe the design that the interface specification asks for.
+The present top level has no walker. The section on it below describes the design that the interface specification asks for.
 
 Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
 
@@ -101,6 +101,9 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
    * - lhn_buf_wr_if, lhn_buf_rd_if
      - memport, databuf
      - R beats into the buffer, W beats out of it.
+   * - lhn_dma_if
+     - ioport, tracker, databuf
+     - DMA candidates and their trackers, write release and read completion, W beats into and R beats out of the buffer.
    * - lhn_csr_if
      - regs, all
      - Modes, init_done, tracker occupancy, one error-event port a unit.
@@ -380,10 +383,118 @@ The unit has flat ports, because it is placed inside the data buffer.
 
 An operation issued in cycle t gives its result in cycle t+3, with exactly one ``out_valid`` per ``in_valid``. Inputs are sampled only in the issue cycle. The tracker answers misaligned and unsupported Atomics with CompErr, so they are never issued, and the checker asserts this. The checker (lhn_atomic_chk) also asserts the latency, the tracker tag, that bytes outside the target and the line poison are kept, that an unapplied operation leaves the flit unchanged, and that the old value is zero above its size.
 
-Later units
-===========
+I/O-coherent port
+=================
 
-The I/O port will keep same-ID order itself, outside the line lists. It holds a tail register per AXI ID with the last tracker of that ID, and a predecessor link per tracker taken from it at allocation, so no search is needed. A write releases its line only after its predecessor released, and its B leaves after the predecessor's B.
+The I/O port (lhn_ioport) is the AXI4 slave for DMA masters. It turns every accepted burst into one DMA candidate at P1, moves W beats into the tracker's buffer line, returns R beats from it, and keeps the same-ID order of releases, B responses and R bursts. Bursts on different lines overlap up to the quota. The port never holds a burst back for a burst of another ID.
+
+Bursts flow through the port as follows:
+
+* The AW and AR channels each feed a two-entry FIFO. The intake takes one burst a cycle from their heads, alternating when both wait. It decodes the burst, gives it a slot of its direction, links it to the last burst of its ID, and queues a legal burst as a P1 candidate with its line, set and bank. A write also enters the W queue.
+* The candidate FIFO offers its head to P1 only in a cycle in which the P1 interlock allows its set and bank, as ingress does. The take returns the tracker, which the port records for the slot, and for the tracker the slot.
+* W beats are taken only while some accepted AW still lacks its last beat. The W engine takes the bursts of the W queue in AW order and writes each beat into the tracker's line once P1 has taken the burst, with the strobes masked to the beat's lanes.
+* The tracker reports a read when the line is final in the buffer (rd_ready), and a write when everything but same-ID order is done (wr_ready, with the memory B error). Each report makes its burst ready in the order unit of its direction.
+* A write goes when it is the first of its ID. The port then sends wr_release and queues B. A read goes to the R engine, which reads its beats from the buffer in order and sends them on R. After the last R beat the port sends rd_done, and the tracker frees.
+
+The write's decision, snoops, tombstone and back-invalidation wake never wait for wr_release. Only the line release does, so a same-ID chain never keeps a back-invalidation waiting.
+
+Admission
+---------
+
+The port counts every burst from its address handshake to its B handshake or last R beat, including bursts not yet offered to P1 and SLVERR bursts. AWREADY and ARREADY are low while init_done is low and when the count is at the quota of 32. Below 31 both are open. At 31 they take turns, so both handshakes of one cycle can never pass the quota. The ready outputs come from flops only. The tracker counts its DMA trackers as well and asserts the same limit.
+
+Same-ID order
+-------------
+
+Each direction has an order unit (lhn_ioport_order) with 32 slots. It holds a tail register per AXI ID with the last slot of that ID, and per slot the ID, a ready flag, a pending-predecessor flag and a link to the successor. The tail is read and written when the intake takes the burst, so no search over slots or IDs is needed.
+
+A slot is pushed into the go queue once it is ready and has no pending predecessor. A ready event with no pending predecessor pushes at once. When a slot goes, its successor is woken in the next cycle and is pushed if it is ready. A new burst whose tail goes in the same cycle is not linked to it, because that tail will wake nobody. The go queue has four write ports (new burst, two ready events, wake) and one read port. Every slot enters it at most once, so 32 entries cannot overflow. A successor therefore goes at least two cycles after its predecessor.
+
+Unsupported bursts
+------------------
+
+A burst that crosses its line, is FIXED or reserved, is wider than 32 bytes a beat, or is a WRAP of a bad length, alignment or span takes a slot but no tracker. An SLVERR read is ready at intake and returns arlen+1 beats of SLVERR with zero data in its turn. An SLVERR write is ready when the W engine has dropped its last beat, and its B SLVERR keeps the order of its ID.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Structure
+     - Size
+     - Use
+   * - AW and AR FIFOs
+     - 2 x 69 bits each
+     - Address skid
+   * - Candidate FIFO
+     - 4 x 62 bits
+     - Legal bursts in intake order
+   * - Order units
+     - 2 x (32 slots, 256 tails, 32-entry go queue)
+     - Same-ID chains
+   * - Slot tables
+     - 32 reads, 32 writes, 128 tracker-to-slot entries
+     - Burst fields, tracker, error flags
+   * - W queue and W FIFO
+     - 8 bursts, 2 beats
+     - W beats in AW order
+   * - B queue
+     - 32 x 15 bits
+     - One entry a write burst, never full
+   * - Beat and answer FIFOs
+     - 4 beats each
+     - R beats between the buffer read and the R handshake
+
+The answer FIFO is as deep as the beat FIFO and holds answers of queued beats only, so a buffer read is issued only with room for its answer, and the buffer never sees the answer refused.
+
+Interface
+---------
+
+lhn_dma_if connects the port to the tracker and to the data buffer. Events carry the tracker number, which is also the buffer line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``cand_valid``, ``cand_write``, ``cand_line``, ``cand_set``, ``cand_bank``
+     - port
+     - A DMA candidate, offered only when the P1 interlock allows it this cycle.
+   * - ``cand_take``, ``cand_trk``
+     - tracker
+     - P1 took the candidate and allocated this general tracker.
+   * - ``blk_bank``, ``blk_set_valid``, ``blk_set``
+     - tracker
+     - The P1 interlock of this cycle, as on lhn_ingress_if.
+   * - ``wr_ready_valid``, ``wr_ready_trk``, ``wr_ready_err``
+     - tracker
+     - The write is done but for same-ID order. err is the memory B error.
+   * - ``wr_release_valid``, ``wr_release_trk``
+     - port
+     - Release the line and free the tracker. At most one a cycle, always taken.
+   * - ``rd_ready_valid``, ``rd_ready_trk``
+     - tracker
+     - The line is final in the buffer.
+   * - ``rd_done_valid``, ``rd_done_trk``
+     - port
+     - The last R beat has left. The tracker may free.
+   * - ``bw_*``
+     - port
+     - One W beat into flit bw_idx of the line, on the AXI lanes, with bw_last on the last beat.
+   * - ``br_req_*``, ``br_rsp_*``
+     - port, buffer
+     - Flit reads of the line, answered in request order.
+
+Checks
+------
+
+The bound checker (lhn_ioport_chk) asserts the AXI stability rules on R and B and on the buffer requests, that every ready is low after a reset edge and during the sweep, the quota of bursts and of trackers, W only after AW, room in the B queue and for every buffer answer, that a slot goes only when ready and first of its ID, that R bursts never interleave, and that the tracker events follow take, ready, and release or done. The FIFOs carry the common FIFO checker.
+
+The unit testbench (unit_ioport) drives random legal and unsupported bursts of every size, length, type and alignment on a few IDs, with random P1 interlock and takes, buffer latency and R and B backpressure. Its burst model is written from the AXI4 address and byte-lane equations. It checks every W beat into the buffer, every R beat and response, release and B order per ID, and the quotas.
 
 Sizes and budgets
 =================
