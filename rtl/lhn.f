@@ -22,6 +22,7 @@ rtl/hazard/lhn_hazard.sv
 rtl/filter/lhn_filter_lookup.sv
 rtl/filter/lhn_filter.sv
 rtl/tracker/lhn_tracker_decide.sv
+rtl/tracker/lhn_tracker_dma.sv
 rtl/tracker/lhn_tracker_jobs.sv
 rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv
@@ -32,6 +33,7 @@ rtl/atomic/lhn_atomic.sv
 rtl/databuf/lhn_databuf_enc.sv
 rtl/databuf/lhn_databuf_dec.sv
 rtl/databuf/lhn_databuf_atomic.sv
+rtl/databuf/lhn_databuf_dma.sv
 rtl/databuf/lhn_databuf.sv
 rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv

@@ -16,6 +16,12 @@ interface lhn_dataout_if;
   lhn_buf_evt_e                    evt_kind;
   logic                            evt_poison;  // some word of the line is poisoned
   logic                            evt_cancel;  // WriteData without valid data, nothing stored
+  logic                            evt_full;  // the DMA write covered all 64 bytes
+
+  // ALLOCATION: the byte mask of the tracker's line starts empty
+  logic                            al_valid;
+  logic           [     TRK_W-1:0] al_trk;
+  logic                            al_dma_write;
 
   // ATOMIC JOB: the tracker's next WriteData is an operand
   logic                            at_valid;
@@ -40,6 +46,10 @@ interface lhn_dataout_if;
       output evt_kind,
       output evt_poison,
       output evt_cancel,
+      output evt_full,
+      input al_valid,
+      input al_trk,
+      input al_dma_write,
       input at_valid,
       input at_trk,
       input at_op,
@@ -61,6 +71,10 @@ interface lhn_dataout_if;
       input evt_kind,
       input evt_poison,
       input evt_cancel,
+      input evt_full,
+      output al_valid,
+      output al_trk,
+      output al_dma_write,
       output at_valid,
       output at_trk,
       output at_op,

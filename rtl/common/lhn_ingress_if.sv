@@ -13,6 +13,11 @@ interface lhn_ingress_if;
   logic             [      4:0][SET_W_MAX-1:0] blk_set;
   logic             [TRK_W-1:0]                free_count;  // free general trackers, a cycle late
 
+  // DMA CANDIDATE AND THE RETRY QUEUE
+  logic                                        dma_wait;  // the I/O port offers a candidate
+  logic                                        dma_took;  // P1 took a DMA candidate this cycle
+  logic                                        dma_admit;  // a DMA candidate may take a tracker
+
   // RETRY AND CREDITGRANT TO RSP OUT
   logic                                        msg_valid;
   lhn_rsp_flit_t                               msg;
@@ -26,6 +31,9 @@ interface lhn_ingress_if;
       input blk_set_valid,
       input blk_set,
       input free_count,
+      input dma_wait,
+      input dma_took,
+      output dma_admit,
       output msg_valid,
       output msg,
       input msg_take
@@ -39,6 +47,9 @@ interface lhn_ingress_if;
       output blk_set_valid,
       output blk_set,
       output free_count,
+      output dma_wait,
+      output dma_took,
+      input dma_admit,
       input msg_valid,
       input msg,
       output msg_take

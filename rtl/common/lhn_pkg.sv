@@ -190,7 +190,8 @@ package lhn_pkg;
   typedef enum logic [1:0] {
     EVT_SNOOP_DATA = 2'd0,
     EVT_WRITE_DATA = 2'd1,
-    EVT_MEM_DATA   = 2'd2
+    EVT_MEM_DATA   = 2'd2,
+    EVT_DMA_DATA   = 2'd3   // last W beat of a DMA write stored
   } lhn_buf_evt_e;
 
   // ERROR EVENTS

@@ -11,6 +11,9 @@ module lhn_ingress_retry
     input  logic [TRK_W-1:0] free_count,
     input  logic             cand_take,
     input  logic             resend_take,
+    input  logic             dma_wait,
+    input  logic             dma_took,
+    output logic             dma_admit,
     output logic             admit_high,
     output logic             admit_low,
     output logic             short_high,
@@ -67,6 +70,7 @@ module lhn_ingress_retry
   logic [PAIR_CNT_W-1:0] granted_q[NUM_AGENTS][CLASSES];  // grants waiting for a resend
   logic [TRK_W-1:0] promised_q;
   logic took_q;
+  logic dma_turn_q;  // the DMA candidate goes before the next grant
   msg_t msg_q[MSG_DEPTH];
   logic [MPTR_W-1:0] msg_rd_q;
   logic [MPTR_W-1:0] msg_wr_q;
@@ -112,11 +116,22 @@ module lhn_ingress_retry
     retry_room = msg_used_q < (MPTR_W + 1)'(MSG_DEPTH);
     retry_fire = retry_valid && retry_room;
     grant_room = (MPTR_W + 1)'(msg_used_q + (MPTR_W + 1)'(retry_fire)) < (MPTR_W + 1)'(MSG_DEPTH);
-    grant_fire = (queue_used_q != '0) && pool_any && grant_room;
+    grant_fire = (queue_used_q != '0) && pool_any && grant_room && !(dma_wait && dma_turn_q);
     retry_on_head = retry_fire && (retry_pair == head);
     head_left = count_q[head.agent][head.prio] - PAIR_CNT_W'(1) + PAIR_CNT_W'(retry_on_head);
     push_head = grant_fire && (head_left != '0);
     push_new = retry_fire && (count_q[retry_agent][retry_prio] == '0);
+  end
+
+  // DMA TURN
+  // While both wait, a freed tracker goes alternately to the head pair and
+  // to the DMA candidate.
+  assign dma_admit = pool_any && ((queue_used_q == '0) || dma_turn_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dma_turn_q <= 1'b0;
+    else if (grant_fire && dma_wait) dma_turn_q <= 1'b1;
+    else if (dma_took && queue_used_q != '0) dma_turn_q <= 1'b0;
   end
 
   // PAIR QUEUE
@@ -176,7 +191,7 @@ module lhn_ingress_retry
       took_q     <= 1'b0;
     end else begin
       promised_q <= promised_q + TRK_W'(grant_fire) - TRK_W'(resend_take) - TRK_W'(resend_void);
-      took_q     <= cand_take;
+      took_q     <= cand_take || dma_took;
     end
   end
 

@@ -17,6 +17,7 @@ module lhn_tracker
     lhn_mem_if.tracker     mem,
     lhn_dataout_if.tracker dout,
     lhn_csr_if.tracker     csr,
+    lhn_dma_if.tracker     dma,
 
     // RSP IN (COMPACK) AND RSP OUT
     input  logic           rsp_in_valid,
@@ -75,15 +76,25 @@ module lhn_tracker
 
   logic                                               gen_free_any;
 
+  // DMA STATE
+  localparam int unsigned DMA_QUOTA = 32;
+  localparam int unsigned DMA_CNT_W = $clog2(DMA_QUOTA + 1);
+  logic [NUM_TRACKERS-1:0] w_done;
+  logic [NUM_TRACKERS-1:0] w_full;
+  logic [NUM_TRACKERS-1:0] dma_held;
+  logic [   DMA_CNT_W-1:0] dma_count;
+  logic                    dma_took_q;
+  logic                    dma_room;
+
   // JOB GRANTS
-  logic                                               mem_grant_valid;
-  logic            [        TRK_W-1:0]                mem_grant_trk;
-  logic                                               mem_grant_write;
-  logic                                               cd_grant_valid;
-  logic            [        TRK_W-1:0]                cd_grant_trk;
-  logic                                               rsp_grant_valid;
-  logic            [        TRK_W-1:0]                rsp_grant_trk;
-  logic            [   LINK_CRD_W-1:0]                rsp_credits;
+  logic                    mem_grant_valid;
+  logic [       TRK_W-1:0] mem_grant_trk;
+  logic                    mem_grant_write;
+  logic                    cd_grant_valid;
+  logic [       TRK_W-1:0] cd_grant_trk;
+  logic                    rsp_grant_valid;
+  logic [       TRK_W-1:0] rsp_grant_trk;
+  logic [  LINK_CRD_W-1:0] rsp_credits;
 
   // COHERENCE PIPELINE
   lhn_tracker_pipe #(
@@ -102,6 +113,13 @@ module lhn_tracker
       .blk_set_valid    (p1.blk_set_valid),
       .blk_set          (p1.blk_set),
       .admit            (gen_free_any),
+      .dma_valid        (dma.cand_valid),
+      .dma_write        (dma.cand_write),
+      .dma_line         (dma.cand_line),
+      .dma_set          (dma.cand_set),
+      .dma_room         (dma_room),
+      .dma_take         (dma.cand_take),
+      .dma_trk          (dma.cand_trk),
       .ins_valid        (hzd.ins_valid),
       .ins_trk          (hzd.ins_trk),
       .ins_line         (hzd.ins_line),
@@ -139,6 +157,8 @@ module lhn_tracker
       .rsvd_way         (rsvd_way),
       .rsvd_new_line    (rsvd_new_line),
       .rsvd_new_word    (rsvd_new_word),
+      .w_done           (w_done),
+      .w_full           (w_full),
       .pend_take_valid  (pend_take_valid),
       .pend_take_trk    (pend_take_trk),
       .new_valid        (new_valid),
@@ -162,6 +182,27 @@ module lhn_tracker
     if (!rst_n) p1.free_count <= '0;
     else p1.free_count <= TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]));
   end
+
+  // DMA QUOTA
+  // The count is a cycle old, so the tracker taken in the cycle before is
+  // added. Ingress grants the pool and the turn with the retry queue.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_count  <= '0;
+      dma_took_q <= 1'b0;
+    end else begin
+      dma_count  <= DMA_CNT_W'($countones(dma_held));
+      dma_took_q <= dma.cand_take;
+    end
+  end
+
+  assign dma_room           = (32'(dma_count) + 32'(dma_took_q) < DMA_QUOTA) && p1.dma_admit;
+  assign p1.dma_wait        = dma.cand_valid;
+  assign p1.dma_took        = dma.cand_take;
+
+  assign dma.blk_bank       = p1.blk_bank;
+  assign dma.blk_set_valid  = p1.blk_set_valid;
+  assign dma.blk_set        = p1.blk_set;
 
   // P6 FILTER WRITE
   assign flt.wr_valid       = act.valid && act.wr_valid;
@@ -196,6 +237,7 @@ module lhn_tracker
       .new_trk          (new_trk),
       .new_agent        (new_static.agent),
       .new_txn          (new_static.txn),
+      .new_dma          (new_static.dma),
       .binv_insert_valid(binv_insert_valid),
       .binv_insert_idx  (binv_insert_idx),
       .ins_event_valid  (ins_event_valid),
@@ -221,10 +263,12 @@ module lhn_tracker
       .evt_trk          (dout.evt_trk),
       .evt_kind         (dout.evt_kind),
       .evt_cancel       (dout.evt_cancel),
+      .evt_full         (dout.evt_full),
       .rsp_in_valid     (rsp_in_valid),
       .rsp_in_flit      (rsp_in_flit),
       .wr_done_valid    (mem.wr_done_valid),
       .wr_done_trk      (mem.wr_done_trk),
+      .wr_done_err      (mem.wr_done_err),
       .atomic_done_valid(dout.at_done_valid),
       .atomic_done_trk  (dout.at_done_trk),
       .mem_grant_valid  (mem_grant_valid),
@@ -234,6 +278,15 @@ module lhn_tracker
       .cd_grant_trk     (cd_grant_trk),
       .rsp_grant_valid  (rsp_grant_valid),
       .rsp_grant_trk    (rsp_grant_trk),
+      .wr_ready_valid   (dma.wr_ready_valid),
+      .wr_ready_trk     (dma.wr_ready_trk),
+      .wr_ready_err     (dma.wr_ready_err),
+      .wr_release_valid (dma.wr_release_valid),
+      .wr_release_trk   (dma.wr_release_trk),
+      .rd_ready_valid   (dma.rd_ready_valid),
+      .rd_ready_trk     (dma.rd_ready_trk),
+      .rd_done_valid    (dma.rd_done_valid),
+      .rd_done_trk      (dma.rd_done_trk),
       .alloc            (alloc),
       .pend             (pend),
       .pend_correct     (pend_correct),
@@ -249,6 +302,9 @@ module lhn_tracker
       .rsvd_way         (rsvd_way),
       .rsvd_new_line    (rsvd_new_line),
       .rsvd_new_word    (rsvd_new_word),
+      .w_done           (w_done),
+      .w_full           (w_full),
+      .dma_held         (dma_held),
       .mrd_go           (mrd_go),
       .mwr_go           (mwr_go),
       .cd_go            (cd_go),
@@ -303,12 +359,17 @@ module lhn_tracker
       .cd_grant_trk   (cd_grant_trk)
   );
 
+  // BUFFER LINE ALLOCATION
+  assign dout.al_valid     = new_valid;
+  assign dout.al_trk       = new_trk;
+  assign dout.al_dma_write = new_static.dma == DMA_WRITE;
+
   // ATOMIC JOB
-  assign dout.at_valid  = act.valid && act.decided && act.atomic;
-  assign dout.at_trk    = act.trk;
-  assign dout.at_op     = act.atomic_req.op;
-  assign dout.at_size   = act.atomic_req.size;
-  assign dout.at_offset = act.atomic_req.offset;
+  assign dout.at_valid     = act.valid && act.decided && act.atomic;
+  assign dout.at_trk       = act.trk;
+  assign dout.at_op        = act.atomic_req.op;
+  assign dout.at_size      = act.atomic_req.size;
+  assign dout.at_offset    = act.atomic_req.offset;
 
   // RSP OUT
   lhn_tracker_rsp #(
@@ -334,7 +395,7 @@ module lhn_tracker
 
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
-  assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
+  assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, dma.cand_bank,
                            flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode,
                            new_static.atomic};
 

@@ -29,6 +29,22 @@ module lhn_tracker_chk
     input logic [          4:0]                blk_set_valid,
     input logic [          4:0][SET_W_MAX-1:0] blk_set,
 
+    // DMA
+    input logic                    dma_cand_valid,
+    input logic                    dma_cand_take,
+    input logic [   SET_W_MAX-1:0] dma_cand_set,
+    input logic [NUM_TRACKERS-1:0] dma_held,
+    input logic                    wr_ready_valid,
+    input logic [       TRK_W-1:0] wr_ready_trk,
+    input logic                    wr_release_valid,
+    input logic [       TRK_W-1:0] wr_release_trk,
+    input logic                    rd_ready_valid,
+    input logic [       TRK_W-1:0] rd_ready_trk,
+    input logic                    rd_done_valid,
+    input logic [       TRK_W-1:0] rd_done_trk,
+    input logic                    dma_evt_valid,
+    input logic [       TRK_W-1:0] dma_evt_trk,
+
     // HAZARD
     input logic             ins_event_valid,
     input logic [TRK_W-1:0] ins_event_trk,
@@ -77,6 +93,62 @@ module lhn_tracker_chk
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
   localparam logic [LINK_CRD_W-1:0] CRD_MAX = '1;
+  localparam int unsigned DMA_QUOTA = 32;
+
+  // DMA QUOTA AND P1
+  a_dma_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(dma_held) <= DMA_QUOTA);
+
+  a_dma_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dma_cand_take && cand_take));
+
+  a_dma_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cand_take |-> dma_cand_valid);
+
+  a_dma_take_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cand_take |-> !blk_bank[set_bank(
+      dma_cand_set
+  )] && !(blk_set_valid[0] && blk_set[0] == dma_cand_set) &&
+      !(blk_set_valid[1] && blk_set[1] == dma_cand_set) &&
+      !(blk_set_valid[2] && blk_set[2] == dma_cand_set) &&
+      !(blk_set_valid[3] && blk_set[3] == dma_cand_set) &&
+      !(blk_set_valid[4] && blk_set[4] == dma_cand_set));
+
+  // DMA REPORTS
+  // A write is reported ready once, and released only after that. A read is
+  // freed by the port only after its line was reported.
+  logic [NUM_TRACKERS-1:0] ready_seen;
+  logic [NUM_TRACKERS-1:0] line_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_seen <= '0;
+      line_seen  <= '0;
+    end else begin
+      if (wr_ready_valid) ready_seen[wr_ready_trk] <= 1'b1;
+      if (wr_release_valid) ready_seen[wr_release_trk] <= 1'b0;
+      if (rd_ready_valid) line_seen[rd_ready_trk] <= 1'b1;
+      if (rd_done_valid) line_seen[rd_done_trk] <= 1'b0;
+    end
+  end
+
+  a_wr_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_ready_valid |-> dma_held[wr_ready_trk] && !ready_seen[wr_ready_trk]);
+
+  a_wr_release_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_release_valid |-> ready_seen[wr_release_trk]);
+
+  a_rd_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ready_valid |-> dma_held[rd_ready_trk]);
+
+  a_rd_done_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_done_valid |-> line_seen[rd_done_trk] && dma_held[rd_done_trk]);
+
+  a_dma_evt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_evt_valid |-> dma_held[dma_evt_trk]);
 
   default clocking cb @(posedge clk);
   endclocking

@@ -375,6 +375,6 @@ module lhn_tracker_decide
 
   // UNUSED MODE FIELDS
   logic unused_fields;
-  assign unused_fields = ^{mode.victim_policy, mode.agent_enable, pass.inserted};
+  assign unused_fields = ^{mode.victim_policy, mode.agent_enable, pass.inserted, pass.dma};
 
 endmodule

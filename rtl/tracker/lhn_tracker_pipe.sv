@@ -21,6 +21,15 @@ module lhn_tracker_pipe
     output logic             [      4:0][SET_W_MAX-1:0] blk_set,
     output logic                                        admit,
 
+    // DMA CANDIDATE
+    input  logic                 dma_valid,
+    input  logic                 dma_write,
+    input  logic [   LINE_W-1:0] dma_line,
+    input  logic [SET_W_MAX-1:0] dma_set,
+    input  logic                 dma_room,   // quota and pool allow one more DMA tracker
+    output logic                 dma_take,
+    output logic [    TRK_W-1:0] dma_trk,
+
     // HAZARD INSERT
     output logic              ins_valid,
     output logic [ TRK_W-1:0] ins_trk,
@@ -63,6 +72,8 @@ module lhn_tracker_pipe
     input logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
     input logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
     input lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+    input logic       [ NUM_TRACKERS-1:0]                w_done,
+    input logic       [ NUM_TRACKERS-1:0]                w_full,
 
     // EVENTS TO THE TABLE
     output logic                                pend_take_valid,
@@ -208,20 +219,54 @@ module lhn_tracker_pipe
     endcase
   end
 
-  assign take_ing = init_done && !take_trk && cand_valid && admit;
-  assign cand_take = take_ing;
+  // P1 DMA CANDIDATE
+  // Ingress and the I/O port take turns when both can enter.
+  logic ing_ok;
+  logic dma_ok;
+  logic dma_blocked;
+  logic take_dma;
+  logic dma_turn;
 
-  assign new_valid = take_ing;
-  assign new_trk = free_trk;
-  assign new_static.line = addr_to_line(cand.flit.addr);
-  assign new_static.agent = cand.flit.src;
-  assign new_static.txn = cand.flit.txn;
-  assign new_static.opcode = cand.flit.opcode;
-  assign new_static.atomic = '{
+  always_comb begin
+    dma_blocked = blk_bank[set_bank(dma_set)];
+    for (int s = 0; s < 5; s++) begin
+      if (blk_set_valid[s] && blk_set[s] == dma_set) dma_blocked = 1'b1;
+    end
+  end
+
+  assign ing_ok    = init_done && !take_trk && cand_valid && admit;
+  assign dma_ok    = init_done && !take_trk && dma_valid && !dma_blocked && admit && dma_room;
+  assign take_dma  = dma_ok && (!ing_ok || dma_turn);
+  assign take_ing  = ing_ok && !take_dma;
+  assign cand_take = take_ing;
+  assign dma_take  = take_dma;
+  assign dma_trk   = free_trk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dma_turn <= 1'b0;
+    else if (ing_ok && dma_ok) dma_turn <= !take_dma;
+  end
+
+  always_comb begin
+    new_static = '0;
+    if (take_dma) begin
+      new_static.line = dma_line;
+      new_static.dma  = dma_write ? DMA_WRITE : DMA_READ;
+    end else begin
+      new_static.line = addr_to_line(cand.flit.addr);
+      new_static.agent = cand.flit.src;
+      new_static.txn = cand.flit.txn;
+      new_static.opcode = cand.flit.opcode;
+      new_static.atomic = '{
           op: cand.flit.atomic_op,
           size: cand.flit.atomic_size,
           offset: cand.flit.addr[LINE_OFS_W-1:0]
       };
+    end
+  end
+
+  assign new_valid = take_ing || take_dma;
+  assign new_trk   = free_trk;
 
   // P1 PASS
   always_comb begin
@@ -240,6 +285,7 @@ module lhn_tracker_pipe
       p1.txn         = static_rd.txn;
       p1.opcode      = static_rd.opcode;
       p1.atomic      = static_rd.atomic;
+      p1.dma         = static_rd.dma;
       p1.corr_drop   = corr_drop[cq_trk];
       p1.corr_shared = corr_shared[cq_trk];
       p1.snp_agent   = snp_agent[cq_trk];
@@ -256,6 +302,15 @@ module lhn_tracker_pipe
       p1.txn      = new_static.txn;
       p1.opcode   = new_static.opcode;
       p1.atomic   = new_static.atomic;
+    end else if (take_dma) begin
+      p1.valid    = 1'b1;
+      p1.trk      = free_trk;
+      p1.kind     = PASS_DECIDE;
+      p1.lookup   = 1'b1;
+      p1.inserted = 1'b1;
+      p1.line     = dma_line;
+      p1.set      = dma_set;
+      p1.dma      = new_static.dma;
     end
   end
 
@@ -290,6 +345,9 @@ module lhn_tracker_pipe
   logic [RSVD_W-1:0] p5_rsvd;
   logic [RSVD_TRACKERS-1:0] rsvd_avail;
   lhn_action_t act_next;
+  lhn_action_t act_request;
+  lhn_action_t act_dma;
+  logic p5_dma;
 
   assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
   assign binv_view.installed = rsvd_installed[p5_rsvd];
@@ -319,8 +377,25 @@ module lhn_tracker_pipe
       .mode           (mode),
       .rsvd_avail     (rsvd_avail),
       .binv           (binv_view),
-      .act            (act_next)
+      .act            (act_request)
   );
+
+  lhn_tracker_dma #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_dma (
+      .pass        (p5),
+      .lk_valid    (lk_valid),
+      .lk_hit      (lk_hit),
+      .lk_hit_way  (lk_hit_way),
+      .lk_hit_word (lk_hit_word),
+      .lk_corrected(lk_corrected),
+      .w_done      (w_done[p5.trk]),
+      .w_full      (w_full[p5.trk]),
+      .act         (act_dma)
+  );
+
+  assign p5_dma   = (p5.kind == PASS_DECIDE) && (p5.dma != DMA_NONE);
+  assign act_next = p5_dma ? act_dma : act_request;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

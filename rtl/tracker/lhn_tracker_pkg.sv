@@ -11,6 +11,13 @@ package lhn_tracker_pkg;
     PASS_BINV    = 2'd2   // back-invalidation
   } lhn_pass_kind_e;
 
+  // DMA REQUEST KINDS
+  typedef enum logic [1:0] {
+    DMA_NONE  = 2'd0,
+    DMA_READ  = 2'd1,
+    DMA_WRITE = 2'd2
+  } lhn_dma_kind_e;
+
   // ATOMIC TARGET
   typedef struct packed {
     lhn_atomic_op_e        op;
@@ -25,6 +32,7 @@ package lhn_tracker_pkg;
     logic [TXN_W-1:0]   txn;
     lhn_req_op_e        opcode;
     lhn_atomic_req_t    atomic;
+    lhn_dma_kind_e      dma;
   } lhn_trk_static_t;
 
   // ONE PASS IN P1 TO P5
@@ -41,6 +49,7 @@ package lhn_tracker_pkg;
     logic [TXN_W-1:0]     txn;
     lhn_req_op_e          opcode;
     lhn_atomic_req_t      atomic;
+    lhn_dma_kind_e        dma;
     logic                 corr_drop;    // snooped agent answered I
     logic                 corr_shared;  // snooped owner answered S
     logic [AGENT_W-1:0]   snp_agent;
@@ -104,6 +113,9 @@ package lhn_tracker_pkg;
     logic               tomb_wake;      // left a tombstone on the pass line
     logic               atomic;         // GoWrite after the data, operand to the ALU
     lhn_atomic_req_t    atomic_req;
+    logic               mwr_todo;       // memory write of the line after the answers
+    logic               dma_data;       // DMA read waits for its line in the buffer
+    logic               dma_park;       // DMA write waits for its last W beat
 
     // BACK-INVALIDATION
     logic              binv_alloc;

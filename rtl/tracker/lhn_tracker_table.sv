@@ -9,20 +9,21 @@ module lhn_tracker_table
     input logic rst_n,
 
     // PIPELINE EVENTS
-    input logic                            pend_take_valid,
-    input logic        [        TRK_W-1:0] pend_take_trk,
-    input logic                            new_valid,
-    input logic        [        TRK_W-1:0] new_trk,
-    input logic        [      AGENT_W-1:0] new_agent,
-    input logic        [        TXN_W-1:0] new_txn,
-    input logic                            binv_insert_valid,
-    input logic        [       RSVD_W-1:0] binv_insert_idx,
-    input logic                            ins_event_valid,
-    input logic        [        TRK_W-1:0] ins_event_trk,
-    input logic                            ins_event_active,
-    input logic        [        TRK_W-1:0] ins_event_pred,
-    input lhn_action_t                     act,
-    input logic        [RSVD_TRACKERS-1:0] rsvd_busy,
+    input logic                              pend_take_valid,
+    input logic          [        TRK_W-1:0] pend_take_trk,
+    input logic                              new_valid,
+    input logic          [        TRK_W-1:0] new_trk,
+    input logic          [      AGENT_W-1:0] new_agent,
+    input logic          [        TXN_W-1:0] new_txn,
+    input lhn_dma_kind_e                     new_dma,
+    input logic                              binv_insert_valid,
+    input logic          [       RSVD_W-1:0] binv_insert_idx,
+    input logic                              ins_event_valid,
+    input logic          [        TRK_W-1:0] ins_event_trk,
+    input logic                              ins_event_active,
+    input logic          [        TRK_W-1:0] ins_event_pred,
+    input lhn_action_t                       act,
+    input logic          [RSVD_TRACKERS-1:0] rsvd_busy,
 
     // HAZARD
     input  logic             wake_valid,
@@ -46,10 +47,12 @@ module lhn_tracker_table
     input logic           [TRK_W-1:0] evt_trk,
     input lhn_buf_evt_e               evt_kind,
     input logic                       evt_cancel,
+    input logic                       evt_full,
     input logic                       rsp_in_valid,
     input lhn_rspi_flit_t             rsp_in_flit,
     input logic                       wr_done_valid,
     input logic           [TRK_W-1:0] wr_done_trk,
+    input logic                       wr_done_err,
     input logic                       atomic_done_valid,
     input logic           [TRK_W-1:0] atomic_done_trk,
 
@@ -61,6 +64,17 @@ module lhn_tracker_table
     input logic [TRK_W-1:0] cd_grant_trk,
     input logic             rsp_grant_valid,
     input logic [TRK_W-1:0] rsp_grant_trk,
+
+    // I/O PORT
+    output logic             wr_ready_valid,
+    output logic [TRK_W-1:0] wr_ready_trk,
+    output logic             wr_ready_err,
+    input  logic             wr_release_valid,
+    input  logic [TRK_W-1:0] wr_release_trk,
+    output logic             rd_ready_valid,
+    output logic [TRK_W-1:0] rd_ready_trk,
+    input  logic             rd_done_valid,
+    input  logic [TRK_W-1:0] rd_done_trk,
 
     // STATE FOR THE PIPELINE
     output logic       [ NUM_TRACKERS-1:0]                alloc,
@@ -78,6 +92,9 @@ module lhn_tracker_table
     output logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
     output logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
     output lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+    output logic       [ NUM_TRACKERS-1:0]                w_done,
+    output logic       [ NUM_TRACKERS-1:0]                w_full,
+    output logic       [ NUM_TRACKERS-1:0]                dma_held,
 
     // STATE FOR THE JOBS
     output logic        [NUM_TRACKERS-1:0]              mrd_go,
@@ -131,6 +148,17 @@ module lhn_tracker_table
   vec_t                                sdata_got;
   vec_t                                rel_sent;
   vec_t                                atomic;
+
+  // DMA FLAGS
+  vec_t                                dma_read;
+  vec_t                                dma_write;
+  vec_t                                dma_data;
+  vec_t                                ready_sent;
+  vec_t                                order_ok;
+  vec_t                                w_done_q;
+  vec_t                                w_full_q;
+  vec_t                                w_park;
+  vec_t                                mwr_err;
 
   // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0]            pend_binv;
@@ -211,6 +239,25 @@ module lhn_tracker_table
   assign rsp_grant_v = onehot(rsp_grant_valid, rsp_grant_trk);
   assign wake_v = onehot(wake_valid, wake_trk);
 
+  // DMA EVENTS
+  vec_t dma_evt_v;
+  vec_t park_v;
+  vec_t release_v;
+  vec_t rd_done_v;
+  vec_t wr_err_v;
+
+  assign dma_evt_v = (evt_kind == EVT_DMA_DATA) ? evt_v : '0;
+  assign park_v    = act.dma_park ? act_v : '0;
+  assign release_v = onehot(wr_release_valid, wr_release_trk);
+  assign rd_done_v = onehot(rd_done_valid, rd_done_trk);
+  assign wr_err_v  = wr_done_err ? wr_done_v : '0;
+
+  // The last W beat of the cycle counts in P5, so a pass parked in P6 by a
+  // decision that just missed it is re-issued below.
+  assign w_done    = w_done_q | dma_evt_v;
+  assign w_full    = w_full_q | (evt_full ? dma_evt_v : '0);
+  assign dma_held  = alloc & (dma_read | dma_write);
+
   // WriteData counts only when expected and not cancelled.
   vec_t data_set_v;
   assign data_set_v = wd_seen ? ((wd_ok_event && !evt_cancel) ? evt_v : '0) : evt_v;
@@ -238,8 +285,9 @@ module lhn_tracker_table
   assign mrd_go = mrd_todo;
   assign mwr_go = mwr_todo & data_ok & ~w_snp & ~wd_wait & ~sdata_wait;
   assign busy       = w_snp | cd_todo | mrd_todo | mwr_todo | w_mwr | wd_wait | rsp_todo |
-      corr_todo | pend_correct | (need_ack & ~ack_ok) | sdata_wait;
-  assign finished = alloc & decided & ~busy & ~rel_sent;
+      corr_todo | pend_correct | (need_ack & ~ack_ok) | sdata_wait | (dma_data & ~data_ok);
+  // A DMA write that reported ready waits for the port's same-ID order.
+  assign finished = alloc & decided & ~busy & ~rel_sent & ~(ready_sent & ~order_ok);
   assign free_now = finished & ~hold_line;
 
   // Back-invalidations finish on their own rules: released when active,
@@ -300,21 +348,33 @@ module lhn_tracker_table
       .grant_valid(rel_arb_valid)
   );
 
-  assign rel_grant_v = rel_issue ? rel_arb_grant : (unl_pick_valid ? onehot(
+  // A DMA write takes the arbiter twice: first to report ready to the port,
+  // then to release once the port has sent its same-ID order.
+  logic ready_issue;
+  vec_t ready_grant_v;
+
+  assign ready_issue = rel_issue && |(rel_arb_grant & dma_write & ~ready_sent);
+  assign ready_grant_v = ready_issue ? rel_arb_grant : '0;
+
+  assign rel_grant_v = (rel_issue && !ready_issue) ? rel_arb_grant : (unl_pick_valid ? onehot(
       1'b1, TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick)
   ) : '0);
 
+  logic ready_q_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rel_q_valid <= 1'b0;
-      rel_q_trk   <= '0;
-      unl_q_valid <= 1'b0;
-      unl_q_trk   <= '0;
+      rel_q_valid   <= 1'b0;
+      rel_q_trk     <= '0;
+      unl_q_valid   <= 1'b0;
+      unl_q_trk     <= '0;
+      ready_q_valid <= 1'b0;
     end else begin
-      rel_q_valid <= rel_issue;
-      rel_q_trk   <= TRK_W'(rel_arb_idx);
-      unl_q_valid <= unl_pick_valid;
-      unl_q_trk   <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
+      rel_q_valid   <= rel_issue && !ready_issue;
+      rel_q_trk     <= TRK_W'(rel_arb_idx);
+      unl_q_valid   <= unl_pick_valid;
+      unl_q_trk     <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
+      ready_q_valid <= ready_issue;
     end
   end
 
@@ -323,8 +383,20 @@ module lhn_tracker_table
   assign unl_valid = unl_q_valid;
   assign unl_trk = unl_q_trk;
 
-  // A tracker frees in the cycle its release or unlink is presented.
-  assign free_v = onehot(rel_q_valid, rel_q_trk) | onehot(unl_q_valid, unl_q_trk) | free_now;
+  // A tracker frees in the cycle its release or unlink is presented. A DMA
+  // read keeps its buffer line after the release until the port has read it.
+  assign free_v = onehot(
+      rel_q_valid && !dma_read[rel_q_trk], rel_q_trk
+  ) | onehot(
+      unl_q_valid, unl_q_trk
+  ) | free_now | (rd_done_v & dma_read & rel_sent);
+
+  // REPORTS TO THE I/O PORT
+  assign wr_ready_valid = ready_q_valid;
+  assign wr_ready_trk = rel_q_trk;
+  assign wr_ready_err = mwr_err[rel_q_trk];
+  assign rd_ready_valid = rel_q_valid && dma_read[rel_q_trk];
+  assign rd_ready_trk = rel_q_trk;
 
   // ENTRY FLAG UPDATE
   always_ff @(posedge clk) begin
@@ -365,7 +437,7 @@ module lhn_tracker_table
       hold_line <= (hold_line & ~free_v) | (act.hold_line ? dec_v : '0);
 
       pend_decide <= (pend_decide & ~take_v & ~free_v) | (wake_v & ~decided) |
-          (any_rsvd_free ? vwait : '0);
+          (any_rsvd_free ? vwait : '0) | (dma_evt_v & (w_park | park_v));
       vwait <= ((vwait & ~{NUM_TRACKERS{any_rsvd_free}}) & ~free_v) | (act.repass ? act_v : '0);
       pend_correct <= (pend_correct & ~take_v & ~free_v) | (need_corr ? done_v : '0);
       corr_todo <= (corr_todo & ~(act.corrected ? act_v : '0) & ~free_v) |
@@ -393,7 +465,8 @@ module lhn_tracker_table
 
       mwr_todo <= (mwr_todo & ~(mem_grant_write ? mem_grant_v : '0) & ~free_v &
           ~((wd_ok_event && evt_cancel) ? evt_v : '0)) |
-          (act.write_back ? dec_v : '0) | (done_mwr ? done_v : '0);
+          (act.write_back ? dec_v : '0) | (act.mwr_todo ? dec_v : '0) |
+          (done_mwr ? done_v : '0);
       w_mwr <= (w_mwr & ~wr_done_v & ~free_v) | (mem_grant_write ? mem_grant_v : '0);
       wd_wait <= (wd_wait & ~(wd_ok_event ? evt_v : '0) & ~atomic_done_v & ~free_v) |
           (act.write_back ? dec_v : '0);
@@ -406,6 +479,31 @@ module lhn_tracker_table
       exp_owned <= (exp_owned & ~free_v) | (act.exp_owned ? dec_v : '0);
 
       rel_sent <= (rel_sent & ~free_v) | rel_grant_v;
+    end
+  end
+
+  // DMA FLAG UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_read  <= '0;
+      dma_write <= '0;
+      dma_data  <= '0;
+      ready_sent <= '0;
+      order_ok  <= '0;
+      w_done_q  <= '0;
+      w_full_q  <= '0;
+      w_park    <= '0;
+      mwr_err   <= '0;
+    end else begin
+      dma_read <= (dma_read & ~free_v) | ((new_dma == DMA_READ) ? new_v : '0);
+      dma_write <= (dma_write & ~free_v) | ((new_dma == DMA_WRITE) ? new_v : '0);
+      dma_data <= (dma_data & ~free_v) | (act.dma_data ? dec_v : '0);
+      ready_sent <= (ready_sent & ~free_v) | ready_grant_v;
+      order_ok <= (order_ok & ~free_v) | release_v;
+      w_done_q <= (w_done_q & ~free_v) | dma_evt_v;
+      w_full_q <= (w_full_q & ~free_v) | (evt_full ? dma_evt_v : '0);
+      w_park <= (w_park | park_v) & ~dma_evt_v & ~free_v;
+      mwr_err <= (mwr_err & ~free_v) | wr_err_v;
     end
   end
 

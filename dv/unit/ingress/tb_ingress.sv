@@ -28,6 +28,10 @@ module tb_ingress
   end
 
   lhn_ingress_if p1 ();
+
+  // No DMA candidate in this bench.
+  assign p1.dma_wait = 1'b0;
+  assign p1.dma_took = 1'b0;
   lhn_csr_if csr ();
 
   lhn_ingress #(
