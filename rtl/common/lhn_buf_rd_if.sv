@@ -10,6 +10,7 @@ interface lhn_buf_rd_if;
   logic                      rsp_ready;
   logic [   FLIT_DATA_W-1:0] rsp_data;
   logic [WORDS_PER_FLIT-1:0] rsp_poison;
+  logic [    FLIT_BYTES-1:0] rsp_strb;  // bytes of the flit that hold line data
 
   modport reader(
       output req_valid,
@@ -19,7 +20,8 @@ interface lhn_buf_rd_if;
       input rsp_valid,
       output rsp_ready,
       input rsp_data,
-      input rsp_poison
+      input rsp_poison,
+      input rsp_strb
   );
 
   modport buffer(
@@ -30,6 +32,7 @@ interface lhn_buf_rd_if;
       output rsp_valid,
       input rsp_ready,
       output rsp_data,
-      output rsp_poison
+      output rsp_poison,
+      output rsp_strb
   );
 endinterface

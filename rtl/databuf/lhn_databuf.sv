@@ -10,6 +10,7 @@ module lhn_databuf
     lhn_dataout_if.buffer dout,
     lhn_buf_wr_if.buffer  mem_rdata,
     lhn_buf_rd_if.buffer  mem_wdata,
+    lhn_dma_if.databuf    dma,
 
     // DAT IN
     input logic          dat_in_valid,
@@ -37,12 +38,14 @@ module lhn_databuf
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
 
   // Bank ports, in round-robin order
-  localparam int unsigned NUM_PORTS = 5;
+  localparam int unsigned NUM_PORTS = 7;
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
   localparam int unsigned PORT_MEM_WR = 3;
   localparam int unsigned PORT_ATOMIC = 4;
+  localparam int unsigned PORT_DMA_MERGE = 5;
+  localparam int unsigned PORT_DMA_READ = 6;
 
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
@@ -59,6 +62,7 @@ module lhn_databuf
     lhn_buf_evt_e       kind;
     logic               cancel;
     logic               poisoned;  // some word of this flit
+    logic               dirty;
     logic               atomic;    // operand for the ALU, not stored
     logic [AGENT_W-1:0] agent;
     logic [TXN_W-1:0]   txn;
@@ -89,6 +93,7 @@ module lhn_databuf
   typedef struct packed {
     logic [FLIT_DATA_W-1:0]    data;
     logic [WORDS_PER_FLIT-1:0] poison;
+    logic [FLIT_BYTES-1:0]     strb;
   } wr_t;
 
   logic         [     NUM_PORTS-1:0] port_req;
@@ -104,6 +109,7 @@ module lhn_databuf
   logic                              din_in_idx;
   lhn_buf_evt_e                      din_in_kind;
   logic                              din_in_cancel;
+  logic                              din_in_dirty;
   logic         [   FLIT_DATA_W-1:0] din_in_data;
   logic         [WORDS_PER_FLIT-1:0] din_in_poison;
   logic         [       AGENT_W-1:0] din_in_agent;
@@ -132,6 +138,7 @@ module lhn_databuf
       din_in_idx    <= dat_in_flit.idx;
       din_in_kind   <= dat_in_flit.opcode == DAT_WRITE_DATA ? EVT_WRITE_DATA : EVT_SNOOP_DATA;
       din_in_cancel <= dat_in_flit.opcode == DAT_WRITE_DATA && dat_in_flit.cancel;
+      din_in_dirty  <= dat_in_flit.dirty;
       din_in_data   <= dat_in_flit.data;
       din_in_poison <= dat_in_flit.poison;
       din_in_agent  <= dat_in_flit.agent;
@@ -162,6 +169,7 @@ module lhn_databuf
     din_push.kind     = din_in_kind;
     din_push.cancel   = din_in_cancel && !din_in_atomic;
     din_push.poisoned = |din_in_poison;
+    din_push.dirty    = din_in_dirty;
     din_push.atomic   = din_in_atomic;
     din_push.agent    = din_in_agent;
     din_push.txn      = din_in_txn;
@@ -191,12 +199,13 @@ module lhn_databuf
   assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
   assign din_evt_ok = !din_head.idx || din_head.atomic || din_evt_push_ready;
   assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok &&
-      (!din_head.atomic || atomic_space);
+      (!din_head.atomic || atomic_space) && !din_divert;
   assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
-  assign din_pop = din_head_valid && din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN]);
+  assign din_pop = din_head_valid && din_evt_ok &&
+      (din_head.cancel || port_grant[PORT_DAT_IN] || din_merged);
   assign din_evt_push = din_pop && din_head.idx && !din_head.atomic;
 
   always_ff @(posedge clk) begin
@@ -306,6 +315,8 @@ module lhn_databuf
   logic                          wr_inflight;
   logic [             TRK_W-1:0] wr_inflight_trk;
   logic [        BANK_IDX_W-1:0] wr_inflight_bank;
+  logic [        FLIT_BYTES-1:0] wr_strb;
+  logic [        FLIT_BYTES-1:0] wr_inflight_strb;
 
   assign wr_space = 32'(wr_count) + 32'(wr_inflight) < WR_DEPTH;
   assign port_req[PORT_MEM_WR] = mem_wdata.req_valid && wr_space;
@@ -325,6 +336,7 @@ module lhn_databuf
     if (port_grant[PORT_MEM_WR]) begin
       wr_inflight_trk  <= mem_wdata.req_trk;
       wr_inflight_bank <= port_bank[PORT_MEM_WR];
+      wr_inflight_strb <= wr_strb;
     end
   end
 
@@ -431,6 +443,58 @@ module lhn_databuf
   assign port_bank[PORT_ATOMIC] = {atomic_wb_trk[0], atomic_wb_idx};
   assign port_row[PORT_ATOMIC]  = atomic_wb_trk[TRK_IDX_W-1:1];
 
+  // DMA W BEATS, MERGES AND R READS
+  logic                     din_divert;
+  logic                     din_merged;
+  logic                     dma_write;
+  logic         [RAM_W-1:0] dma_wdata;
+  logic                     dma_evt_valid;
+  logic         [TRK_W-1:0] dma_evt_trk;
+  logic                     dma_evt_full;
+  logic                     dma_evt_pop;
+  lhn_err_evt_t             dma_merge_err;
+  lhn_err_evt_t             dma_read_err;
+
+  lhn_databuf_dma #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W)
+  ) u_dma (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .al_valid    (dout.al_valid),
+      .al_trk      (dout.al_trk),
+      .al_dma_write(dout.al_dma_write),
+      .dma         (dma),
+      .din_snoop   (din_head_valid && din_head.kind == EVT_SNOOP_DATA && !din_head.atomic),
+      .din_ok      (din_evt_ok),
+      .din_trk     (din_head.trk),
+      .din_idx     (din_head.idx),
+      .din_dirty   (din_head.dirty),
+      .din_row     (din_head.row),
+      .din_divert  (din_divert),
+      .din_done    (din_merged),
+      .mrg_req     (port_req[PORT_DMA_MERGE]),
+      .mrg_bank    (port_bank[PORT_DMA_MERGE]),
+      .mrg_row     (port_row[PORT_DMA_MERGE]),
+      .mrg_write   (dma_write),
+      .mrg_wdata   (dma_wdata),
+      .mrg_grant   (port_grant[PORT_DMA_MERGE]),
+      .rd_req      (port_req[PORT_DMA_READ]),
+      .rd_bank     (port_bank[PORT_DMA_READ]),
+      .rd_row      (port_row[PORT_DMA_READ]),
+      .rd_grant    (port_grant[PORT_DMA_READ]),
+      .bank_rdata  (bank_rdata),
+      .strb_trk    (mem_wdata.req_trk),
+      .strb_idx    (mem_wdata.req_idx),
+      .strb        (wr_strb),
+      .evt_valid   (dma_evt_valid),
+      .evt_trk     (dma_evt_trk),
+      .evt_full    (dma_evt_full),
+      .evt_pop     (dma_evt_pop),
+      .mrg_err     (dma_merge_err),
+      .rd_err      (dma_read_err)
+  );
+
   // BANKS
   logic [NUM_PORTS-1:0] bank_grant[NUM_BANKS];
 
@@ -466,11 +530,13 @@ module lhn_databuf
     assign priority_din = din_urgent && req[PORT_DAT_IN];
     assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
     assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
-        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC];
+        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] ||
+        (bank_grant[b][PORT_DMA_MERGE] && dma_write);
 
     always_comb begin
       if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
       else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
+      else if (bank_grant[b][PORT_DMA_MERGE]) wdata = dma_wdata;
       else wdata = mem_row;
     end
 
@@ -586,18 +652,33 @@ module lhn_databuf
   end
 
   // MEMORY WRITE DATA RETURN
-  wr_t  wr_push;
-  wr_t  wr_head;
-  logic wr_ce;
-  logic wr_ue;
+  wr_t                       wr_push;
+  wr_t                       wr_head;
+  logic                      wr_ce;
+  logic                      wr_ue;
+
+  logic [WORDS_PER_FLIT-1:0] wr_poison;
+  logic [WORDS_PER_FLIT-1:0] wr_word_used;
+  logic                      wr_used;
 
   lhn_databuf_dec u_wr_dec (
       .row   (bank_rdata[wr_inflight_bank]),
       .data  (wr_push.data),
-      .poison(wr_push.poison),
+      .poison(wr_poison),
       .ce    (wr_ce),
       .ue    (wr_ue)
   );
+
+  // A DMA flit without strobes was never written, so its stale word is
+  // neither checked nor marked.
+  always_comb begin
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      wr_word_used[w] = |wr_inflight_strb[w*WORD_W/8+:WORD_W/8];
+    end
+  end
+
+  assign wr_used        = |wr_word_used;
+  assign wr_push.poison = wr_poison & wr_word_used;
 
   lhn_fifo #(
       .WIDTH($bits(wr_t)),
@@ -614,8 +695,10 @@ module lhn_databuf
       .count     (wr_count)
   );
 
+  assign wr_push.strb         = wr_inflight_strb;
   assign mem_wdata.rsp_data   = wr_head.data;
   assign mem_wdata.rsp_poison = wr_head.poison;
+  assign mem_wdata.rsp_strb   = wr_head.strb;
 
   // LINE EVENTS
   // DAT-in events take the port first once their FIFO is half full, because
@@ -672,12 +755,20 @@ module lhn_databuf
       .count     (mem_evt_count)
   );
 
+  // The DMA write-complete event goes when its turn comes or the others are
+  // idle, and never ahead of a DAT-in FIFO that is half full.
+  logic din_evt_urgent;
+  logic dma_turn;
+
+  assign din_evt_urgent = din_evt_count >= ($clog2(EVT_DEPTH + 1))'(EVT_URGENT);
+
   always_comb begin
     din_evt_pop = 1'b0;
     mem_evt_pop = 1'b0;
-    if (din_evt_valid && (!mem_evt_valid || !mem_turn || din_evt_count >= ($clog2(
-            EVT_DEPTH + 1
-        ))'(EVT_URGENT))) begin
+    dma_evt_pop = 1'b0;
+    if (dma_evt_valid && !din_evt_urgent && (dma_turn || (!din_evt_valid && !mem_evt_valid))) begin
+      dma_evt_pop = 1'b1;
+    end else if (din_evt_valid && (!mem_evt_valid || !mem_turn || din_evt_urgent)) begin
       din_evt_pop = 1'b1;
     end else if (mem_evt_valid) begin
       mem_evt_pop = 1'b1;
@@ -687,20 +778,30 @@ module lhn_databuf
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mem_turn       <= 1'b0;
+      dma_turn       <= 1'b0;
       dout.evt_valid <= 1'b0;
     end else begin
       if (din_evt_pop) mem_turn <= 1'b1;
       else if (mem_evt_pop) mem_turn <= 1'b0;
-      dout.evt_valid <= din_evt_pop || mem_evt_pop;
+      if (dma_evt_pop) dma_turn <= 1'b0;
+      else if (dma_evt_valid) dma_turn <= 1'b1;
+      dout.evt_valid <= din_evt_pop || mem_evt_pop || dma_evt_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (din_evt_pop || mem_evt_pop) begin
+    if (dma_evt_pop) begin
+      dout.evt_trk    <= dma_evt_trk;
+      dout.evt_kind   <= EVT_DMA_DATA;
+      dout.evt_poison <= 1'b0;
+      dout.evt_cancel <= 1'b0;
+      dout.evt_full   <= dma_evt_full;
+    end else if (din_evt_pop || mem_evt_pop) begin
       dout.evt_trk    <= din_evt_pop ? din_evt_head.trk : mem_evt_head.trk;
       dout.evt_kind   <= din_evt_pop ? din_evt_head.kind : mem_evt_head.kind;
       dout.evt_poison <= din_evt_pop ? din_evt_head.poison : mem_evt_head.poison;
       dout.evt_cancel <= din_evt_pop ? din_evt_head.cancel : mem_evt_head.cancel;
+      dout.evt_full   <= 1'b0;
     end
   end
 
@@ -715,7 +816,7 @@ module lhn_databuf
   logic         hold_valid;
   lhn_err_evt_t err_first;
   lhn_err_evt_t err_second;
-  lhn_err_evt_t err_source [5];
+  lhn_err_evt_t err_source [7];
 
   always_comb begin
     out_err          = '0;
@@ -724,7 +825,7 @@ module lhn_databuf
     out_err.agent    = out_inflight_job.agent;
     out_err.trk      = out_inflight_job.trk;
     wr_err           = '0;
-    wr_err.valid     = wr_inflight && (wr_ce || wr_ue);
+    wr_err.valid     = wr_inflight && wr_used && (wr_ce || wr_ue);
     wr_err.code      = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
     wr_err.trk       = wr_inflight_trk;
     din_err          = '0;
@@ -744,11 +845,13 @@ module lhn_databuf
   assign err_source[2] = wr_err;
   assign err_source[3] = atomic_err;
   assign err_source[4] = din_err;
+  assign err_source[5] = dma_merge_err;
+  assign err_source[6] = dma_read_err;
 
   always_comb begin
     err_first  = '0;
     err_second = '0;
-    for (int i = 4; i >= 0; i--) begin
+    for (int i = 6; i >= 0; i--) begin
       if (err_source[i].valid) begin
         err_second = err_first;
         err_first  = err_source[i];

@@ -1,6 +1,7 @@
 // Binds the data buffer assertions.
 bind lhn_databuf lhn_databuf_chk #(
-    .NUM_TRACKERS(NUM_TRACKERS)
+    .NUM_TRACKERS(NUM_TRACKERS),
+    .NUM_PORTS   (NUM_PORTS)
 ) u_databuf_chk (
     .clk               (clk),
     .rst_n             (rst_n),

@@ -2,7 +2,8 @@
 module lhn_databuf_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_TRACKERS = 128
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned NUM_PORTS    = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,9 +43,9 @@ module lhn_databuf_chk
     input logic wr_push_ready,
 
     // BANKS AND LINK
-    input logic [           4:0] port_req,
-    input logic [           4:0] port_grant,
-    input logic [           4:0] bank_grant  [4],
+    input logic [ NUM_PORTS-1:0] port_req,
+    input logic [ NUM_PORTS-1:0] port_grant,
+    input logic [ NUM_PORTS-1:0] bank_grant  [4],
     input logic [LINK_CRD_W-1:0] credits,
     input logic                  dat_out_lcrd,
     input logic                  send

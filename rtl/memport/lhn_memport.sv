@@ -323,7 +323,8 @@ module lhn_memport
   assign m_axi_wvalid = wdata.rsp_valid && wmeta_valid;
   assign m_axi_wdata = wdata.rsp_data;
   assign m_axi_wuser = wdata.rsp_poison;
-  assign m_axi_wstrb = wmeta_head.strb;
+  // A DMA partial write without dirty data carries only the DMA's bytes.
+  assign m_axi_wstrb = wmeta_head.strb & wdata.rsp_strb;
   assign m_axi_wlast = wmeta_head.last;
   assign w_take = m_axi_wvalid && m_axi_wready;
   assign wdata.rsp_ready = m_axi_wready && wmeta_valid;

@@ -19,6 +19,7 @@ module tb_databuf;
   lhn_dataout_if dout ();
   lhn_buf_wr_if mem_rdata ();
   lhn_buf_rd_if mem_wdata ();
+  lhn_dma_if dma ();
   lhn_csr_if csr ();
 
   lhn_databuf #(
@@ -29,6 +30,7 @@ module tb_databuf;
       .dout         (dout.buffer),
       .mem_rdata    (mem_rdata.buffer),
       .mem_wdata    (mem_wdata.buffer),
+      .dma          (dma.databuf),
       .dat_in_valid (dat_in_valid),
       .dat_in_flit  (dat_in_flit),
       .dat_out_valid(dat_out_valid),
@@ -36,6 +38,12 @@ module tb_databuf;
       .dat_out_lcrd (dat_out_lcrd),
       .csr          (csr.databuf)
   );
+
+  // No DMA traffic in this bench.
+  assign dma.bw_valid     = 1'b0;
+  assign dma.br_req_valid = 1'b0;
+  assign dma.br_rsp_ready = 1'b1;
+  assign dout.al_valid    = 1'b0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
