@@ -73,8 +73,10 @@ package lhn_ioport_pkg;
   // Byte lanes of the beat on the 32-byte bus
   function automatic logic [FLIT_BYTES-1:0] lane_mask(input logic [4:0] offset,
                                                       input logic [2:0] size);
+    logic [OFS_W-1:0] mask;
     logic [4:0] high;
-    high = offset | size_mask(size) [4:0];
+    mask = size_mask(size);
+    high = offset | mask[4:0];
     return ({FLIT_BYTES{1'b1}} >> (5'd31 - high)) & ({FLIT_BYTES{1'b1}} << offset);
   endfunction
 
