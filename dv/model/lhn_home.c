@@ -32,6 +32,7 @@ typedef struct {
   entry_t view;      /* that view */
   entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
+  int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
 } home_line_t;
 
 typedef struct {
@@ -49,6 +50,8 @@ typedef struct {
 
 enum { EXPECT_NONE, EXPECT_DATA, EXPECT_COMP_M, EXPECT_GO_WRITE, EXPECT_COMP_I, EXPECT_ATOMIC, EXPECT_COMP_ERR };
 enum { READ_NONE, READ_ALWAYS, READ_IF_NO_DATA };
+enum { DMA_NONE, DMA_READ, DMA_FULL, DMA_PARTIAL };
+enum { FIRST_MEM_READ = 8, FIRST_MEM_WRITE = 9 }; /* first messages besides the snoop opcodes */
 
 typedef struct {
   int tgt;
@@ -103,6 +106,10 @@ typedef struct {
   int go_write;
   int early_count;
   snoop_seen_t early[AGENTS];
+  int fresh;          /* no message seen yet */
+  int dma;            /* DMA_NONE or the kind of DMA request served */
+  int dma_maybe;      /* kind of a waiting DMA request that could also explain the messages */
+  uint32_t answered_at_write;
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
@@ -152,6 +159,15 @@ enum {
   COV_AT_HOLDERS,
   COV_AT_MISS,
   COV_AT_COMP_ERR,
+  COV_DMA_READ_MEMORY,
+  COV_DMA_READ_OWNER,
+  COV_DMA_READ_DIRTY,
+  COV_DMA_FULL_MISS,
+  COV_DMA_FULL_HOLDERS,
+  COV_DMA_PARTIAL_MISS,
+  COV_DMA_PARTIAL_HOLDERS,
+  COV_DMA_PARTIAL_DIRTY,
+  COV_DMA_WRITE_EVICTING,
   COV_COUNT
 };
 
@@ -193,7 +209,17 @@ static const char *cover_name[COV_COUNT] = {
     "Atomic on holders",
     "Atomic miss",
     "Atomic CompErr",
+    "DMA read from memory",
+    "DMA read from the owner",
+    "DMA read with dirty data",
+    "DMA full-line write, no holder",
+    "DMA full-line write on holders",
+    "DMA partial write, no holder",
+    "DMA partial write on holders",
+    "DMA partial write over dirty data",
+    "DMA write on an evicting entry",
 };
+static const char *dma_name[] = {"?", "DMA read", "DMA full-line write", "DMA partial write"};
 
 /* MODEL STATE */
 typedef struct {
@@ -232,6 +258,8 @@ static const char *snoop_name[] = {"SnpShared", "SnpSharedFwd", "SnpUnique", "Sn
 static void describe(const trk_t *t, char *text, size_t size) {
   if (t->back_inval)
     snprintf(text, size, "back-invalidation line 0x%011llx", (unsigned long long)t->line);
+  else if (t->dma)
+    snprintf(text, size, "%s line 0x%011llx", dma_name[t->dma & 3], (unsigned long long)t->line);
   else if (t->bound)
     snprintf(text, size, "agent %d txn %d %s line 0x%011llx", t->agent, t->txn, op_name[t->op & 7],
              (unsigned long long)t->line);
@@ -463,6 +491,8 @@ static void predict(trk_t *t) {
 /* Entry the first pass writes, from the table. */
 static entry_t table_entry(const trk_t *t) {
   const entry_t *e = &t->start;
+  if (t->dma == DMA_READ) return *e;
+  if (t->dma) return make_entry(0, NO_AGENT, 0, e->evicting);
   uint32_t q = 1u << t->agent;
   uint32_t holders = holders_of(e);
 
@@ -494,6 +524,14 @@ static entry_t table_entry(const trk_t *t) {
   return make_entry(holders, NO_AGENT, 0, e->evicting);
 }
 
+/* A DMA read leaves the entry as it was, less a snooped owner that answered I. */
+static entry_t dma_read_entry(const trk_t *t) {
+  entry_t e = t->start;
+  if (!t->targets || !(t->answered & t->targets) || t->answer_state[e.owner & 31] != LHN_ST_I) return e;
+  uint32_t rest = holders_of(&e) & ~(1u << e.owner);
+  return make_entry(rest, NO_AGENT, 0, e.evicting);
+}
+
 /* Entry after the answers, as the corrective pass rewrites it. */
 static entry_t final_entry(const trk_t *t) {
   const entry_t *e = &t->start;
@@ -501,7 +539,7 @@ static entry_t final_entry(const trk_t *t) {
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     return gone;
   }
-  if (!t->targets || t->op == LHN_REQ_ATOMIC) return table_entry(t);
+  if (!t->targets || t->op == LHN_REQ_ATOMIC || t->dma != DMA_NONE) return t->dma == DMA_READ ? dma_read_entry(t) : table_entry(t);
 
   uint32_t q = 1u << t->agent;
   uint32_t presence = holders_of(e);
@@ -540,6 +578,7 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
 /* MEMORY CHECKS */
 static int write_allowed(const trk_t *t) {
   if (t->back_inval) return t->dirty_answers > 0;
+  if (t->dma) return t->dma == DMA_READ ? t->dirty_answers > 0 : 1;
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
       return t->dirty_answers > 0;
@@ -553,6 +592,8 @@ static int write_allowed(const trk_t *t) {
 }
 
 static void check_write(trk_t *t) {
+  if (t->dma >= DMA_FULL && t->writes && (t->answered_at_write & t->targets) != t->targets)
+    fail(t, "memory write before the answers of agents 0x%08x", t->targets & ~t->answered_at_write);
   if (t->writes > 1) fail(t, "memory write %d, one at most is due", t->writes);
   else if (t->writes && !write_allowed(t))
     fail(t, "memory write that is not due (%d dirty answers%s)", t->dirty_answers,
@@ -645,6 +686,8 @@ static void release(trk_t *t, int forced, const char *when) {
   if (t->bound && t->read_rule == READ_IF_NO_DATA && !t->reads && !t->data_answers && !t->forwarded &&
       t->response == EXPECT_DATA)
     fail(t, "CompData without snoop data or a memory read");
+  if (t->dma == DMA_READ && t->dirty_answers) cover(COV_DMA_READ_DIRTY);
+  if (t->dma == DMA_PARTIAL && t->dirty_answers) cover(COV_DMA_PARTIAL_DIRTY);
 
   record->first_pass = expected;
   if (t->bound && !t->back_inval) {
@@ -664,7 +707,9 @@ static void try_release(trk_t *t) {
   if ((t->snooped & t->targets) != t->targets || t->answered != t->snooped) return;
   if (write_allowed(t) && t->write_acks < 1) return;
   if (t->writes > t->write_acks) return;
-  if (!t->back_inval) {
+  if (t->dma == DMA_READ && !t->reads && !t->data_answers) return;
+  if (t->dma >= DMA_FULL && !t->write_acks) return;
+  if (!t->back_inval && !t->dma) {
     switch (t->response) {
       case EXPECT_DATA:
         if (!(t->forwarded || t->data_flits >= 2) || !t->acked) return;
@@ -727,18 +772,22 @@ static trk_t *tracker(int htrk) {
   return &home.trk[htrk];
 }
 
+static void dma_resolve(trk_t *t);
+
 /* The transaction of tracker h on a line, started by its first home message. */
 static trk_t *touch(int htrk, uint64_t line, const char *what) {
   trk_t *t = tracker(htrk);
   if (!t) return NULL;
   line &= (1ULL << 42) - 1;
   if (t->active && t->line == line) return t;
+  if (t->active) dma_resolve(t);
   if (t->active) {
     fail(t, "tracker sends %s for line 0x%011llx before it released", what, (unsigned long long)line);
     release(t, 1, "when its tracker was reused");
   }
 
   home_line_t *record = get_line(line);
+  if (record->active >= 0) dma_resolve(&home.trk[record->active]);
   if (record->active >= 0) {
     trk_t *old = &home.trk[record->active];
     char text[128];
@@ -750,6 +799,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
 
   memset(t, 0, sizeof(*t));
   t->active = 1;
+  t->fresh = 1;
   t->line = line;
   t->agent = NO_AGENT;
   t->answer_owner = NO_AGENT;
@@ -782,6 +832,10 @@ static void bind(trk_t *t, int agent, int txn, const char *what) {
     fail(t, "%s to agent %d txn %d from a back-invalidation tracker", what, agent, txn);
     return;
   }
+  if (t->dma) {
+    fail(t, "%s to agent %d txn %d from a tracker that serves a DMA request", what, agent, txn);
+    return;
+  }
   if (t->bound) {
     if (t->agent != agent || t->txn != txn)
       fail(t, "%s to agent %d txn %d, another request", what, agent, txn);
@@ -810,6 +864,136 @@ static void bind(trk_t *t, int agent, int txn, const char *what) {
   for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
   check_read(t);
   check_write(t);
+}
+
+/* DMA REQUESTS */
+static void dma_predict(trk_t *t) {
+  const entry_t *e = &t->start;
+  uint32_t holders = holders_of(e);
+  t->response = EXPECT_NONE;
+  t->keep_dirty = 0;
+  t->targets = 0;
+  t->snoop_op = -1;
+  t->read_rule = READ_NONE;
+  switch (t->dma) {
+    case DMA_READ:
+      if (e->fstate == LHN_FS_UNIQUE || e->fstate == LHN_FS_OWNED) {
+        t->targets = 1u << e->owner;
+        t->snoop_op = LHN_SNP_DATA;
+        t->read_rule = READ_IF_NO_DATA;
+        t->row = COV_DMA_READ_OWNER;
+      } else {
+        t->read_rule = READ_ALWAYS;
+        t->row = COV_DMA_READ_MEMORY;
+      }
+      break;
+    case DMA_FULL:
+      t->targets = holders;
+      t->snoop_op = LHN_SNP_INVALIDATE;
+      t->row = holders ? COV_DMA_FULL_HOLDERS : COV_DMA_FULL_MISS;
+      break;
+    default:
+      t->targets = holders;
+      t->snoop_op = LHN_SNP_UNIQUE;
+      t->row = holders ? COV_DMA_PARTIAL_HOLDERS : COV_DMA_PARTIAL_MISS;
+      break;
+  }
+  if (t->dma != DMA_READ && e->evicting) cover(COV_DMA_WRITE_EVICTING);
+}
+
+static void dma_bind(trk_t *t, int kind) {
+  home_line_t *record = get_line(t->line);
+  t->dma_maybe = DMA_NONE;
+  if (record->dma_pending[kind - 1] <= 0) {
+    fail(t, "messages of a %s, and none is waiting on the line", dma_name[kind & 3]);
+    return;
+  }
+  record->dma_pending[kind - 1]--;
+  t->bound = 1;
+  t->dma = kind;
+  dma_predict(t);
+  cover(t->row);
+  check_ahead(t);
+  for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
+  check_read(t);
+  check_write(t);
+}
+
+/* An agent request whose first home message could be this one. */
+static int agent_may_start(uint64_t line, int first) {
+  for (int a = 0; a < AGENTS; a++) {
+    for (int x = 0; x < TXNS; x++) {
+      const request_t *r = &home.req[a][x];
+      if (!r->open || r->line != line) continue;
+      if (first == FIRST_MEM_READ && r->op != LHN_REQ_WRITE_BACK && r->op != LHN_REQ_EVICT) return 1;
+      if (first == LHN_SNP_UNIQUE &&
+          (r->op == LHN_REQ_READ_UNIQUE || r->op == LHN_REQ_UPGRADE || r->op == LHN_REQ_ATOMIC))
+        return 1;
+      if (first == LHN_SNP_INVALIDATE && r->op == LHN_REQ_UPGRADE) return 1;
+    }
+  }
+  return 0;
+}
+
+/* The first message of a transaction names no requester. SnpData and a memory write
+ * before any snoop come only from DMA requests. For the others, a waiting agent request
+ * on the line may explain them too, and the choice waits for a message that names the
+ * agent or for the line or tracker to be taken by another transaction. */
+static void dma_first(trk_t *t, int first) {
+  int kind = DMA_NONE;
+  if (!t->fresh) return;
+  t->fresh = 0;
+  if (t->bound || t->back_inval) return;
+  home_line_t *record = get_line(t->line);
+  switch (first) {
+    case LHN_SNP_DATA:
+    case FIRST_MEM_READ:
+      kind = record->dma_pending[0] ? DMA_READ : DMA_NONE;
+      break;
+    case LHN_SNP_INVALIDATE:
+      kind = record->dma_pending[1] ? DMA_FULL : DMA_NONE;
+      break;
+    case LHN_SNP_UNIQUE:
+      kind = record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      break;
+    case FIRST_MEM_WRITE:
+      kind = record->dma_pending[1] ? DMA_FULL : record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      break;
+    default:
+      return;
+  }
+  if (first == LHN_SNP_DATA && kind == DMA_NONE) {
+    fail(t, "SnpData with no DMA read waiting on the line");
+    return;
+  }
+  if (first == FIRST_MEM_WRITE && kind == DMA_NONE) {
+    fail(t, "memory write as the first message, with no DMA write waiting on the line");
+    return;
+  }
+  if (kind == DMA_NONE) return;
+  if (first == LHN_SNP_DATA || first == FIRST_MEM_WRITE || !agent_may_start(t->line, first))
+    dma_bind(t, kind);
+  else
+    t->dma_maybe = kind;
+}
+
+/* An open transaction that no agent message claimed is taken as the DMA request. */
+static void dma_resolve(trk_t *t) {
+  if (!t->active || t->bound || t->back_inval || !t->dma_maybe) return;
+  dma_bind(t, t->dma_maybe);
+  try_release(t);
+}
+
+/* A memory read of this tracker may be a DMA request's, and proves no agent admission. */
+int lhn_home_tracker_dma(int htrk) {
+  if (htrk < 0 || htrk >= TRACKERS) return 0;
+  const trk_t *t = &home.trk[htrk];
+  return t->active && (t->dma != DMA_NONE || t->dma_maybe != DMA_NONE);
+}
+
+void lhn_home_dma(int kind, long long line) {
+  if (kind < DMA_READ || kind > DMA_PARTIAL) return;
+  get_line((uint64_t)line & ((1ULL << 42) - 1))->dma_pending[kind - 1]++;
 }
 
 /* A request ends at a home message that no snoop or memory job of its own precedes. */
@@ -887,6 +1071,7 @@ void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, i
 
   if (t->snooped & bit) fail(t, "second snoop to agent %d", tgt);
   t->snooped |= bit;
+  dma_first(t, op);
 
   for (int x = 0; x < TXNS; x++) {
     request_t *r = &home.req[tgt & 31][x];
@@ -965,6 +1150,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   trk_t *t;
   if (r && (op == LHN_RSP_COMP_ERR || (op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE))) {
     home_line_t *record = get_line(r->line);
+    if (record->active >= 0) dma_resolve(&home.trk[record->active]);
     if (record->active >= 0) {
       trk_t *old = &home.trk[record->active];
       char text[128];
@@ -1112,9 +1298,11 @@ void lhn_home_write_data(int src, int htrk, int cancel) {
 void lhn_home_mem_read(int id, long long line) {
   trk_t *t = touch(id, (uint64_t)line, "a memory read");
   if (!t) return;
+  dma_first(t, FIRST_MEM_READ);
   if (!t->reads) t->answered_at_read = t->answered;
   t->reads++;
   if (t->bound || t->back_inval) check_read(t);
+  if (t->dma) try_release(t);
 }
 
 void lhn_home_mem_write(int id, long long line) {
@@ -1122,10 +1310,22 @@ void lhn_home_mem_write(int id, long long line) {
   if (!t) return;
   line = (long long)((uint64_t)line & ((1ULL << 42) - 1));
   if (!t->active || t->line != (uint64_t)line) {
-    fail(NULL, "memory write by tracker %d for line 0x%011llx, which has no transaction there", id,
-         (unsigned long long)line);
-    return;
+    home_line_t *record = get_line((uint64_t)line);
+    if (!record->dma_pending[1] && !record->dma_pending[2]) {
+      fail(NULL, "memory write by tracker %d for line 0x%011llx, which has no transaction there", id,
+           (unsigned long long)line);
+      return;
+    }
+    t = touch(id, (uint64_t)line, "a memory write");
+    if (!t) return;
+    dma_first(t, FIRST_MEM_WRITE);
   }
+  /* Agent reads and upgrades never write memory, so a write settles a waiting choice. */
+  if (!t->bound && t->dma_maybe) {
+    t->answered_at_write = t->answered;
+    dma_bind(t, t->dma_maybe);
+  }
+  if (!t->writes) t->answered_at_write = t->answered;
   t->writes++;
   if (t->bound || t->back_inval) check_write(t);
 }
@@ -1225,10 +1425,16 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
 /* RESULTS */
 int lhn_home_final_check(void) {
   int start = home.errors;
+  for (int h = 0; h < TRACKERS; h++) dma_resolve(&home.trk[h]);
   for (int h = 0; h < TRACKERS; h++) {
     trk_t *t = &home.trk[h];
     if (t->active) release(t, 1, "at the end of the test");
   }
+  for (int i = 0; i < home.line_count; i++)
+    for (int k = 0; k < 3; k++)
+      if (home.lines[i]->dma_pending[k])
+        fail(NULL, "%d %s of line 0x%011llx never served", home.lines[i]->dma_pending[k], dma_name[k + 1],
+             (unsigned long long)home.lines[i]->line);
   for (int a = 0; a < AGENTS; a++)
     for (int x = 0; x < TXNS; x++)
       if (home.req[a][x].open)

@@ -14,6 +14,8 @@ typedef struct {
   uint64_t data[WORDS];
   uint64_t strb;
   int written; /* in memory, waiting for the last copy to be invalidated */
+  int id;      /* AXI ID and number in its issue order, -1 when untagged */
+  int seq;
 } dma_write_t;
 
 typedef struct {
@@ -292,6 +294,7 @@ static void perform_dma_writes(line_t *record) {
       memcpy(value, record->latest, sizeof(value));
       merge(value, record->dma[i].data, record->dma[i].strb);
       push_version(record, value);
+      if (record->dma[i].id >= 0) lhn_dma_performed(record->line, record->stores, record->dma[i].id, record->dma[i].seq);
     } else {
       record->dma[kept++] = record->dma[i];
     }
@@ -340,9 +343,13 @@ void lhn_model_reset(void) {
   model.requests_seen = 0;
   model.moesi_seen = model.moesi;
   model.direct_transfer_seen = model.direct_transfer;
+  lhn_dma_reset();
 }
 
-void lhn_model_cycle(long long cycle) { model.cycle = cycle; }
+void lhn_model_cycle(long long cycle) {
+  model.cycle = cycle;
+  lhn_dma_cycle(cycle);
+}
 
 void lhn_model_max_prints(int count) { model.max_prints = count; }
 
@@ -409,6 +416,7 @@ void lhn_model_agent_fill(int agent, long long line, const uint32_t *value, int 
   if (granted == LHN_ST_E) check_value(agent, record, record->latest, record->memory, ~0ULL, "E granted over stale memory");
 
   check_value(agent, record, record->latest, seen, ~0ULL, "CompData is not the latest store");
+  lhn_dma_observed(record->line, record->stores);
   record->request[agent] = NO_OP;
   record->grant[agent] = (int8_t)granted;
 }
@@ -500,6 +508,7 @@ void lhn_model_agent_load(int agent, long long line, const uint32_t *value) {
 
   if (record->state[agent] == LHN_ST_I) report(agent, record->line, "load from an agent in I");
   check_value(agent, record, record->latest, seen, ~0ULL, "load is not the latest store");
+  lhn_dma_observed(record->line, record->stores);
 }
 
 /* A store performed at the home, such as an atomic, while no agent holds the line. */
@@ -539,7 +548,12 @@ void lhn_model_mem_write(long long line, const uint32_t *value, long long strb) 
 }
 
 void lhn_model_dma_write(long long line, const uint32_t *value, long long strb) {
+  lhn_model_dma_write_id(line, value, strb, -1, 0);
+}
+
+void lhn_model_dma_write_id(long long line, const uint32_t *value, long long strb, int id, int seq) {
   line_t *record = get_line((uint64_t)line);
+  if (id >= 0) lhn_dma_write_issued(id, seq, (long long)record->line);
   if (record->dma_count == record->dma_cap) {
     record->dma_cap = record->dma_cap ? record->dma_cap * 2 : 2;
     record->dma = (dma_write_t *)realloc(record->dma, sizeof(dma_write_t) * record->dma_cap);
@@ -548,6 +562,8 @@ void lhn_model_dma_write(long long line, const uint32_t *value, long long strb) 
   unpack(value, dma->data);
   dma->strb = (uint64_t)strb;
   dma->written = 0;
+  dma->id = id;
+  dma->seq = seq;
 }
 
 /* A DMA read may return any version from the one current at issue to the latest. */
@@ -561,7 +577,10 @@ void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, l
     long long cycle;
     const uint64_t *old = version_value(record, v, &cycle, scratch);
     if (!old) break;
-    if (first_difference(old, seen, (uint64_t)strb) < 0) return;
+    if (first_difference(old, seen, (uint64_t)strb) < 0) {
+      lhn_dma_observed(record->line, v);
+      return;
+    }
     if (cycle <= issue_cycle) break;
   }
   check_value(-1, record, record->latest, seen, (uint64_t)strb, "DMA read is older than its issue");
@@ -585,6 +604,7 @@ int lhn_model_final_check(void) {
     if (dirty_holder(record) < 0)
       check_value(-1, record, record->latest, record->memory, ~0ULL, "memory is stale at quiescence");
   }
+  lhn_dma_final_check();
   if (!model.requests_seen)
     printf("LHN-REF note: no agent requests were reported, so grants were checked by state and holders only\n");
   printf("LHN-REF final check: %d lines, %d errors\n", model.line_count, model.errors);

@@ -66,6 +66,16 @@ void lhn_model_home_store(long long line, const uint32_t *value);
 void lhn_model_mem_write(long long line, const uint32_t *value, long long strb);
 void lhn_model_dma_write(long long line, const uint32_t *value, long long strb);
 void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, long long issue_cycle);
+void lhn_model_dma_write_id(long long line, const uint32_t *value, long long strb, int id, int seq);
+
+/* SAME-ID ORDER OF DMA WRITES (lhn_dma.c) */
+void lhn_dma_reset(void);
+void lhn_dma_cycle(long long cycle);
+void lhn_dma_write_issued(int id, int seq, long long line);
+void lhn_dma_performed(uint64_t line, uint32_t version, int id, int seq);
+void lhn_dma_observed(uint64_t line, uint32_t version);
+int lhn_dma_write_performed(int id, int seq);
+int lhn_dma_final_check(void);
 
 /* RESULTS */
 void lhn_model_error(const char *what);
@@ -97,6 +107,8 @@ void lhn_home_write_data(int src, int htrk, int cancel);
 void lhn_home_mem_read(int id, long long line);
 void lhn_home_mem_write(int id, long long line);
 void lhn_home_mem_b(int id);
+void lhn_home_dma(int kind, long long line);
+int lhn_home_tracker_dma(int htrk);
 int lhn_home_check_due(long long *line, int all);
 void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence);
 int lhn_home_final_check(void);

@@ -1,0 +1,142 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lhn_model.h"
+
+#define DMA_IDS 256
+
+/* TYPES */
+typedef struct {
+  uint64_t line;
+  int performed;
+  long long performed_cycle;
+} dma_write_t;
+
+typedef struct {
+  dma_write_t *writes; /* indexed by sequence number in issue order */
+  int count;
+  int cap;
+  int first_open; /* every write below it is performed */
+} dma_chain_t;
+
+/* A version of a line that a DMA write produced, checked at its first reader. */
+typedef struct {
+  uint64_t line;
+  uint32_t version;
+  int id;
+  int seq;
+} dma_tag_t;
+
+static dma_chain_t chains[DMA_IDS];
+static dma_tag_t *tags;
+static int tag_count;
+static int tag_cap;
+static long long checked_readers;
+static long long cycle_now;
+
+/* SETUP */
+void lhn_dma_reset(void) {
+  for (int id = 0; id < DMA_IDS; id++) {
+    free(chains[id].writes);
+    memset(&chains[id], 0, sizeof(chains[id]));
+  }
+  free(tags);
+  tags = NULL;
+  tag_count = 0;
+  tag_cap = 0;
+  checked_readers = 0;
+}
+
+void lhn_dma_cycle(long long cycle) { cycle_now = cycle; }
+
+static dma_write_t *chain_write(int id, int seq) {
+  if (id < 0 || id >= DMA_IDS || seq < 0 || seq >= chains[id].count) return NULL;
+  return &chains[id].writes[seq];
+}
+
+/* WRITES */
+void lhn_dma_write_issued(int id, int seq, long long line) {
+  char text[160];
+  if (id < 0 || id >= DMA_IDS) return;
+  dma_chain_t *chain = &chains[id];
+  if (seq != chain->count) {
+    snprintf(text, sizeof(text), "DMA write ID %d registered as number %d, number %d due", id, seq, chain->count);
+    lhn_model_error(text);
+    return;
+  }
+  if (chain->count == chain->cap) {
+    chain->cap = chain->cap ? chain->cap * 2 : 16;
+    chain->writes = (dma_write_t *)realloc(chain->writes, sizeof(dma_write_t) * chain->cap);
+  }
+  dma_write_t *write = &chain->writes[chain->count++];
+  write->line = (uint64_t)line;
+  write->performed = 0;
+  write->performed_cycle = -1;
+}
+
+void lhn_dma_performed(uint64_t line, uint32_t version, int id, int seq) {
+  dma_write_t *write = chain_write(id, seq);
+  if (!write) return;
+  write->performed = 1;
+  write->performed_cycle = cycle_now;
+  dma_chain_t *chain = &chains[id];
+  while (chain->first_open < chain->count && chain->writes[chain->first_open].performed) chain->first_open++;
+
+  if (tag_count == tag_cap) {
+    tag_cap = tag_cap ? tag_cap * 2 : 64;
+    tags = (dma_tag_t *)realloc(tags, sizeof(dma_tag_t) * tag_cap);
+  }
+  dma_tag_t *tag = &tags[tag_count++];
+  tag->line = line;
+  tag->version = version;
+  tag->id = id;
+  tag->seq = seq;
+}
+
+int lhn_dma_write_performed(int id, int seq) {
+  dma_write_t *write = chain_write(id, seq);
+  return write ? write->performed : 0;
+}
+
+/* READERS */
+/* A reader that sees a DMA write must also see every earlier write of that AXI ID,
+ * because each write of an ID becomes visible only after its predecessor did. Writes
+ * are performed in the store order at their memory write, which comes before their
+ * release, so a missing predecessor is one that had not even reached memory. */
+void lhn_dma_observed(uint64_t line, uint32_t version) {
+  char text[256];
+  for (int i = 0; i < tag_count;) {
+    dma_tag_t *tag = &tags[i];
+    if (tag->line != line || tag->version > version) {
+      i++;
+      continue;
+    }
+    dma_chain_t *chain = &chains[tag->id];
+    checked_readers++;
+    if (chain->first_open < tag->seq) {
+      dma_write_t *missing = &chain->writes[chain->first_open];
+      snprintf(text, sizeof(text),
+               "a reader of line 0x%011llx sees DMA write %d of ID %d, but write %d of that ID (line 0x%011llx) "
+               "has not reached memory",
+               (unsigned long long)line, tag->seq, tag->id, chain->first_open, (unsigned long long)missing->line);
+      lhn_model_error(text);
+    }
+    tags[i] = tags[--tag_count];
+  }
+}
+
+/* RESULTS */
+int lhn_dma_final_check(void) {
+  int writes = 0;
+  int open = 0;
+  for (int id = 0; id < DMA_IDS; id++) {
+    writes += chains[id].count;
+    open += chains[id].count - chains[id].first_open;
+  }
+  if (writes)
+    printf("LHN-DMA final check: %d DMA writes, %d not in memory, %lld reads of DMA data checked for same-ID order\n",
+           writes, open, checked_readers);
+  fflush(stdout);
+  return open;
+}
