@@ -113,7 +113,7 @@ while read -r name args; do
     failed=$((failed + 1))
     echo "FAIL  $name: ${result#FAIL }"
   fi
-  grep -E '^(snoop latency|read bandwidth|fairness|retries):' "$log" | sed 's/^/      /'
+  grep -E '^(snoop latency|read bandwidth|fairness|retries|dma throughput):' "$log" | sed 's/^/      /'
 done < "$LIST"
 
 # COVER POINTS OF THE RANDOM TESTS

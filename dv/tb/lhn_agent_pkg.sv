@@ -27,6 +27,7 @@ package lhn_agent_pkg;
   int tb_errors;
   string first_error;
   bit expect_comp_err;
+  bit dma_traffic;  // DMA writes snoop unique holders with SnpInvalidate, DMA reads send SnpData
 
   // Ownership transfers of one watched line, for the fairness target
   bit watch_valid;
@@ -857,8 +858,20 @@ package lhn_agent_pkg;
           set_state(line, ST_I);
         end
 
+        SNP_DATA: begin
+          case (st)
+            ST_I, ST_S: send_rsp(RSPI_SNP_RESP, snp.htrk, st, 0);
+            ST_E: begin
+              if ($urandom_range(99) < pct_e_data)
+                send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, ST_E, 0, 0, 0, value, 0);
+              else send_rsp(RSPI_SNP_RESP, snp.htrk, ST_E, 0);
+            end
+            default: send_data(DAT_SNP_RESP_DATA, id, '0, snp.htrk, st, 0, 0, 0, value, 0);
+          endcase
+        end
+
         SNP_INVALIDATE: begin
-          if (is_unique(st))
+          if (is_unique(st) && !dma_traffic)
             tb_error($sformatf(
                      "agent %0d got SnpInvalidate for line %h held in %s", id, line, state_name(st)
                      ));

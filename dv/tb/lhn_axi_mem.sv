@@ -164,6 +164,8 @@ module lhn_axi_mem
     poisoned[aw.line] = poison;
     strb64 = wb.strb;
     lhn_ref::mem_write(aw.line, wb.data, strb64);
+    // A DMA write enters the store order at its memory write.
+    if (dma_traffic) latest[aw.line] = lhn_ref::latest(aw.line);
   endfunction
 
   // PORT TRACE

@@ -1068,6 +1068,8 @@ module lhn_port_monitor
   endfunction
 
   // AXI MASTER
+  import "DPI-C" function int lhn_home_tracker_dma(int htrk);
+
   function automatic void watch_axi();
     logic [AW_W-1:0] aw_payload;
     logic [ W_W-1:0] w_payload;
@@ -1165,7 +1167,7 @@ module lhn_port_monitor
       read_busy[m_axi_arid] = 1'b1;
       read_beat[m_axi_arid] = 1'b0;
       reads_out++;
-      read_issued(addr_to_line(m_axi_araddr));
+      if (!lhn_home_tracker_dma(int'(m_axi_arid))) read_issued(addr_to_line(m_axi_araddr));
     end
 
     if (m_axi_rvalid && m_axi_rready) begin

@@ -6,6 +6,7 @@ module lhn_tb;
   import lhn_pkg::*;
   import lhn_agent_pkg::*;
   import lhn_ref_pkg::*;
+  import lhn_dma_pkg::*;
 
   localparam int unsigned FILTER_SETS = `LHN_FILTER_SETS;
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -86,6 +87,31 @@ module lhn_tb;
   logic                                m_axi_rvalid;
   logic                                m_axi_rready;
 
+  // DMA MASTER SIDE OF THE SLAVE PORT
+  logic           [               7:0] s_axi_awid;
+  logic           [          PA_W-1:0] s_axi_awaddr;
+  logic           [               7:0] s_axi_awlen;
+  logic           [               2:0] s_axi_awsize;
+  logic           [               1:0] s_axi_awburst;
+  logic                                s_axi_awlock;
+  logic           [               3:0] s_axi_awcache;
+  logic           [               2:0] s_axi_awprot;
+  logic                                s_axi_awvalid;
+  logic           [   FLIT_DATA_W-1:0] s_axi_wdata;
+  logic           [    FLIT_BYTES-1:0] s_axi_wstrb;
+  logic                                s_axi_wlast;
+  logic                                s_axi_wvalid;
+  logic                                s_axi_bready;
+  logic           [               7:0] s_axi_arid;
+  logic           [          PA_W-1:0] s_axi_araddr;
+  logic           [               7:0] s_axi_arlen;
+  logic           [               2:0] s_axi_arsize;
+  logic           [               1:0] s_axi_arburst;
+  logic                                s_axi_arlock;
+  logic           [               3:0] s_axi_arcache;
+  logic           [               2:0] s_axi_arprot;
+  logic                                s_axi_arvalid;
+  logic                                s_axi_rready;
   logic                                s_axi_awready;
   logic                                s_axi_wready;
   logic           [               7:0] s_axi_bid;
@@ -166,41 +192,41 @@ module lhn_tb;
       .m_axi_ruser  (m_axi_ruser),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .s_axi_awid   ('0),
-      .s_axi_awaddr ('0),
-      .s_axi_awlen  ('0),
-      .s_axi_awsize ('0),
-      .s_axi_awburst('0),
-      .s_axi_awlock (1'b0),
-      .s_axi_awcache('0),
-      .s_axi_awprot ('0),
-      .s_axi_awvalid(1'b0),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  ('0),
-      .s_axi_wstrb  ('0),
-      .s_axi_wlast  (1'b0),
-      .s_axi_wvalid (1'b0),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
       .s_axi_wready (s_axi_wready),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (1'b1),
-      .s_axi_arid   ('0),
-      .s_axi_araddr ('0),
-      .s_axi_arlen  ('0),
-      .s_axi_arsize ('0),
-      .s_axi_arburst('0),
-      .s_axi_arlock (1'b0),
-      .s_axi_arcache('0),
-      .s_axi_arprot ('0),
-      .s_axi_arvalid(1'b0),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (1'b1),
+      .s_axi_rready (s_axi_rready),
       .paddr        (paddr),
       .psel         (psel),
       .penable      (penable),
@@ -334,41 +360,41 @@ module lhn_tb;
       .m_axi_ruser  (m_axi_ruser),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .s_axi_awid   ('0),
-      .s_axi_awaddr ('0),
-      .s_axi_awlen  ('0),
-      .s_axi_awsize ('0),
-      .s_axi_awburst('0),
-      .s_axi_awlock (1'b0),
-      .s_axi_awcache('0),
-      .s_axi_awprot ('0),
-      .s_axi_awvalid(1'b0),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  ('0),
-      .s_axi_wstrb  ('0),
-      .s_axi_wlast  (1'b0),
-      .s_axi_wvalid (1'b0),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
       .s_axi_wready (s_axi_wready),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (1'b1),
-      .s_axi_arid   ('0),
-      .s_axi_araddr ('0),
-      .s_axi_arlen  ('0),
-      .s_axi_arsize ('0),
-      .s_axi_arburst('0),
-      .s_axi_arlock (1'b0),
-      .s_axi_arcache('0),
-      .s_axi_arprot ('0),
-      .s_axi_arvalid(1'b0),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (1'b1),
+      .s_axi_rready (s_axi_rready),
       .paddr        (paddr),
       .psel         (psel),
       .penable      (penable),
@@ -380,6 +406,49 @@ module lhn_tb;
       .pready       (pready),
       .pslverr      (pslverr),
       .irq          (irq)
+  );
+
+  // DMA MASTERS
+  lhn_dma_master #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_dma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(s_axi_awid),
+      .awaddr(s_axi_awaddr),
+      .awlen(s_axi_awlen),
+      .awsize(s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awlock(s_axi_awlock),
+      .awcache(s_axi_awcache),
+      .awprot(s_axi_awprot),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .wdata(s_axi_wdata),
+      .wstrb(s_axi_wstrb),
+      .wlast(s_axi_wlast),
+      .wvalid(s_axi_wvalid),
+      .wready(s_axi_wready),
+      .bid(s_axi_bid),
+      .bresp(s_axi_bresp),
+      .bvalid(s_axi_bvalid),
+      .bready(s_axi_bready),
+      .arid(s_axi_arid),
+      .araddr(s_axi_araddr),
+      .arlen(s_axi_arlen),
+      .arsize(s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arlock(s_axi_arlock),
+      .arcache(s_axi_arcache),
+      .arprot(s_axi_arprot),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .rid(s_axi_rid),
+      .rdata(s_axi_rdata),
+      .rresp(s_axi_rresp),
+      .rlast(s_axi_rlast),
+      .rvalid(s_axi_rvalid),
+      .rready(s_axi_rready)
   );
 
   lhn_inclusion_chk #(
@@ -411,7 +480,9 @@ module lhn_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     lhn_ref::cycle(cycle);
-    if (!rst_n || completions != last_completions || !(any_busy(NUM_AGENTS) || !u_mem.idle())) begin
+    if (!rst_n || completions != last_completions || !(any_busy(
+            NUM_AGENTS
+        ) || !u_mem.idle() || !u_dma.idle())) begin
       last_completions <= completions;
       last_progress <= cycle;
     end else if (cycle - last_progress > WATCHDOG_CYCLES) begin

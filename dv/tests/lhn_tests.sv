@@ -69,7 +69,7 @@ task automatic wait_idle(int settle = 40);
   int quiet = 0;
   while (quiet < settle) begin
     @(posedge clk);
-    if (!any_busy(NUM_AGENTS) && u_mesh.idle() && u_mem.idle()) quiet++;
+    if (!any_busy(NUM_AGENTS) && u_mesh.idle() && u_mem.idle() && u_dma.idle()) quiet++;
     else quiet = 0;
   end
 endtask
@@ -157,6 +157,7 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
     agents[a].release_acks(agents[a].held_acks.size());
     agents[a].release_grants();
   end
+  u_dma.random_on = 0;
   wait_idle();
   if (flush) flush_caches();
   for (int a = 0; a < NUM_AGENTS; a++)
@@ -167,6 +168,7 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
             "agent %0d holds %0d unused CreditGrants of class %0d", a, agents[a].grants_banked[p], p
             ));
 
+  u_dma.final_check();
   u_mon.final_check();
   if (u_mon.errors() != 0) tb_error($sformatf("port monitor: %0d errors", u_mon.errors()));
   u_incl.check_inclusion();
@@ -718,6 +720,7 @@ task automatic t_random();
   for (int g = 0; g < groups; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
   for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
   randomize_agents(pool);
+  dma_random_start(pool);
   if (short_trackers) shorten_tracker_pool();
   $display("random: %0d lines, mesh delay %0d/%0d, memory latency %0d, ready %0d%%", pool.size(),
            u_mesh.in_delay_max, u_mesh.out_delay_max, u_mem.read_latency, u_mem.ready_pct);
@@ -757,6 +760,7 @@ endtask
 `include "lhn_tests_retry.sv"
 
 `include "lhn_tests_atomic.sv"
+`include "lhn_tests_dma.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -817,7 +821,9 @@ task automatic run_test(string name);
     "atomic_writeback_crossing": t_atomic_writeback_crossing();
     "atomic_victim": t_atomic_victim();
     "atomic_comp_err_fields": t_atomic_comp_err_fields();
-    default: report(0, $sformatf("unknown test '%s'", name));
+    default:
+    if (is_dma_test(name)) run_dma_test(name);
+    else report(0, $sformatf("unknown test '%s'", name));
   endcase
   finish_test(1, end_errors_expected);
 endtask
