@@ -1010,6 +1010,83 @@ static void home_atomic_entry_kept(void) {
   expect("home: entry left valid after an Atomic", 1);
 }
 
+
+/* DMA */
+static void dma_same_id(int predecessor_done) {
+  long long first = 0x9100;
+  long long second = 0x9101;
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  uint32_t seen[LHN_MODEL_LINE_WORDS];
+  start(0);
+  value_of(11, words);
+  tick();
+  lhn_model_dma_write_id(first, words, -1, 5, 0);
+  value_of(12, seen);
+  lhn_model_dma_write_id(second, seen, -1, 5, 1);
+  if (predecessor_done) {
+    tick();
+    lhn_model_mem_write(first, words, -1);
+  }
+  tick();
+  lhn_model_mem_write(second, seen, -1);
+  read_line(2, second, LHN_REQ_READ_SHARED, LHN_ST_E);
+  if (!predecessor_done) {
+    tick();
+    lhn_model_mem_write(first, words, -1);
+  }
+  lhn_model_final_check();
+  expect(predecessor_done ? "DMA writes of one ID seen in order" : "DMA write seen before its same-ID predecessor",
+         predecessor_done ? 0 : 1);
+}
+
+/* Unique owner 0 on the line, from a ReadUnique miss */
+static void dma_owned_line(long long line) {
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+}
+
+static void home_dma_read_owner(int read_early) {
+  long long line = 0x9200;
+  home_start(0, 0);
+  dma_owned_line(line);
+  lhn_home_dma(1, line);
+  port();
+  lhn_home_snoop(6, 0, LHN_SNP_DATA, line, 0, 0, 0);
+  if (read_early) lhn_home_mem_read(6, line);
+  port();
+  lhn_home_answer(0, 6, LHN_ANSWER_RESP, LHN_ST_E, 0, 0);
+  if (!read_early) lhn_home_mem_read(6, line);
+  view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
+  lhn_home_final_check();
+  /* an early read is reported at the read and again at the answer */
+  expect(read_early ? "home: DMA read from memory before the owner answered" : "home: DMA read of a Unique line",
+         2 * read_early);
+}
+
+static void home_dma_write(int snoop_op, int write_early, int write) {
+  long long line = 0x9300;
+  home_start(0, 0);
+  dma_owned_line(line);
+  lhn_home_dma(2, line);
+  port();
+  lhn_home_snoop(7, 0, snoop_op, line, 0, 0, 0);
+  if (write_early) lhn_home_mem_write(7, line);
+  port();
+  lhn_home_answer(0, 7, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  if (write && !write_early) lhn_home_mem_write(7, line);
+  port();
+  if (write) lhn_home_mem_b(7);
+  view(line, 0, LHN_FS_INVALID, 0, 0);
+  lhn_home_final_check();
+  if (snoop_op != LHN_SNP_INVALIDATE)
+    expect("home: DMA full-line write with SnpUnique", 2);
+  else if (write_early)
+    expect("home: DMA write to memory before the answer", 1);
+  else if (!write)
+    expect("home: DMA write without its memory write", 1);
+  else
+    expect("home: DMA full-line write on a Unique line", 0);
+}
+
 int main(void) {
   lhn_model_max_prints(1000);
 
@@ -1070,6 +1147,15 @@ int main(void) {
   home_atomic_no_write();
   home_atomic_wrong_state();
   home_atomic_entry_kept();
+
+  dma_same_id(1);
+  dma_same_id(0);
+  home_dma_read_owner(0);
+  home_dma_read_owner(1);
+  home_dma_write(LHN_SNP_INVALIDATE, 0, 1);
+  home_dma_write(LHN_SNP_UNIQUE, 0, 1);
+  home_dma_write(LHN_SNP_INVALIDATE, 1, 1);
+  home_dma_write(LHN_SNP_INVALIDATE, 0, 0);
 
   printf("%d cases, %d failed\n", cases, failures);
   return failures ? 1 : 0;
