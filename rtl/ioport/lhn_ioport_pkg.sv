@@ -73,10 +73,8 @@ package lhn_ioport_pkg;
   // Byte lanes of the beat on the 32-byte bus
   function automatic logic [FLIT_BYTES-1:0] lane_mask(input logic [4:0] offset,
                                                       input logic [2:0] size);
-    logic [OFS_W-1:0] mask;
     logic [4:0] high;
-    mask = size_mask(size);
-    high = offset | mask[4:0];
+    high = offset | 5'((6'd1 << size) - 6'd1);
     return ({FLIT_BYTES{1'b1}} >> (5'd31 - high)) & ({FLIT_BYTES{1'b1}} << offset);
   endfunction
 
