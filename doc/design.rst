@@ -137,7 +137,7 @@ Coherence pipeline
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
 
-P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress candidate (later also DMA and walker candidates). A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
+P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress and DMA candidates (and later the walker). Ingress and the I/O port take turns when both could enter. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
 
 Every pass reads the filter. A pass writes its row at P6 only when it changes an entry or when a single-bit error was corrected.
 
@@ -181,7 +181,7 @@ An insert goes through three stages, so that no stage holds more than one of the
 
 A release or an unlink presented while the insert is in P1, P2 or P3 is folded into its result, as if it had come before the insert. The insert then links behind the released tracker's successor, or becomes active if the line empties. A release of the predecessor from P4 on is not in the result. The new tracker gets the wake one cycle after that release, at P5 at the earliest.
 
-The compare sees linked entries only. Every insert (agent request, back-invalidation, and later DMA, atomic and walker work) also looks up its filter set, so the set interlock of P1 keeps a second insert on the line out of P1 until the first has left P6. Two inserts on one line are therefore never in the unit together, and no bypass between inserts is needed. The hazard checker asserts this spacing. It holds for the line lists only. Same-ID order of DMA writes is kept by the I/O port (finding HR2 of the design review).
+The compare sees linked entries only. Every insert (agent request, back-invalidation, DMA request, atomic, and later walker work) also looks up its filter set, so the set interlock of P1 keeps a second insert on the line out of P1 until the first has left P6. Two inserts on one line are therefore never in the unit together, and no bypass between inserts is needed. The hazard checker asserts this spacing. It holds for the line lists only. Same-ID order of DMA writes is kept by the I/O port (finding HR2 of the design review).
 
 P5 acts only on the result carried with the pass, never on a flag read again at P5. A tracker that becomes active after its link does so through its wake and a new pass, so it is decided exactly once (finding HR1). A back-invalidation record takes the same result when it arrives at P4. It also notes a release of its predecessor in that cycle, because that release is not in the result and the wake follows a cycle later, and the back-invalidation must not unlink in between. A back-invalidation pass that made no insert carries the active flag of its record, read at P1. A wake that comes later sets a new pass if the entry is not installed yet, and otherwise lets the back-invalidation release the line.
 
@@ -192,7 +192,22 @@ Trackers 0 to 123 are general and serve agent and DMA requests. Trackers 124 to 
 
 A tracker holds the request, the set and way of its entry, the expected entry, its outstanding work (snoop answers, memory read data, memory write response, WriteData, CompAck, CompData sent) and, for a read that took a victim, the victim way and a flag that its entry is installed. Static fields (request, line, set) go into a register file. The line is released to the hazard unit when the rules of the interface specification are met.
 
-The DMA quota of 32 trackers is counted in the tracker unit and limits the I/O port's candidates at P1.
+DMA requests
+------------
+
+A DMA candidate comes from the I/O port with its line, set and bank, and is offered only when the P1 interlock allows it. P1 takes it with the lowest free general tracker, under three conditions: ingress grants it a tracker that is free and not promised (see `Ingress and retry`_), fewer than 32 DMA trackers are held, and it is not the ingress candidate's turn. The held count is registered, so the tracker taken in the cycle before is added to it. The port also counts its bursts and stops at 32, so the tracker's limit is a second guard that the checker asserts.
+
+The allocation clears the byte mask of the tracker's buffer line. The static fields carry a DMA kind (read or write), and P5 sends a decision pass of a DMA tracker to lhn_tracker_dma instead of lhn_tracker_decide. Corrective passes and back-invalidations are decided as for agent requests. The decisions follow the DMA table of the interface specification:
+
+* A read sends SnpData to the owner of a Unique or Owned entry and reads memory only if the owner answered without data. Otherwise it reads memory at once. It never allocates and leaves the entry unchanged. An owner that answers I (from a pending WriteBack) is removed by a corrective pass, and its dirty data is written to memory by the read.
+* A write decides only after its last W beat is in the buffer, because the snoop type depends on the strobes. A pass that finds the write active without its data is dropped and the tracker is parked. The data event then sets a new pass. The buffer reports the event with a full flag, and a full-line write sends SnpInvalidate to every holder while a partial write sends SnpUnique. The entry is written Invalid, or a tombstone when evicting, in the first decision pass, which also wakes the back-invalidation of the line. The memory write follows the last answer.
+
+The tracker reports to the port on the release arbiter, one event a cycle:
+
+* A read releases its line once the data is in the buffer, the answers are in and any memory write has its B response. The release is reported as rd_ready. The tracker stays allocated, without its line, until the port sends rd_done after the last R beat.
+* A write that has its memory B response is reported as wr_ready with the B error. It releases its line and frees only on wr_release from the port, which sends it in same-ID order. Nothing before the release waits for the port, so a same-ID chain never keeps a back-invalidation waiting.
+
+The table holds eight flags a tracker for this: read, write, waiting for data, data in, full line, parked, ready sent and order received, plus the memory B error.
 
 Atomics
 -------
@@ -236,7 +251,18 @@ Data buffer
 
 The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit storage is split into four one-port banks selected by (tracker bit 0, flit idx), so the two flits of one line sit in different banks. Each 64-bit word carries SECDED (72 bits) and a poison bit. Writers are DAT in, memory R, the AXI slave W and the atomic unit. Readers are DAT out, memory W, the AXI slave R and the atomic unit. Each bank serves one access a cycle, and small FIFOs in front of the writers that cannot be stalled (DAT in) absorb bank conflicts. Memory R may be held with RREADY.
 
-Partial data merges by read-modify-write under a per-line byte mask, because the RAM has no write mask. A DMA partial write keeps its own bytes in the line, and snooped dirty data is written only into the bytes that the mask leaves open. A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
+A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
+
+The DMA path sits in lhn_databuf_dma. It keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. The merge unit handles one flit at a time through a bank port of its own:
+
+* A W beat whose flit has an empty mask is written at once, so a full-line burst streams one beat a cycle. Otherwise the flit is read, decoded, merged under the beat's strobes, encoded and written back, which takes three bank cycles.
+* After the last beat of a burst is stored, the buffer reports a DMA data event with a flag that the mask covers all 64 bytes.
+* A SnpRespData flit for a DMA write line is taken from the DAT-in head into the merge unit. Its bytes fill only the bytes that the mask leaves open, and the head pops when the merged flit is written, so its line event never comes before the data. Dirty data sets the whole mask, which makes the memory write a full-line write. Clean data leaves the DMA's strobes in place.
+* A word takes the poison of the snooped data unless the DMA wrote all eight of its bytes.
+
+R reads for the port use a second bank port and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+
+The DMA write-complete event shares the event port with DAT in and memory R. It goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
@@ -245,7 +271,7 @@ The atomic path sits in lhn_databuf_atomic. The tracker arms it at P6 with the o
 Memory port
 ===========
 
-The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged.
+The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged. WSTRB is the job's strobes ANDed with the strobes that the buffer returns with each flit, which differ from all ones only for a DMA partial write without dirty data.
 
 Ingress and retry
 =================
@@ -293,7 +319,7 @@ An agent can hold no more grants than outstanding requests, so four resend slots
 
 The RSP out arbiter in the tracker takes the ingress messages as one more requester. When both tracker responses and ingress messages wait, they take turns, one flit each.
 
-The turn-taking between DMA requests and the retry queue is not built, because there is no I/O port yet. When the port is added, a DMA candidate will need a general tracker that is free and not promised, like a fresh request, and a turn bit will hand freed trackers alternately to the retry queue and to waiting DMA requests while both wait.
+A DMA candidate needs a general tracker that is free and not promised, like a fresh request, but not an empty retry queue. While the queue is not empty and a DMA candidate waits, a turn bit hands freed trackers alternately to the head pair and to the DMA candidate: a grant while the candidate waits gives the next tracker to DMA, and a DMA take while the queue is not empty gives the next one back to the queue. The DMA take counts as the candidate taken in the cycle before, like an ingress take.
 
 Registers and maintenance
 =========================

@@ -50,7 +50,6 @@ module lhn_databuf
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
   localparam int unsigned EVT_DEPTH = 4;
-  localparam int unsigned EVT_URGENT = EVT_DEPTH / 2;
   localparam int unsigned CD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned WR_DEPTH = 4;
@@ -68,13 +67,6 @@ module lhn_databuf
     logic [TXN_W-1:0]   txn;
     logic [RAM_W-1:0]   row;
   } din_t;
-
-  typedef struct packed {
-    logic [TRK_W-1:0] trk;
-    lhn_buf_evt_e     kind;
-    logic             poison;
-    logic             cancel;
-  } evt_t;
 
   typedef struct packed {
     logic [TRK_W-1:0]   trk;
@@ -246,7 +238,6 @@ module lhn_databuf
   // FIFO levels below are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [ $clog2(CD_DEPTH+1)-1:0] cd_count;
-  logic    [$clog2(EVT_DEPTH+1)-1:0] mem_evt_count;
   logic                              out_push_ready;
   logic                              wr_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -700,123 +691,12 @@ module lhn_databuf
   assign mem_wdata.rsp_poison = wr_head.poison;
   assign mem_wdata.rsp_strb   = wr_head.strb;
 
-  // LINE EVENTS
-  // DAT-in events take the port first once their FIFO is half full, because
-  // DAT in cannot be stalled for long.
-  evt_t                           din_evt;
-  evt_t                           mem_evt;
-  evt_t                           din_evt_head;
-  evt_t                           mem_evt_head;
-  logic                           din_evt_valid;
-  logic                           mem_evt_valid;
-  logic                           din_evt_pop;
-  logic                           mem_evt_pop;
-  logic [$clog2(EVT_DEPTH+1)-1:0] din_evt_count;
-  logic                           mem_turn;
-
-  always_comb begin
-    din_evt.trk    = din_head.trk;
-    din_evt.kind   = din_head.kind;
-    din_evt.poison = din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]];
-    din_evt.cancel = din_head.cancel;
-    mem_evt.trk    = mem_rdata.trk;
-    mem_evt.kind   = EVT_MEM_DATA;
-    mem_evt.poison = |mem_rdata.poison || mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]];
-    mem_evt.cancel = 1'b0;
-  end
-
-  lhn_fifo #(
-      .WIDTH($bits(evt_t)),
-      .DEPTH(EVT_DEPTH)
-  ) u_din_evt_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(din_evt_push),
-      .push_ready(din_evt_push_ready),
-      .push_data (din_evt),
-      .pop_valid (din_evt_valid),
-      .pop_ready (din_evt_pop),
-      .pop_data  (din_evt_head),
-      .count     (din_evt_count)
-  );
-
-  lhn_fifo #(
-      .WIDTH($bits(evt_t)),
-      .DEPTH(EVT_DEPTH)
-  ) u_mem_evt_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(mem_evt_push),
-      .push_ready(mem_evt_push_ready),
-      .push_data (mem_evt),
-      .pop_valid (mem_evt_valid),
-      .pop_ready (mem_evt_pop),
-      .pop_data  (mem_evt_head),
-      .count     (mem_evt_count)
-  );
-
-  // The DMA write-complete event goes when its turn comes or the others are
-  // idle, and never ahead of a DAT-in FIFO that is half full.
-  logic din_evt_urgent;
-  logic dma_turn;
-
-  assign din_evt_urgent = din_evt_count >= ($clog2(EVT_DEPTH + 1))'(EVT_URGENT);
-
-  always_comb begin
-    din_evt_pop = 1'b0;
-    mem_evt_pop = 1'b0;
-    dma_evt_pop = 1'b0;
-    if (dma_evt_valid && !din_evt_urgent && (dma_turn || (!din_evt_valid && !mem_evt_valid))) begin
-      dma_evt_pop = 1'b1;
-    end else if (din_evt_valid && (!mem_evt_valid || !mem_turn || din_evt_urgent)) begin
-      din_evt_pop = 1'b1;
-    end else if (mem_evt_valid) begin
-      mem_evt_pop = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_turn       <= 1'b0;
-      dma_turn       <= 1'b0;
-      dout.evt_valid <= 1'b0;
-    end else begin
-      if (din_evt_pop) mem_turn <= 1'b1;
-      else if (mem_evt_pop) mem_turn <= 1'b0;
-      if (dma_evt_pop) dma_turn <= 1'b0;
-      else if (dma_evt_valid) dma_turn <= 1'b1;
-      dout.evt_valid <= din_evt_pop || mem_evt_pop || dma_evt_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dma_evt_pop) begin
-      dout.evt_trk    <= dma_evt_trk;
-      dout.evt_kind   <= EVT_DMA_DATA;
-      dout.evt_poison <= 1'b0;
-      dout.evt_cancel <= 1'b0;
-      dout.evt_full   <= dma_evt_full;
-    end else if (din_evt_pop || mem_evt_pop) begin
-      dout.evt_trk    <= din_evt_pop ? din_evt_head.trk : mem_evt_head.trk;
-      dout.evt_kind   <= din_evt_pop ? din_evt_head.kind : mem_evt_head.kind;
-      dout.evt_poison <= din_evt_pop ? din_evt_head.poison : mem_evt_head.poison;
-      dout.evt_cancel <= din_evt_pop ? din_evt_head.cancel : mem_evt_head.cancel;
-      dout.evt_full   <= 1'b0;
-    end
-  end
-
-  // ERROR EVENTS
-  // One event leaves a cycle. A second one in the same cycle waits in a hold
-  // register, and any further one is dropped because regs keep only the first.
+  // LINE AND ERROR EVENTS
   lhn_err_evt_t out_err;
   lhn_err_evt_t wr_err;
   lhn_err_evt_t din_err;
   lhn_err_evt_t atomic_err;
-  lhn_err_evt_t hold_err;
-  logic         hold_valid;
-  lhn_err_evt_t err_first;
-  lhn_err_evt_t err_second;
-  lhn_err_evt_t err_source [7];
+  lhn_err_evt_t err_source [6];
 
   always_comb begin
     out_err          = '0;
@@ -840,37 +720,41 @@ module lhn_databuf
     atomic_err.trk   = atomic_rd_trk;
   end
 
-  assign err_source[0] = hold_valid ? hold_err : '0;
-  assign err_source[1] = out_err;
-  assign err_source[2] = wr_err;
-  assign err_source[3] = atomic_err;
-  assign err_source[4] = din_err;
-  assign err_source[5] = dma_merge_err;
-  assign err_source[6] = dma_read_err;
+  assign err_source[0] = out_err;
+  assign err_source[1] = wr_err;
+  assign err_source[2] = atomic_err;
+  assign err_source[3] = din_err;
+  assign err_source[4] = dma_merge_err;
+  assign err_source[5] = dma_read_err;
 
-  always_comb begin
-    err_first  = '0;
-    err_second = '0;
-    for (int i = 6; i >= 0; i--) begin
-      if (err_source[i].valid) begin
-        err_second = err_first;
-        err_first  = err_source[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      csr.err_databuf <= '0;
-      hold_valid      <= 1'b0;
-    end else begin
-      csr.err_databuf <= err_first;
-      hold_valid      <= err_second.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (err_second.valid) hold_err <= err_second;
-  end
+  lhn_databuf_evt #(
+      .DEPTH      (EVT_DEPTH),
+      .ERR_SOURCES(6)
+  ) u_evt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .din_push      (din_evt_push),
+      .din_trk       (din_head.trk),
+      .din_kind      (din_head.kind),
+      .din_poison    (din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
+      .din_cancel    (din_head.cancel),
+      .din_push_ready(din_evt_push_ready),
+      .mem_push      (mem_evt_push),
+      .mem_trk       (mem_rdata.trk),
+      .mem_poison    (|mem_rdata.poison || mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]]),
+      .mem_push_ready(mem_evt_push_ready),
+      .dma_valid     (dma_evt_valid),
+      .dma_trk       (dma_evt_trk),
+      .dma_full      (dma_evt_full),
+      .dma_pop       (dma_evt_pop),
+      .evt_valid     (dout.evt_valid),
+      .evt_trk       (dout.evt_trk),
+      .evt_kind      (dout.evt_kind),
+      .evt_poison    (dout.evt_poison),
+      .evt_cancel    (dout.evt_cancel),
+      .evt_full      (dout.evt_full),
+      .err_in        (err_source),
+      .err           (csr.err_databuf)
+  );
 
 endmodule

@@ -1,0 +1,185 @@
+// Line events to the tracker and error events to the log, one of each a cycle.
+module lhn_databuf_evt
+  import lhn_pkg::*;
+#(
+    parameter int unsigned DEPTH       = 4,
+    parameter int unsigned ERR_SOURCES = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // DAT-IN AND MEMORY EVENTS
+    input  logic                     din_push,
+    input  logic         [TRK_W-1:0] din_trk,
+    input  lhn_buf_evt_e             din_kind,
+    input  logic                     din_poison,
+    input  logic                     din_cancel,
+    output logic                     din_push_ready,
+    input  logic                     mem_push,
+    input  logic         [TRK_W-1:0] mem_trk,
+    input  logic                     mem_poison,
+    output logic                     mem_push_ready,
+
+    // DMA WRITE COMPLETE
+    input  logic             dma_valid,
+    input  logic [TRK_W-1:0] dma_trk,
+    input  logic             dma_full,
+    output logic             dma_pop,
+
+    // TO THE TRACKER
+    output logic                     evt_valid,
+    output logic         [TRK_W-1:0] evt_trk,
+    output lhn_buf_evt_e             evt_kind,
+    output logic                     evt_poison,
+    output logic                     evt_cancel,
+    output logic                     evt_full,
+
+    // ERRORS
+    input  lhn_err_evt_t err_in[ERR_SOURCES],
+    output lhn_err_evt_t err
+);
+
+  localparam int unsigned URGENT = DEPTH / 2;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    lhn_buf_evt_e     kind;
+    logic             poison;
+    logic             cancel;
+  } evt_t;
+
+  // LINE EVENT FIFOS
+  // DAT-in events take the port first once their FIFO is half full, because
+  // DAT in cannot be stalled for long.
+  evt_t               din_evt;
+  evt_t               mem_evt;
+  evt_t               din_head;
+  evt_t               mem_head;
+  logic               din_valid;
+  logic               mem_valid;
+  logic               din_pop;
+  logic               mem_pop;
+  logic [COUNT_W-1:0] din_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] mem_count;  // read by the bound checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               mem_turn;
+  logic               dma_turn;
+  logic               din_urgent;
+
+  assign din_evt = '{trk: din_trk, kind: din_kind, poison: din_poison, cancel: din_cancel};
+  assign mem_evt = '{trk: mem_trk, kind: EVT_MEM_DATA, poison: mem_poison, cancel: 1'b0};
+
+  lhn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(DEPTH)
+  ) u_din_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(din_push),
+      .push_ready(din_push_ready),
+      .push_data (din_evt),
+      .pop_valid (din_valid),
+      .pop_ready (din_pop),
+      .pop_data  (din_head),
+      .count     (din_count)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(DEPTH)
+  ) u_mem_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mem_push),
+      .push_ready(mem_push_ready),
+      .push_data (mem_evt),
+      .pop_valid (mem_valid),
+      .pop_ready (mem_pop),
+      .pop_data  (mem_head),
+      .count     (mem_count)
+  );
+
+  // EVENT PORT
+  // The DMA write-complete event goes when its turn comes or the others are
+  // idle, and never ahead of a DAT-in FIFO that is half full.
+  assign din_urgent = din_count >= COUNT_W'(URGENT);
+
+  always_comb begin
+    din_pop = 1'b0;
+    mem_pop = 1'b0;
+    dma_pop = 1'b0;
+    if (dma_valid && !din_urgent && (dma_turn || (!din_valid && !mem_valid))) begin
+      dma_pop = 1'b1;
+    end else if (din_valid && (!mem_valid || !mem_turn || din_urgent)) begin
+      din_pop = 1'b1;
+    end else if (mem_valid) begin
+      mem_pop = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_turn  <= 1'b0;
+      dma_turn  <= 1'b0;
+      evt_valid <= 1'b0;
+    end else begin
+      if (din_pop) mem_turn <= 1'b1;
+      else if (mem_pop) mem_turn <= 1'b0;
+      if (dma_pop) dma_turn <= 1'b0;
+      else if (dma_valid) dma_turn <= 1'b1;
+      evt_valid <= din_pop || mem_pop || dma_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_pop) begin
+      evt_trk    <= dma_trk;
+      evt_kind   <= EVT_DMA_DATA;
+      evt_poison <= 1'b0;
+      evt_cancel <= 1'b0;
+      evt_full   <= dma_full;
+    end else if (din_pop || mem_pop) begin
+      evt_trk    <= din_pop ? din_head.trk : mem_head.trk;
+      evt_kind   <= din_pop ? din_head.kind : mem_head.kind;
+      evt_poison <= din_pop ? din_head.poison : mem_head.poison;
+      evt_cancel <= din_pop ? din_head.cancel : mem_head.cancel;
+      evt_full   <= 1'b0;
+    end
+  end
+
+  // ERROR EVENTS
+  // One event leaves a cycle. A second one in the same cycle waits in a hold
+  // register, and any further one is dropped because regs keep only the first.
+  lhn_err_evt_t hold_err;
+  logic         hold_valid;
+  lhn_err_evt_t err_first;
+  lhn_err_evt_t err_second;
+
+  always_comb begin
+    err_first  = hold_valid ? hold_err : '0;
+    err_second = '0;
+    for (int i = 0; i < int'(ERR_SOURCES); i++) begin
+      if (err_in[i].valid) begin
+        if (!err_first.valid) err_first = err_in[i];
+        else if (!err_second.valid) err_second = err_in[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err        <= '0;
+      hold_valid <= 1'b0;
+    end else begin
+      err        <= err_first;
+      hold_valid <= err_second.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_second.valid) hold_err <= err_second;
+  end
+
+endmodule
