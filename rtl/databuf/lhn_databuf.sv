@@ -35,7 +35,6 @@ module lhn_databuf
   localparam int unsigned WORD_W = 64;
   localparam int unsigned CELL_W = 1 + secded_chk_w(WORD_W) + WORD_W;
   localparam int unsigned RAM_W = WORDS_PER_FLIT * CELL_W;
-  localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
 
   // Bank ports, in round-robin order
   localparam int unsigned NUM_PORTS = 7;
@@ -67,20 +66,6 @@ module lhn_databuf
     logic [TXN_W-1:0]   txn;
     logic [RAM_W-1:0]   row;
   } din_t;
-
-  typedef struct packed {
-    logic [TRK_W-1:0]   trk;
-    logic [AGENT_W-1:0] agent;
-    logic [TXN_W-1:0]   txn;
-    lhn_state_e         state;
-  } cd_job_t;
-
-  typedef struct packed {
-    cd_job_t                   job;
-    logic                      idx;
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
-  } out_t;
 
   typedef struct packed {
     logic [FLIT_DATA_W-1:0]    data;
@@ -234,71 +219,53 @@ module lhn_databuf
     end
   end
 
-  // COMPDATA JOBS
-  // FIFO levels below are read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [ $clog2(CD_DEPTH+1)-1:0] cd_count;
-  logic                              out_push_ready;
-  logic                              wr_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  cd_job_t                           cd_push;
-  cd_job_t                           cd_head;
-  logic                              cd_head_valid;
-  logic                              cd_pop;
-  logic                              cd_second;  // flit 1 of the head job is next
-  logic                              out_space;
-  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic                              out_inflight;
-  cd_job_t                           out_inflight_job;
-  logic                              out_inflight_idx;
-  logic    [         BANK_IDX_W-1:0] out_inflight_bank;
+  // COMPDATA JOBS AND DAT OUT
+  logic                          out_inflight;
+  logic                          out_push_ready;
+  logic         [LINK_CRD_W-1:0] credits;
+  logic                          send;
+  lhn_err_evt_t                  out_err;
 
-  always_comb begin
-    cd_push.trk   = dout.cd_trk;
-    cd_push.agent = dout.cd_agent;
-    cd_push.txn   = dout.cd_txn;
-    cd_push.state = dout.cd_state;
-  end
-
-  lhn_fifo #(
-      .WIDTH($bits(cd_job_t)),
-      .DEPTH(CD_DEPTH)
-  ) u_cd_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(dout.cd_valid),
-      .push_ready(dout.cd_ready),
-      .push_data (cd_push),
-      .pop_valid (cd_head_valid),
-      .pop_ready (cd_pop),
-      .pop_data  (cd_head),
-      .count     (cd_count)
+  lhn_databuf_out #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W),
+      .CD_DEPTH    (CD_DEPTH),
+      .OUT_DEPTH   (OUT_DEPTH)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cd_valid      (dout.cd_valid),
+      .cd_ready      (dout.cd_ready),
+      .cd_trk        (dout.cd_trk),
+      .cd_agent      (dout.cd_agent),
+      .cd_txn        (dout.cd_txn),
+      .cd_state      (dout.cd_state),
+      .rd_req        (port_req[PORT_DAT_OUT]),
+      .rd_bank       (port_bank[PORT_DAT_OUT]),
+      .rd_row        (port_row[PORT_DAT_OUT]),
+      .rd_grant      (port_grant[PORT_DAT_OUT]),
+      .bank_rdata    (bank_rdata),
+      .old_valid     (old_valid),
+      .old_pop       (old_pop),
+      .old_trk       (old_trk),
+      .old_agent     (old_agent),
+      .old_txn       (old_txn),
+      .old_idx       (old_idx),
+      .old_data      (old_data),
+      .old_poison    (old_poison),
+      .dat_out_valid (dat_out_valid),
+      .dat_out_flit  (dat_out_flit),
+      .dat_out_lcrd  (dat_out_lcrd),
+      .out_inflight  (out_inflight),
+      .out_push_ready(out_push_ready),
+      .credits       (credits),
+      .send          (send),
+      .err           (out_err)
   );
 
-  // Room is reserved in the output FIFO before the bank is read.
-  assign out_space = 32'(out_count) + 32'(out_inflight) < OUT_DEPTH;
-  assign port_req[PORT_DAT_OUT] = cd_head_valid && out_space;
-  assign port_bank[PORT_DAT_OUT] = {cd_head.trk[0], cd_second};
-  assign port_row[PORT_DAT_OUT] = cd_head.trk[TRK_IDX_W-1:1];
-  assign cd_pop = port_grant[PORT_DAT_OUT] && cd_second;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cd_second    <= 1'b0;
-      out_inflight <= 1'b0;
-    end else begin
-      if (port_grant[PORT_DAT_OUT]) cd_second <= !cd_second;
-      out_inflight <= port_grant[PORT_DAT_OUT];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (port_grant[PORT_DAT_OUT]) begin
-      out_inflight_job  <= cd_head;
-      out_inflight_idx  <= cd_second;
-      out_inflight_bank <= port_bank[PORT_DAT_OUT];
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          wr_push_ready;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MEMORY WRITE DATA
   logic                          wr_space;
@@ -556,92 +523,6 @@ module lhn_databuf
     for (int b = 0; b < NUM_BANKS; b++) port_grant |= bank_grant[b];
   end
 
-  // DAT OUT READ RETURN
-  out_t out_push;
-  out_t out_head;
-  logic out_head_valid;
-  logic out_pop;
-  logic out_ce;
-  logic out_ue;
-
-  lhn_databuf_dec u_out_dec (
-      .row   (bank_rdata[out_inflight_bank]),
-      .data  (out_push.data),
-      .poison(out_push.poison),
-      .ce    (out_ce),
-      .ue    (out_ue)
-  );
-
-  assign out_push.job = out_inflight_job;
-  assign out_push.idx = out_inflight_idx;
-
-  lhn_fifo #(
-      .WIDTH($bits(out_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_inflight),
-      .push_ready(out_push_ready),
-      .push_data (out_push),
-      .pop_valid (out_head_valid),
-      .pop_ready (out_pop),
-      .pop_data  (out_head),
-      .count     (out_count)
-  );
-
-  // DAT OUT LINK
-  // Line flits and atomic old values take turns when both wait.
-  logic [LINK_CRD_W-1:0] credits;
-  logic                  send;
-  logic                  old_turn;
-
-  assign send    = (out_head_valid || old_valid) && credits != '0;
-  assign old_pop = send && old_valid && (!out_head_valid || old_turn);
-  assign out_pop = send && !old_pop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      old_turn <= 1'b0;
-    end else if (send) begin
-      old_turn <= !old_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credits <= '0;
-    end else if (dat_out_lcrd && !send) begin
-      if (credits != CREDIT_MAX) credits <= credits + 1'b1;
-    end else if (!dat_out_lcrd && send) begin
-      credits <= credits - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dat_out_valid <= 1'b0;
-    end else begin
-      dat_out_valid <= send;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send) begin
-      dat_out_flit.opcode <= DAT_COMP_DATA;
-      dat_out_flit.agent  <= old_pop ? old_agent : out_head.job.agent;
-      dat_out_flit.txn    <= old_pop ? old_txn : out_head.job.txn;
-      dat_out_flit.htrk   <= old_pop ? old_trk : out_head.job.trk;
-      dat_out_flit.state  <= old_pop ? ST_I : out_head.job.state;
-      dat_out_flit.dirty  <= 1'b0;
-      dat_out_flit.fwded  <= 1'b0;
-      dat_out_flit.cancel <= 1'b0;
-      dat_out_flit.idx    <= old_pop ? old_idx : out_head.idx;
-      dat_out_flit.data   <= old_pop ? old_data : out_head.data;
-      dat_out_flit.poison <= old_pop ? old_poison : out_head.poison;
-    end
-  end
-
   // MEMORY WRITE DATA RETURN
   wr_t                       wr_push;
   wr_t                       wr_head;
@@ -692,18 +573,12 @@ module lhn_databuf
   assign mem_wdata.rsp_strb   = wr_head.strb;
 
   // LINE AND ERROR EVENTS
-  lhn_err_evt_t out_err;
   lhn_err_evt_t wr_err;
   lhn_err_evt_t din_err;
   lhn_err_evt_t atomic_err;
   lhn_err_evt_t err_source [6];
 
   always_comb begin
-    out_err          = '0;
-    out_err.valid    = out_inflight && (out_ce || out_ue);
-    out_err.code     = out_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    out_err.agent    = out_inflight_job.agent;
-    out_err.trk      = out_inflight_job.trk;
     wr_err           = '0;
     wr_err.valid     = wr_inflight && wr_used && (wr_ce || wr_ue);
     wr_err.code      = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
