@@ -412,7 +412,7 @@ An operation issued in cycle t gives its result in cycle t+3, with exactly one `
 I/O-coherent port
 =================
 
-The I/O port (lhn_ioport) is the AXI4 slave for DMA masters. It turns every accepted burst into one DMA candidate at P1, moves W beats into the tracker's buffer line, returns R beats from it, and keeps the same-ID order of releases, B responses and R bursts. Bursts on different lines overlap up to the quota. Release, B and R wait only for earlier bursts of the same ID, never for other IDs.
+The I/O port (lhn_ioport) is the AXI4 slave for DMA masters. It turns every accepted burst into one DMA candidate at P1, moves W beats into the tracker's buffer line, returns R beats from it, and keeps the same-ID order of releases, B responses and R bursts. Bursts on different lines overlap up to the quota. The order rules make release, B and R wait for earlier bursts of the same ID only.
 
 Bursts flow through the port as follows:
 
