@@ -13,6 +13,7 @@ The top-level testbench (``dv/tb``) contains:
 * far atomics from the same agents, on lines in any state including their own, with the operand flit sent on GoWrite and the old value taken from the single CompData flit, and a small share of misaligned or unsupported encodings that must get CompErr;
 * a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
+* DMA masters on the I/O-coherent port (``lhn_dma_master.sv``), up to eight sharing the one port, with random legal bursts, illegal bursts, heavy reuse of a few IDs, random VALID gaps and BREADY and RREADY backpressure, and the AXI checks of the slave side (see `DMA checks`_);
 * the C reference model over DPI (``dv/model``), which keeps each line's global store order and checks every load, fill and memory write against it, together with single writer or multiple readers on every agent state change. An atomic is a store in that order. It is performed when its requester gets GoWrite, because the home then holds the line alone, and its result and old value come from our own implementation of the operations (``lhn_atomic_ref.c``), which has a self-test of corner values;
 * a transaction-level home model in the same C library (``lhn_home.c``), fed by the port monitor, which predicts every transaction from the decision tables and compares it with the slice (see `Home model`_);
 * a port monitor that checks link and request credits, one final response per request, GoWrite against stale WriteBacks, snoop ordering against CompAck, the retry rules below and the AXI rules, and records snoop latency and ownership transfers;
@@ -39,7 +40,7 @@ The agents' answers are applied as they arrive. A transaction is released in the
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
-The model does not yet cover unknown presence after filter errors or DMA, and a message of those features is reported as not modelled. It takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid.
+The model does not yet cover unknown presence after filter errors, and a message of that feature is reported as not modelled. DMA transactions are described in `DMA checks`_. It takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid.
 
 We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
 
@@ -85,7 +86,33 @@ Every top-level test prints the points it hit at its end (``LHN-HOME cover``), w
    * - Atomic CompErr
      - an Atomic is misaligned or unsupported
 
+   * - DMA read from memory, from the owner, with dirty data
+     - a DMA read finds no owner or an owner, and an answer hands dirty data
+   * - DMA full-line write and partial write, without and with holders
+     - the row is decided
+   * - DMA partial write over dirty data
+     - an answer to a DMA partial write hands dirty data
+   * - DMA write on an evicting entry
+     - a DMA write starts on an entry the model knows as evicting
+
 Error points are added with that feature.
+
+DMA checks
+==========
+
+The DMA masters keep their bursts in queues per ID, in the order of the address handshakes. They check every response against the head of its ID's queue and against the rules of the I/O-coherent port:
+
+* B and R only for an ID with a burst outstanding, B in issue order per ID and only after every W beat of its burst, R beats of one ID in issue order with RLAST on the last beat;
+* SLVERR on every R beat and on the B of an illegal burst, SLVERR on an R beat that covers a word the memory holds poisoned and OKAY on the others, B SLVERR for a write whose memory write gets an error, and OKAY for exclusive accesses;
+* no W beat taken before its AW, while the masters may offer W before AW;
+* AWREADY, WREADY and ARREADY low until the filter sweep has ended, and no X on the valid and ready outputs.
+
+Stable B and R payloads under backpressure are checked by the port monitor.
+
+Each legal write enters the reference model at its last W beat with its line bytes, its AXI ID and its number in the ID's issue order, and it is performed in the store order at its memory write, once no agent holds the line. The SV copy of the latest line value is refreshed at that point. Every legal read is checked at its last beat against the versions from the one current at its AR handshake to the latest, on the bytes it covers. A reader that sees a DMA write, an agent fill or load or a DMA read, must also find every earlier write of that ID performed, because each write of an ID becomes visible only after its predecessor did. A B response must follow the memory write of its data.
+
+The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Several limits remain. The model releases a DMA read at its memory read or data answer, because it does not see the memory R data, so a later transaction on the line that starts before that data arrives is not reported. It does not check which strobes a partial write's memory write carries, which is left to the store-order check of the data. The order in which same-ID writes release their lines is checked only through what readers see.
+
 
 Tests
 =====
@@ -178,6 +205,38 @@ Tests
      - a new line taking a victim in a full set while atomics arrive for all 16 resident lines
    * - atomic_reset, random_atomic_*
      - reset with atomics outstanding and an Atomic sent at the first request credit after reset, and mixed random traffic with atomics on 16-set and 4,096-set filters
+   * - dma_partial_dirty_*
+     - a DMA partial write to a line held M by an agent, to an Owned line with a sharer and to a line held E, in MESI and MOESI with direct transfer on and off: SnpUnique to every holder, no memory read, one memory write of the DMA bytes over the dirty line, every copy invalidated, and a later read that sees the merged line
+   * - dma_partial_writeback_*
+     - the same partial write while the owner's WriteBack waits in the mesh: the answer comes from the writeback buffer, the WriteBack turns stale and only the merged line is written
+   * - dr2_dmaread, dr2_dmaread_moesi_dct
+     - a DMA read crossing a pending WriteBack: SnpData, the dirty data returned on R and written to memory by the read
+   * - dma_read_rows_*
+     - DMA reads of a miss, a Shared line, lines held E and M and an Owned line: snoops, memory reads and writes as the table gives them, holders keep their states, and the data is the latest store
+   * - dma_write_rows_*
+     - full-line writes to a Shared line, an M line and a miss, partial writes to a Shared line and a miss: SnpInvalidate or SnpUnique to every holder, the memory contents, and a later ReadUnique that sees the DMA line
+   * - dma_bursts
+     - 160 random legal bursts of every size, length, INCR and WRAP, offset and strobe pattern, one at a time with BREADY and RREADY backpressure, each checked against the line value the test keeps
+   * - dma_illegal
+     - every illegal burst kind as a read and a write (a line crossing, FIXED, the reserved type, a size above 32 bytes, a WRAP of illegal length, unaligned or larger than a line), each between legal bursts of its ID: SLVERR on every R beat and on B, issue order per ID, no snoop, memory access only for the legal bursts, and an empty error log
+   * - dma_poison
+     - a line with a poisoned word: SLVERR with data on the beat that covers it, OKAY on the other beat, a narrow read, then a write of all eight bytes of the word that clears the poison
+   * - dma_write_error
+     - a DMA write whose memory write gets SLVERR: B SLVERR, ERR_AXI_WR in the log, and the next write of the line answered OKAY
+   * - hr2_dma_same_id
+     - two writes of one ID back to back on different banks, the first to a line whose owner answers 400 cycles late: B in issue order, and an agent that reads the second line after its memory write sees it only after the first write reached memory. Then two reads of one ID with the first held by a late SnpData answer: R in issue order
+   * - dr4_dma_cycle, dr4_dma_cycle_2
+     - a read of a new line in a full set, sent 0, 6 and 20 cycles ahead of a same-ID chain of 17 DMA writes to that line and then to every resident line of the set. Every chain completes in issue order and the read is filled
+   * - sr1_dma_backinval
+     - the same with the four reserved trackers held by back-invalidations whose victims' holders keep their snoops for 1,500 cycles after each chain starts
+   * - dma_quota
+     - 40 DMA reads whose owners keep their snoops: 32 are accepted and STATUS shows 32 trackers. Agents then hold the other 92 general trackers and a fresh request gets Retry. When the first owner answers, the retried request and the waiting DMA reads both get trackers, and all complete
+   * - dma_reset
+     - reset in the middle of random agent and DMA traffic, then an AW and an AR offered in the first cycle a master may drive them: no ready before the filter sweep ends, and both complete
+   * - dma_throughput
+     - DMA reads, then full-line writes, of distinct lines from 32 IDs with one burst outstanding per ID and the 120-cycle memory. The figures are printed, with no target
+   * - random_dma_*
+     - the random test with two to four DMA masters on the agents' address pool (``+dma=1``), in MESI and MOESI with direct transfer on and off, with reset in mid-traffic, with the tracker pool short, and on the 4,096-set filter
 
 Retry checks
 ============
@@ -192,7 +251,7 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * a fresh request is not admitted while a retry is queued or a grant awaits its resend;
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
-Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The fairness figure counts transfers from the first REQ flit of a request. The bound in the interface specification is argued from admission, and while a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. A count above 31 is therefore possible even when every retry rule is kept, and dr7_fairness_classes saw 32 with seed 49 on an earlier version of the retry path. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the order of grants to waiting DMA requests, which are not built.
+Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The fairness figure counts transfers from the first REQ flit of a request. The bound in the interface specification is argued from admission, and while a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. A count above 31 is therefore possible even when every retry rule is kept, and dr7_fairness_classes saw 32 with seed 49 on an earlier version of the retry path. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
 
 Planned
 =======
@@ -205,17 +264,9 @@ These cases belong to features that are not built yet. Their rules are in the in
 
    * - Test
      - Case
-   * - dr2_dmaread
-     - DMA read crossing a pending WriteBack, memory written by the read
-   * - dr4_dma_cycle, sr1_dma_backinval
-     - back-invalidations behind same-ID DMA writes, including all reserved trackers held
-   * - hr2_dma_same_id
-     - DMA writes of one AXI ID to different sets in consecutive cycles, released and answered in issue order
    * - dr5_removal_retry
      - agent removal with retried requests pending
    * - dr6_ue_removal, sr5_removal_quarantine
      - uncorrectable filter words during agent removal
    * - sr2_tag_error_stale
      - stale WriteBack and Upgrade under unknown presence after a tag error
-   * - DMA partial write
-     - a DMA partial write to a line modified in an agent
