@@ -995,7 +995,7 @@ Same AXI ID
 -----------
 
 * Writes with one ID run their snoops in parallel, but each releases its line (the point at which any reader sees it) only after its predecessor with that ID released. B responses of one ID leave in issue order.
-* Reads with one ID return their R data in issue order. Beats of different bursts are never interleaved.
+* Reads with one ID return their R data in issue order. The slice sends all beats of a burst before the first beat of the next, so beats of different bursts are never interleaved, whatever their IDs.
 * Reads and writes are not ordered with each other, and different IDs are not ordered.
 
 Data buffer banks and channels
