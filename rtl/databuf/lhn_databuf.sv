@@ -139,6 +139,8 @@ module lhn_databuf
   logic                           din_evt_push;
   logic                           din_evt_push_ready;
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
+  logic                           din_divert;  // snoop data for a DMA write line
+  logic                           din_merged;
 
   always_comb begin
     din_push.trk      = din_in_trk;
@@ -218,54 +220,6 @@ module lhn_databuf
       mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]] <= |mem_rdata.poison;
     end
   end
-
-  // COMPDATA JOBS AND DAT OUT
-  logic                          out_inflight;
-  logic                          out_push_ready;
-  logic         [LINK_CRD_W-1:0] credits;
-  logic                          send;
-  lhn_err_evt_t                  out_err;
-
-  lhn_databuf_out #(
-      .NUM_TRACKERS(NUM_TRACKERS),
-      .RAM_W       (RAM_W),
-      .CD_DEPTH    (CD_DEPTH),
-      .OUT_DEPTH   (OUT_DEPTH)
-  ) u_out (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cd_valid      (dout.cd_valid),
-      .cd_ready      (dout.cd_ready),
-      .cd_trk        (dout.cd_trk),
-      .cd_agent      (dout.cd_agent),
-      .cd_txn        (dout.cd_txn),
-      .cd_state      (dout.cd_state),
-      .rd_req        (port_req[PORT_DAT_OUT]),
-      .rd_bank       (port_bank[PORT_DAT_OUT]),
-      .rd_row        (port_row[PORT_DAT_OUT]),
-      .rd_grant      (port_grant[PORT_DAT_OUT]),
-      .bank_rdata    (bank_rdata),
-      .old_valid     (old_valid),
-      .old_pop       (old_pop),
-      .old_trk       (old_trk),
-      .old_agent     (old_agent),
-      .old_txn       (old_txn),
-      .old_idx       (old_idx),
-      .old_data      (old_data),
-      .old_poison    (old_poison),
-      .dat_out_valid (dat_out_valid),
-      .dat_out_flit  (dat_out_flit),
-      .dat_out_lcrd  (dat_out_lcrd),
-      .out_inflight  (out_inflight),
-      .out_push_ready(out_push_ready),
-      .credits       (credits),
-      .send          (send),
-      .err           (out_err)
-  );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          wr_push_ready;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // MEMORY WRITE DATA
   logic                          wr_space;
@@ -401,9 +355,58 @@ module lhn_databuf
   assign port_bank[PORT_ATOMIC] = {atomic_wb_trk[0], atomic_wb_idx};
   assign port_row[PORT_ATOMIC]  = atomic_wb_trk[TRK_IDX_W-1:1];
 
+  // COMPDATA JOBS AND DAT OUT
+  // The link taps below are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          out_inflight;
+  logic                          out_push_ready;
+  logic         [LINK_CRD_W-1:0] credits;
+  logic                          send;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lhn_err_evt_t                  out_err;
+
+  lhn_databuf_out #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W),
+      .CD_DEPTH    (CD_DEPTH),
+      .OUT_DEPTH   (OUT_DEPTH)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cd_valid      (dout.cd_valid),
+      .cd_ready      (dout.cd_ready),
+      .cd_trk        (dout.cd_trk),
+      .cd_agent      (dout.cd_agent),
+      .cd_txn        (dout.cd_txn),
+      .cd_state      (dout.cd_state),
+      .rd_req        (port_req[PORT_DAT_OUT]),
+      .rd_bank       (port_bank[PORT_DAT_OUT]),
+      .rd_row        (port_row[PORT_DAT_OUT]),
+      .rd_grant      (port_grant[PORT_DAT_OUT]),
+      .bank_rdata    (bank_rdata),
+      .old_valid     (old_valid),
+      .old_pop       (old_pop),
+      .old_trk       (old_trk),
+      .old_agent     (old_agent),
+      .old_txn       (old_txn),
+      .old_idx       (old_idx),
+      .old_data      (old_data),
+      .old_poison    (old_poison),
+      .dat_out_valid (dat_out_valid),
+      .dat_out_flit  (dat_out_flit),
+      .dat_out_lcrd  (dat_out_lcrd),
+      .out_inflight  (out_inflight),
+      .out_push_ready(out_push_ready),
+      .credits       (credits),
+      .send          (send),
+      .err           (out_err)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     wr_push_ready;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // DMA W BEATS, MERGES AND R READS
-  logic                     din_divert;
-  logic                     din_merged;
   logic                     dma_write;
   logic         [RAM_W-1:0] dma_wdata;
   logic                     dma_evt_valid;
