@@ -984,11 +984,12 @@ static void dma_resolve(trk_t *t) {
   try_release(t);
 }
 
-/* A memory read of this tracker may be a DMA request's, and proves no agent admission. */
+/* A memory read of this tracker may be a DMA request's, and proves no agent admission. It is
+ * asked right after the read reached the model, which may already have released a DMA read. */
 int lhn_home_tracker_dma(int htrk) {
   if (htrk < 0 || htrk >= TRACKERS) return 0;
   const trk_t *t = &home.trk[htrk];
-  return t->active && (t->dma != DMA_NONE || t->dma_maybe != DMA_NONE);
+  return t->dma != DMA_NONE || (t->active && t->dma_maybe != DMA_NONE);
 }
 
 void lhn_home_dma(int kind, long long line) {
@@ -1063,7 +1064,15 @@ void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offse
 }
 
 /* SNOOPS */
+/* A transaction never snoops an agent twice or reads memory twice, so a tracker that does so
+ * on the same line has been reused, and a DMA request that waited for its choice was served. */
+static void dma_reused(int htrk, uint64_t line, int again) {
+  trk_t *t = tracker(htrk);
+  if (t && t->active && t->line == (line & ((1ULL << 42) - 1)) && again) dma_resolve(t);
+}
+
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn) {
+  if (htrk >= 0 && htrk < TRACKERS) dma_reused(htrk, (uint64_t)line, (home.trk[htrk].snooped >> (tgt & 31)) & 1);
   trk_t *t = touch(htrk, (uint64_t)line, snoop_name[op & 7]);
   if (!t) return;
   snoop_seen_t s = {tgt, op, keep_dirty, fwd_agent, fwd_txn};
@@ -1296,6 +1305,7 @@ void lhn_home_write_data(int src, int htrk, int cancel) {
 
 /* MEMORY PORT */
 void lhn_home_mem_read(int id, long long line) {
+  if (id >= 0 && id < TRACKERS) dma_reused(id, (uint64_t)line, home.trk[id].reads != 0);
   trk_t *t = touch(id, (uint64_t)line, "a memory read");
   if (!t) return;
   dma_first(t, FIRST_MEM_READ);
