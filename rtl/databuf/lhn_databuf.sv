@@ -408,6 +408,7 @@ module lhn_databuf
 
   // DMA W BEATS, MERGES AND R READS
   logic                     dma_write;
+  logic                     dma_merge_din;
   logic         [RAM_W-1:0] dma_wdata;
   logic                     dma_evt_valid;
   logic         [TRK_W-1:0] dma_evt_trk;
@@ -435,6 +436,7 @@ module lhn_databuf
       .din_divert  (din_divert),
       .din_done    (din_merged),
       .mrg_req     (port_req[PORT_DMA_MERGE]),
+      .mrg_din     (dma_merge_din),
       .mrg_bank    (port_bank[PORT_DMA_MERGE]),
       .mrg_row     (port_row[PORT_DMA_MERGE]),
       .mrg_write   (dma_write),
@@ -468,6 +470,7 @@ module lhn_databuf
     logic [          2:0] rr_idx;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                 priority_din;
+    logic                 priority_merge;
     logic                 write;
     logic [ROW_IDX_W-1:0] addr;
     logic [    RAM_W-1:0] wdata;
@@ -482,14 +485,17 @@ module lhn_databuf
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (req),
-        .advance    (rr_valid && !priority_din),
+        .advance    (rr_valid && !priority_din && !priority_merge),
         .grant      (rr_grant),
         .grant_idx  (rr_idx),
         .grant_valid(rr_valid)
     );
 
+    // A DAT-in flit that waits in the merge unit keeps the priority of DAT in.
     assign priority_din = din_urgent && req[PORT_DAT_IN];
-    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
+    assign priority_merge = din_urgent && req[PORT_DMA_MERGE] && dma_merge_din;
+    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN :
+        priority_merge ? NUM_PORTS'(1) << PORT_DMA_MERGE : rr_grant;
     assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
         bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] ||
         (bank_grant[b][PORT_DMA_MERGE] && dma_write);

@@ -30,6 +30,7 @@ module lhn_databuf_dma
 
     // BANK PORTS
     output logic                  mrg_req,
+    output logic                  mrg_din,       // the request serves the DAT-in head
     output logic [BANK_IDX_W-1:0] mrg_bank,
     output logic [ ROW_IDX_W-1:0] mrg_row,
     output logic                  mrg_write,
@@ -88,19 +89,24 @@ module lhn_databuf_dma
   logic [         RAM_W-1:0] op_row;
   logic [    FLIT_BYTES-1:0] op_mask;
   logic                      op_need_read;
+  logic                      op_skip;
   logic                      op_done;
   logic                      load_din;
   logic                      load_w;
 
   assign op_mask = mask[op_trk[TRK_IDX_W-1:0]][op_idx*FLIT_BYTES+:FLIT_BYTES];
   assign op_need_read = op_valid && !op_merged && (op_mask != '0);
+  // Snoop data for a flit that the DMA wrote whole changes nothing.
+  assign op_skip = op_valid && op_din && (&op_mask);
 
   assign mrg_bank = {op_trk[0], op_idx};
   assign mrg_row = op_trk[TRK_IDX_W-1:1];
   assign mrg_write = !op_need_read;
   // The last beat also needs the event register.
-  assign mrg_req = op_valid && !op_rd_wait && (op_need_read || !op_last || !evt_valid || evt_pop);
-  assign op_done = mrg_grant && mrg_write;
+  assign mrg_req = op_valid && !op_skip && !op_rd_wait &&
+      (op_need_read || !op_last || !evt_valid || evt_pop);
+  assign mrg_din = op_din;
+  assign op_done = (mrg_grant && mrg_write) || op_skip;
 
   assign load_din = din_divert && din_ok && (!op_valid || op_done) && !(op_valid && op_din);
   assign load_w = dma.bw_valid && !load_din && (!op_valid || op_done);
