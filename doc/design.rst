@@ -259,6 +259,9 @@ The DMA path sits in lhn_databuf_dma. It keeps a 64-bit byte mask and a DMA-writ
 * After the last beat of a burst is stored, the buffer reports a DMA data event with a flag that the mask covers all 64 bytes.
 * A SnpRespData flit for a DMA write line is taken from the DAT-in head into the merge unit. Its bytes fill only the bytes that the mask leaves open, and the head pops when the merged flit is written, so its line event never comes before the data. Dirty data sets the whole mask, which makes the memory write a full-line write. Clean data leaves the DMA's strobes in place.
 * A word takes the poison of the snooped data unless the DMA wrote all eight of its bytes.
+* Snoop data for a flit that the DMA wrote whole is dropped without a bank access. While a merge holds the DAT-in head and the DAT-in FIFO is half full, the merge gets the bank priority of DAT in.
+
+A merged snoop flit takes about three bank cycles, and DAT in can deliver one flit a cycle. Dirty answers to many DMA partial writes that arrive together can therefore still fill the eight-entry DAT-in FIFO, which the checker reports as an overflow. Removing this limit needs a merge unit with several flits in flight.
 
 R reads for the port use a second bank port and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
