@@ -24,7 +24,6 @@ tests=(
   "unit_databuf|tb_databuf|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
   "unit_mempath|tb_mempath|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
   "unit_databuf_dma|tb_databuf_dma|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf_dma.sv|+seed=1"
-  "unit_databuf_dma|tb_databuf_dma|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf_dma.sv|+seed=1"
   "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"
   "unit_ioport|tb_ioport|$common $(echo rtl/ioport/lhn_ioport_pkg.sv rtl/ioport/lhn_ioport_order.sv rtl/ioport/lhn_ioport.sv rtl/ioport/lhn_ioport_chk.sv rtl/ioport/lhn_ioport_bind.sv) dv/unit/ioport/tb_ioport.sv|+seed=1"
   "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/unit/atomic/tb_atomic.sv|+seed=1"
