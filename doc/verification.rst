@@ -102,7 +102,7 @@ DMA checks
 
 The DMA masters keep their bursts in queues per ID, in the order of the address handshakes. They check every response against the head of its ID's queue and against the rules of the I/O-coherent port:
 
-* B and R only for an ID with a burst outstanding, B in issue order per ID and only after every W beat of its burst, R beats of one ID in issue order with RLAST on the last beat;
+* B and R only for an ID with a burst outstanding, B in issue order per ID and only after every W beat of its burst, R beats of one ID in issue order with RLAST on the last beat, and no beat of another burst, of any ID, inside a burst;
 * SLVERR on every R beat and on the B of an illegal burst, SLVERR on an R beat that covers a word the memory holds poisoned and OKAY on the others, B SLVERR for a write whose memory write gets an error, and OKAY for exclusive accesses;
 * no W beat taken before its AW, while the masters may offer W before AW;
 * AWREADY, WREADY and ARREADY low until the filter sweep has ended, and no X on the valid and ready outputs.
@@ -220,7 +220,7 @@ Tests
    * - dma_illegal
      - every illegal burst kind as a read and a write (a line crossing, FIXED, the reserved type, a size above 32 bytes, a WRAP of illegal length, unaligned or larger than a line), each between legal bursts of its ID: SLVERR on every R beat and on B, issue order per ID, no snoop, memory access only for the legal bursts, and an empty error log
    * - dma_poison
-     - a line with a poisoned word: SLVERR with data on the beat that covers it, OKAY on the other beat, a narrow read, then a write of all eight bytes of the word that clears the poison
+     - a line with a poisoned word: SLVERR with data on the beat that covers it, OKAY on the other beat, a narrow read, then a write of all eight bytes of the word that clears the poison, and a write of four bytes of another poisoned word that keeps it (the memory model takes a word's poison from WUSER only when all eight bytes are strobed)
    * - dma_write_error
      - a DMA write whose memory write gets SLVERR: B SLVERR, ERR_AXI_WR in the log, and the next write of the line answered OKAY
    * - hr2_dma_same_id

@@ -160,7 +160,9 @@ module lhn_axi_mem
     for (int b = 0; b < 2 * FLIT_BYTES; b++) if (wb.strb[b]) value[b*8+:8] = wb.data[b*8+:8];
     contents[aw.line] = value;
     poison = poisoned.exists(aw.line) ? poisoned[aw.line] : '0;
-    for (int w = 0; w < 2 * WORDS_PER_FLIT; w++) if (wb.strb[w*8+:8] != 0) poison[w] = wb.poison[w];
+    // A word takes its poison from WUSER only when all eight bytes are strobed.
+    for (int w = 0; w < 2 * WORDS_PER_FLIT; w++)
+    if (wb.strb[w*8+:8] == 8'hFF) poison[w] = wb.poison[w];
     poisoned[aw.line] = poison;
     strb64 = wb.strb;
     lhn_ref::mem_write(aw.line, wb.data, strb64);

@@ -102,6 +102,7 @@ module lhn_dma_master
   int next_seq[IDS];
   int outstanding[MASTERS_MAX];
   int w_beat;
+  int r_open_id;  // ID of the R burst under way, -1 between bursts
   lhn_dma_burst aw_current;
   lhn_dma_burst ar_current;
   lhn_dma_burst w_current;
@@ -139,6 +140,7 @@ module lhn_dma_master
     end
     for (int m = 0; m < MASTERS_MAX; m++) outstanding[m] = 0;
     w_beat = 0;
+    r_open_id = -1;
     aw_current = null;
     ar_current = null;
     w_current = null;
@@ -297,6 +299,9 @@ module lhn_dma_master
       return;
     end
     b = reads_open[id][0];
+    if (r_open_id >= 0 && r_open_id != id)
+      fail($sformatf("R beat of ID %0d inside a burst of ID %0d", id, r_open_id));
+    r_open_id = id;
     if (rlast != (b.r_beats == b.beats() - 1))
       fail($sformatf("RLAST %0d on beat %0d of %s", rlast, b.r_beats, b.describe()));
     if (!b.legal) begin
@@ -328,6 +333,7 @@ module lhn_dma_master
     end
     b.r_beats++;
     if (b.r_beats < b.beats() && !rlast) return;
+    r_open_id = -1;
     void'(reads_open[id].pop_front());
     if (b.legal && b.read_mask != '0) begin
       lhn_ref::known(b.read_data, "DMA read", -1, b.line);

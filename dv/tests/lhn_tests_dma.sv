@@ -490,6 +490,21 @@ task automatic t_dma_poison();
   dma_wait(b, "read after the poisoned word was written");
   check(b.error_beats == 0, "read after the poisoned word was written got SLVERR");
   check(b.read_data[16*8+:64] == value[16*8+:64], "the written word reads back another value");
+
+  // four bytes of a poisoned word 5 written: the word stays poisoned
+  u_mem.poisoned[line] = 8'b0010_0000;
+  u_dma.poisoned_lines[line] = 8'b0010_0000;
+  b = u_dma.write_line(0, 8'h18, line, dma_random_value(), 64'h0000_0F00_0000_0000);
+  wait_idle();
+  dma_wait(b, "write of half the poisoned word");
+  check(u_mem.poisoned[line] == 8'b0010_0000, $sformatf(
+        "memory poison %h after half of the poisoned word was written", u_mem.poisoned[line]));
+  b = u_dma.read_line(1, 8'h38, line);
+  wait_idle();
+  dma_wait(b, "read after half the poisoned word was written");
+  check(b.error_beats == 1, $sformatf(
+        "read after half of the poisoned word was written: %0d SLVERR beats, one due", b.error_beats
+        ));
 endtask
 
 task automatic t_dma_write_error();
