@@ -226,7 +226,7 @@ Tests
    * - hr2_dma_same_id
      - two writes of one ID back to back on different banks, the first to a line whose owner answers 400 cycles late: B in issue order, and an agent that reads the second line after its memory write sees it only after the first write reached memory. Then two reads of one ID with the first held by a late SnpData answer: R in issue order
    * - dr4_dma_cycle, dr4_dma_cycle_2
-     - a read of a new line in a full set, sent 0, 6 and 20 cycles ahead of a same-ID chain of 17 DMA writes to that line and then to every resident line of the set. Every chain completes in issue order and the read is filled
+     - a read of a new line in a full set, sent 0, 6 and 20 cycles ahead of a same-ID chain of 17 DMA writes to that line and then to every resident line of the set. Every chain completes in issue order and the read is filled. The cover point of a DMA write on an evicting entry stays at zero in these runs, so they do not show that a back-invalidation ever waited behind a chain write on its victim line. The random DMA tests hit that point
    * - sr1_dma_backinval
      - the same with the four reserved trackers held by back-invalidations whose victims' holders keep their snoops for 1,500 cycles after each chain starts
    * - dma_quota
