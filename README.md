@@ -114,6 +114,8 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_databuf.sv is about 720 lines, above the 600-line guide for one module. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in.
+- lhn_databuf.sv is about 640 lines and lhn_tracker_table.sv about 650, above the 600-line guide for one module, although the CompData path, the line and error events and the DMA path of the buffer now sit in modules of their own. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in.
+- Snooped data for a DMA partial write is merged by read-modify-write, one flit at a time, at about three bank cycles a flit, while DAT in can bring one flit a cycle. Many dirty answers to DMA partial writes at once can overflow the DAT-in FIFO (random_dma_moesi_3).
+- Unknown presence (an uncorrectable state word or a quarantined set) is not handled for DMA requests: a DMA pass decides from the lookup as if the entry were good.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
