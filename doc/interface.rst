@@ -1048,10 +1048,17 @@ The port accepts bursts that stay within one 64-byte line, of any size up to 32 
 * An R beat that covers a poisoned word gets SLVERR (the data is still returned). A write whose memory write got an error response gets B SLVERR. Bytes written by the DMA clear the poison of a 64-bit word only when all eight bytes of the word are written.
 * A read returns the line as it is when the read's turn comes on the line. B is sent after the write is visible, that is, after its memory B response and its same-ID predecessor.
 
+Mode changes
+============
+
+Each pass reads MODE at the stage that uses it: moesi and direct_transfer at P5, victim_policy at P4. A write to MODE applies to every pass that reaches that stage in the cycle after the access cycle of the write or later, and the slice need not be idle.
+
+A transaction decided before the write completes under the modes of its decision. Its snoops keep their opcode and KeepDirty, a forwarded CompData stays forwarded, and its corrective pass rewrites the entry from the answers as in `Corrective passes`_, whatever the mode is then. Entries keep the state they were written with. After a change to MESI, an Owned entry is served by the Owned rows of the tables until a transaction on the line replaces it, and dirty data that no agent keeps or takes goes to memory. The invariants of `Targets and invariants`_ hold across a mode change.
+
 Agent removal and maintenance
 =============================
 
-These rules specify the removal feature. Its registers are added to the register map together with the feature.
+These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOVING, AGENT_FLUSH_WAIT, AGENT_FLUSH_DONE and AGENT_OUT (see `Registers`_).
 
 #. Software clears the agent's bit in AGENT_EN. From then on, new ReadShared, ReadUnique, Upgrade and Atomic requests from the agent, resends included, get CompErr without allocating. A resend's promised tracker goes back to the pool. WriteBack and Evict are still served, request credits are still returned, and the agent is still snooped.
 #. The agent is drained when its ingress buffer is empty and it has no tracker, no queued retry and no grant awaiting a resend. The agent's queued retries still get their grants.

@@ -16,7 +16,7 @@ Register map
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 10 14 48
+   :widths: 10 20 10 14 46
 
    * - Offset
      - Name
@@ -35,9 +35,9 @@ Register map
      - Protocol modes
    * - 0x008
      - AGENT_EN
-     - RO
-     - 0xFFFF_FFFF
-     - Agent enables, all set (agent removal is not built)
+     - RW
+     - see fields
+     - Agent enables
    * - 0x00C
      - STATUS
      - RO
@@ -67,14 +67,101 @@ Register map
      - ERR_COUNT
      - RO
      - 0x0000_0000
-     - Error events since reset
+     - Error events of every code
    * - 0x024
      - IRQ_EN
      - RW
      - 0x0000_0000
-     - Interrupt enable
+     - Interrupt enables, one bit for each IRQ_STATUS bit
+   * - 0x028
+     - IRQ_STATUS
+     - RW1C
+     - 0x0000_0000
+     - Interrupt causes
+   * - 0x02C
+     - AGENT_OUT
+     - RO
+     - 0x0000_0000
+     - Agents that are out
+   * - 0x030
+     - AGENT_FLUSH_WAIT
+     - RO
+     - 0x0000_0000
+     - Agents in removal that wait for AGENT_FLUSH_DONE
+   * - 0x034
+     - AGENT_FLUSH_DONE
+     - WO
+     - 0x0000_0000
+     - Write 1 to confirm that the agent has written back its cache
+   * - 0x038
+     - AGENT_REMOVING
+     - RO
+     - 0x0000_0000
+     - Agents in removal
+   * - 0x03C
+     - FLUSH_CTRL
+     - RW
+     - 0x0000_0000
+     - Filter flush start and busy
+   * - 0x040
+     - SCRUB_CTRL
+     - RW
+     - 0x0000_0000
+     - Scrub enable
+   * - 0x044
+     - SCRUB_INTERVAL
+     - RW
+     - 0x0000_1000
+     - Cycles between scrub passes
+   * - 0x048
+     - MAINT_STATUS
+     - RO
+     - 0x0000_0000
+     - Walker state, quarantine flag and scrub rounds
+   * - 0x04C
+     - ERR_CLEAR
+     - WO
+     - 0x0000_0000
+     - Write 1 to clear the error counters
+   * - 0x050
+     - FLT_WIN_SEL
+     - RW
+     - 0x0000_0000
+     - Set and way of the filter read window. A write starts a read.
+   * - 0x054
+     - FLT_WIN_STATUS
+     - RO
+     - 0x0000_0000
+     - Read window busy, valid and decode result
+   * - 0x058
+     - FLT_WIN_TAG_LO
+     - RO
+     - 0x0000_0000
+     - Stored tag bits 31:0
+   * - 0x05C
+     - FLT_WIN_TAG_HI
+     - RO
+     - 0x0000_0000
+     - Stored tag bits above 31 and the tag check bits
+   * - 0x060
+     - FLT_WIN_PRESENCE
+     - RO
+     - 0x0000_0000
+     - Stored presence vector
+   * - 0x064
+     - FLT_WIN_STATE
+     - RO
+     - 0x0000_0000
+     - Stored state, owner, evicting flag and state check bits
+   * - 0x080 + 4 x (c - 1)
+     - ERR_CNT_<name>
+     - RO
+     - 0x0000_0000
+     - Events of error code c (1 to 11), named as in the code table below
 
 Bits not listed in the field tables read as zero and ignore writes.
+A WO register reads as zero without an error response.
+Offsets 0x068 to 0x07C and 0x0AC up are unmapped.
 
 Fields
 ------
@@ -98,9 +185,24 @@ Fields
    * - 3:2
      - victim_policy
      - 0
-     - 0 prefers an entry with a single sharer, 1 takes a pseudo-random way. Values 2 and 3 are reserved
+     - 0 prefers an entry with a single sharer, 1 takes a pseudo-random way. Values 2 and 3 are reserved, read back as written and act as 0
 
-A mode change applies to transactions that reach P5 after the write.
+`Mode changes`_ states which transactions a mode change applies to.
+
+.. list-table:: AGENT_EN
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - a (0 to NUM_AGENTS-1)
+     - enable
+     - 1
+     - Writing 0 to an enabled agent starts its removal. Writing 1 to an agent that is out enables it again. A bit written to 1 while the agent is in removal takes effect when the agent is out. Reads return the last value written.
+
+Bits from NUM_AGENTS up read as zero and ignore writes. At full size (NUM_AGENTS 32) the reset value is 0xFFFF_FFFF.
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -147,11 +249,163 @@ A mode change applies to transactions that reach P5 after the write.
      - tracker
      - Tracker named by the event (0 for ingress events)
 
+.. list-table:: IRQ_STATUS
+   :header-rows: 1
+   :widths: 12 22 14 52
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - err
+     - RO
+     - Copy of ERR_STATUS.valid
+   * - 1
+     - flush_done
+     - RW1C
+     - Set when a filter flush finishes
+   * - 2
+     - agent_out
+     - RW1C
+     - Set when an agent becomes out
+   * - 3
+     - flush_wait
+     - RO
+     - Some bit of AGENT_FLUSH_WAIT is set
+
+The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level from flops. IRQ_EN bits 3:0 enable the causes of the same bit positions. When the event that sets a RW1C bit and the write that clears it fall in the same cycle, the bit stays set.
+
+.. list-table:: Agent removal registers
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Bit a
+   * - AGENT_REMOVING
+     - Set by the write that clears AGENT_EN bit a of an agent that is not in removal and not out. Cleared when the agent is out.
+   * - AGENT_FLUSH_WAIT
+     - Set when the walk for agent a has finished while some way of the filter is quarantined. Cleared when the agent is out.
+   * - AGENT_FLUSH_DONE
+     - Writing 1 while AGENT_FLUSH_WAIT bit a is set makes the agent out. Writing 1 to any other bit has no effect.
+   * - AGENT_OUT
+     - Set when the agent is out. Cleared when the agent is enabled again, in the cycle after the write that sets AGENT_EN bit a (or, for a bit set during removal, in the cycle after the agent became out).
+
+An agent that is enabled again gets two request credits, one a cycle, in the cycles that follow. AGENT_REMOVING, AGENT_FLUSH_WAIT and AGENT_OUT are never set for an agent from NUM_AGENTS up.
+
+.. list-table:: FLUSH_CTRL
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - busy
+     - Writing 1 starts a flush when none is running. The bit reads 1 until the walker has visited every set and every back-invalidation of the flush has finished, and then clears and sets IRQ_STATUS.flush_done. Writing 0, or writing 1 during a flush, has no effect.
+
+.. list-table:: SCRUB_CTRL and SCRUB_INTERVAL
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - SCRUB_CTRL.enable
+     - 0
+     - 1 runs scrub passes, visiting the sets in increasing order and starting again at set 0 after the last set
+   * - SCRUB_INTERVAL.cycles
+     - 23:0
+     - Cycles from one scrub pass request to the next. Zero acts as one. A pass request waits while the walker has another pass pending.
+
+.. list-table:: MAINT_STATUS
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - flush_busy
+     - Same as FLUSH_CTRL.busy
+   * - 1
+     - removal_busy
+     - The walker is visiting the sets for one or more agents in removal
+   * - 2
+     - quarantine
+     - Some way of the filter is quarantined (cleared only by reset)
+   * - 31:16
+     - scrub_rounds
+     - Scrub rounds completed over every set since reset, stopping at 0xFFFF
+
+.. list-table:: ERR_CLEAR
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - counters
+     - Writing 1 clears ERR_COUNT and every ERR_CNT register. An event in the cycle of that write is counted from zero.
+
+.. list-table:: Filter read window
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - FLT_WIN_SEL.set
+     - 11:0
+     - Set to read. Bits from SET_W up are ignored.
+   * - FLT_WIN_SEL.way
+     - 19:16
+     - Way to read
+   * - FLT_WIN_STATUS.busy
+     - 0
+     - A read is waiting for its pipeline pass. Set by the write to FLT_WIN_SEL.
+   * - FLT_WIN_STATUS.valid
+     - 1
+     - The data registers hold the way named by FLT_WIN_SEL. Cleared by the write to FLT_WIN_SEL, set when its pass reaches P5.
+   * - FLT_WIN_STATUS.tag_ce, tag_ue
+     - 4, 5
+     - The tag word had a correctable or an uncorrectable error
+   * - FLT_WIN_STATUS.state_ce, state_ue
+     - 6, 7
+     - The state word had a correctable or an uncorrectable error
+   * - FLT_WIN_TAG_LO.tag
+     - 31:0
+     - Stored tag bits 31:0
+   * - FLT_WIN_TAG_HI.tag
+     - 1:0
+     - Stored tag bits 33:32 (zero when TAG_W is 32 or less)
+   * - FLT_WIN_TAG_HI.check
+     - 14:8
+     - Stored tag check bits
+   * - FLT_WIN_PRESENCE.presence
+     - 31:0
+     - Stored presence vector
+   * - FLT_WIN_STATE.fstate
+     - 1:0
+     - Stored state (0 Invalid, 1 Shared, 2 Unique, 3 Owned)
+   * - FLT_WIN_STATE.owner
+     - 8:4
+     - Stored owner
+   * - FLT_WIN_STATE.evicting
+     - 12
+     - Stored evicting flag
+   * - FLT_WIN_STATE.check
+     - 22:16
+     - Stored state check bits
+
+The window shows the words as they are stored, before correction. The read is made by a pass of its own through the coherence pipeline, so it sees the row with the writes of every older pass and never races with a transaction. A write to FLT_WIN_SEL during a read replaces the selection, and the data registers then show the later selection.
+
 Error log
 ---------
 
 Every unit reports at most one error event a cycle.
-ERR_COUNT adds every event of every unit and stops at 0xFFFF.
+ERR_COUNT adds every event of every unit and stops at 0xFFFF. ERR_CNT_<name> adds the events of its code in the same way.
 While ERR_STATUS.valid is clear, the first event is logged into ERR_INFO0, ERR_LINE_LO and ERR_LINE_HI and valid is set.
 The line fields are zero for events of units that do not keep the line address: the data buffer, the memory port, the snoop unit and the tracker's unexpected-message events. Their tracker field names the transaction, which for the memory port is the AXI ID.
 The log then holds until software writes 1 to valid.
@@ -161,47 +415,57 @@ Overflow is set by any event that is not logged, which covers an event arriving 
 If the write that clears valid and a new event fall in the same cycle, the new event is logged and valid stays set.
 Likewise, an event that sets overflow in the cycle of a write clearing overflow leaves it set.
 
-The ``irq`` output is ERR_STATUS.valid AND IRQ_EN bit 0, a level from flops.
-
 .. list-table:: Error codes
    :header-rows: 1
-   :widths: 10 24 66
+   :widths: 10 24 14 52
 
    * - Code
      - Name
+     - ERR_CNT offset
      - Event
    * - 1
      - FLT_CE
+     - 0x080
      - Filter word corrected
    * - 2
      - FLT_UE_TAG
+     - 0x084
      - Uncorrectable filter tag word
    * - 3
      - FLT_UE_STATE
+     - 0x088
      - Uncorrectable filter state word
    * - 4
      - BUF_CE
+     - 0x08C
      - Data buffer word corrected
    * - 5
      - BUF_UE
+     - 0x090
      - Uncorrectable data buffer word
    * - 6
      - AXI_RD
+     - 0x094
      - Error response on a memory read
    * - 7
      - AXI_WR
+     - 0x098
      - Error response on a memory write
    * - 8
      - NO_CREDIT
+     - 0x09C
      - Request flit from an agent holding no request credit, or from an agent number at or above the configured agent count
    * - 9
      - BAD_OPCODE
+     - 0x0A0
      - Request flit with opcode 6 or 7. The flit is dropped and its credit returned
    * - 10
      - UNEXPECTED
+     - 0x0A4
      - Response or data flit that no tracker waits for
    * - 11
      - AGENT_OFF
-     - Request from an agent that is not enabled
+     - 0x0A8
+     - Request flit from an agent that is out
 
 The software view of these registers is the C header ``sw/lhn_regs.h``.
