@@ -1058,7 +1058,7 @@ A transaction decided before the write completes under the modes of its decision
 Agent removal and maintenance
 =============================
 
-These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOVING, AGENT_FLUSH_WAIT, AGENT_FLUSH_DONE and AGENT_OUT (see `Registers`_).
+These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOVING, AGENT_FLUSH_WAIT, AGENT_FLUSH_DONE and AGENT_OUT (see `Register map`_).
 
 #. Software clears the agent's bit in AGENT_EN. From then on, new ReadShared, ReadUnique, Upgrade and Atomic requests from the agent, resends included, get CompErr without allocating. A resend's promised tracker goes back to the pool. WriteBack and Evict are still served, request credits are still returned, and the agent is still snooped.
 #. The agent is drained when its ingress buffer is empty and it has no tracker, no queued retry and no grant awaiting a resend. The agent's queued retries still get their grants.

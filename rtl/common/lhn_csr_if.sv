@@ -4,6 +4,7 @@ interface lhn_csr_if;
 
   lhn_mode_t              mode;
   logic                   init_done;  // filter sweep finished
+  logic                   flt_quarantined;  // a lookup has seen an uncorrectable tag word
   logic         [TRK_W:0] trk_busy;  // allocated trackers
 
   // ERROR EVENTS, ONE PORT A UNIT
@@ -17,6 +18,7 @@ interface lhn_csr_if;
   modport regs(
       output mode,
       input init_done,
+      input flt_quarantined,
       input trk_busy,
       input err_ingress,
       input err_filter,
@@ -27,7 +29,7 @@ interface lhn_csr_if;
   );
 
   modport ingress(input mode, input init_done, output err_ingress);
-  modport filter(input mode, output init_done, output err_filter);
+  modport filter(input mode, output init_done, output flt_quarantined, output err_filter);
   modport tracker(input mode, input init_done, output trk_busy, output err_tracker);
   modport snoop(input mode, output err_snoop);
   modport databuf(output err_databuf);

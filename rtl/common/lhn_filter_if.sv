@@ -7,6 +7,8 @@ interface lhn_filter_if;
   logic                       rd_valid;
   logic       [SET_W_MAX-1:0] rd_set;
   logic       [   LINE_W-1:0] rd_line;
+  logic       [  AGENT_W-1:0] rd_agent;  // requester, for the error log
+  logic       [    TRK_W-1:0] rd_trk;
 
   // P5 LOOKUP RESULT
   logic                       lk_valid;
@@ -22,6 +24,7 @@ interface lhn_filter_if;
   logic                       lk_corrected;  // the row had a single-bit error, write it back
   logic       [     WAYS-1:0] lk_ue_tag;
   logic       [     WAYS-1:0] lk_ue_state;
+  logic                       lk_unknown;  // holders unknown: lost state word or quarantined set
 
   // P6 WRITE (way A installs or updates a line, way B changes a state word only)
   logic                       wr_valid;
@@ -38,6 +41,8 @@ interface lhn_filter_if;
       input rd_valid,
       input rd_set,
       input rd_line,
+      input rd_agent,
+      input rd_trk,
       output lk_valid,
       output lk_hit,
       output lk_hit_way,
@@ -51,6 +56,7 @@ interface lhn_filter_if;
       output lk_corrected,
       output lk_ue_tag,
       output lk_ue_state,
+      output lk_unknown,
       input wr_valid,
       input wr_set,
       input wr_a_valid,
@@ -66,6 +72,8 @@ interface lhn_filter_if;
       output rd_valid,
       output rd_set,
       output rd_line,
+      output rd_agent,
+      output rd_trk,
       input lk_valid,
       input lk_hit,
       input lk_hit_way,
@@ -79,6 +87,7 @@ interface lhn_filter_if;
       input lk_corrected,
       input lk_ue_tag,
       input lk_ue_state,
+      input lk_unknown,
       output wr_valid,
       output wr_set,
       output wr_a_valid,

@@ -42,6 +42,13 @@ module lhn_filter
   logic       [    LINE_W-1:0] p2_line;
   logic       [    LINE_W-1:0] p3_line;
   logic       [    LINE_W-1:0] p4_line;
+  logic       [   AGENT_W-1:0] p2_agent;
+  logic       [   AGENT_W-1:0] p3_agent;
+  logic       [   AGENT_W-1:0] p4_agent;
+  logic       [     TRK_W-1:0] p2_trk;
+  logic       [     TRK_W-1:0] p3_trk;
+  logic       [     TRK_W-1:0] p4_trk;
+  logic                        quarantined;
   logic       [     ROW_W-1:0] p3_row;  // raw row, output register
 
   logic       [     TAG_W-1:0] p3_tag                              [ WAYS];
@@ -146,13 +153,19 @@ module lhn_filter
   end
 
   always_ff @(posedge clk) begin
-    p2_set  <= flt.rd_set[SET_W-1:0];
-    p2_line <= flt.rd_line;
-    p3_set  <= p2_set;
-    p3_line <= p2_line;
-    p3_row  <= bank_rdata[p2_bank];
-    p4_set  <= p3_set;
-    p4_line <= p3_line;
+    p2_set   <= flt.rd_set[SET_W-1:0];
+    p2_line  <= flt.rd_line;
+    p2_agent <= flt.rd_agent;
+    p2_trk   <= flt.rd_trk;
+    p3_set   <= p2_set;
+    p3_line  <= p2_line;
+    p3_agent <= p2_agent;
+    p3_trk   <= p2_trk;
+    p3_row   <= bank_rdata[p2_bank];
+    p4_set   <= p3_set;
+    p4_line  <= p3_line;
+    p4_agent <= p3_agent;
+    p4_trk   <= p3_trk;
   end
 
   // P3 CORRECTION
@@ -211,6 +224,8 @@ module lhn_filter
       .valid          (p4_valid),
       .set            (p4_set),
       .line           (p4_line),
+      .agent          (p4_agent),
+      .trk            (p4_trk),
       .tags           (p4_tag),
       .words          (p4_word),
       .ce_tag         (p4_ce_tag),
@@ -231,8 +246,19 @@ module lhn_filter
       .lk_corrected   (flt.lk_corrected),
       .lk_ue_tag      (flt.lk_ue_tag),
       .lk_ue_state    (flt.lk_ue_state),
+      .lk_unknown     (flt.lk_unknown),
       .err            (csr.err_filter)
   );
+
+  // QUARANTINE FLAG
+  // Set by the first lookup that sees a lost tag word. The RAM keeps the
+  // quarantine itself, so only reset, which also sweeps the RAM, clears it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) quarantined <= 1'b0;
+    else if (p4_valid && (p4_ue_tag != '0)) quarantined <= 1'b1;
+  end
+
+  assign csr.flt_quarantined = quarantined;
 
   // P5 AND P6 ROW HOLD
   always_ff @(posedge clk) begin

@@ -9,16 +9,18 @@ module lhn_filter_lookup
     input logic rst_n,
 
     // CORRECTED ROW FROM P3
-    input logic                            valid,
-    input logic               [ SET_W-1:0] set,
-    input logic               [LINE_W-1:0] line,
-    input logic               [ TAG_W-1:0] tags    [WAYS],
-    input lhn_fword_t                      words   [WAYS],
-    input logic               [  WAYS-1:0] ce_tag,
-    input logic               [  WAYS-1:0] ce_state,
-    input logic               [  WAYS-1:0] ue_tag,
-    input logic               [  WAYS-1:0] ue_state,
-    input lhn_victim_policy_e              policy,
+    input logic                             valid,
+    input logic               [  SET_W-1:0] set,
+    input logic               [ LINE_W-1:0] line,
+    input logic               [AGENT_W-1:0] agent,
+    input logic               [  TRK_W-1:0] trk,
+    input logic               [  TAG_W-1:0] tags    [WAYS],
+    input lhn_fword_t                       words   [WAYS],
+    input logic               [   WAYS-1:0] ce_tag,
+    input logic               [   WAYS-1:0] ce_state,
+    input logic               [   WAYS-1:0] ue_tag,
+    input logic               [   WAYS-1:0] ue_state,
+    input lhn_victim_policy_e               policy,
 
     // P5 RESULT
     output logic                      lk_valid,
@@ -34,6 +36,7 @@ module lhn_filter_lookup
     output logic                      lk_corrected,
     output logic         [  WAYS-1:0] lk_ue_tag,
     output logic         [  WAYS-1:0] lk_ue_state,
+    output logic                      lk_unknown,
     output lhn_err_evt_t              err
 );
 
@@ -92,6 +95,7 @@ module lhn_filter_lookup
   logic         [WAY_W-1:0] rotate;  // policy 0 tie-break pointer
   logic         [     15:0] lfsr;
   logic                     hit;
+  logic                     unknown;
   logic                     victim_valid;
   logic                     victim_needed;
   lhn_err_evt_t             err_next;
@@ -119,6 +123,11 @@ module lhn_filter_lookup
   assign hit      = (match_known != '0) || (match_unknown != '0);
   assign hit_way  = lowest_way((match_known != '0) ? match_known : match_unknown);
   assign free_way = lowest_way(free);
+
+  // UNKNOWN PRESENCE
+  // The line's own way lost its state word, or the line misses the good ways
+  // of a set in which a quarantined way may hold it.
+  assign unknown  = (match_known == '0) && ((match_unknown != '0) || (ue_tag != '0));
 
   // VICTIM
   always_comb begin
@@ -152,6 +161,8 @@ module lhn_filter_lookup
   always_comb begin
     err_next       = '0;
     err_next.valid = valid && ((ue_tag | ue_state | ce_any) != '0);
+    err_next.agent = agent;
+    err_next.trk   = trk;
     if (ue_tag != '0) begin
       err_way       = lowest_way(ue_tag);
       err_next.code = ERR_FLT_UE_TAG;
@@ -190,6 +201,7 @@ module lhn_filter_lookup
     lk_corrected    <= (ce_any != '0);
     lk_ue_tag       <= ue_tag;
     lk_ue_state     <= ue_state;
+    lk_unknown      <= unknown;
     err.code        <= err_next.code;
     err.agent       <= err_next.agent;
     err.trk         <= err_next.trk;
