@@ -129,7 +129,7 @@ Coherence pipeline
      - SECDED decode of 16 tag words and 16 state words, tag compare, free way, victim candidate. The lk_* results are registered. The hazard insert result (active or waiting, predecessor) reaches the tracker and travels on with the pass.
    * - P5
      - tracker
-     - Decision from the request, the lookup, the modes and the hazard result carried with the pass: snoop targets, memory jobs, responses, new entry, victim. A pass whose tracker waits on the line is dropped here.
+     - Decision from the request, the lookup, the modes and the hazard result carried with the pass: snoop targets, memory jobs, responses, new entry, victim. A lookup with unknown presence takes the decision of lhn_tracker_unknown instead of the table (see `Unknown presence`_). A pass whose tracker waits on the line is dropped here.
    * - P6
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
@@ -145,7 +145,13 @@ The filter has four banks, selected by set[1:0]. Each bank is a one-port RAM wit
 
 After reset the filter writes zero to one row of every bank a cycle, and it raises init_done when the sweep ends. A zero row is a valid code word of Invalid entries.
 
-A tag word that fails SECDED quarantines its way until reset. The filter keeps the quarantine in the RAM itself: when a pass writes the row back, it encodes every uncorrectable tag word (and every uncorrectable state word that the pass does not rewrite) afresh and inverts its two lowest check bits, so the word decodes as uncorrectable again at every later lookup until the reset sweep clears it. This needs no table of quarantined ways. Every lookup of the set reports the error again. The removal feature needs to know whether any way is quarantined, so it adds a sticky flag in the filter that reset clears.
+A tag word that fails SECDED quarantines its way until reset. The filter keeps the quarantine in the RAM itself: when a pass writes the row back, it encodes every uncorrectable tag word (and every uncorrectable state word that the pass does not rewrite) afresh and inverts its two lowest check bits, so the word decodes as uncorrectable again at every later lookup until the reset sweep clears it. This needs no table of quarantined ways. A way A write is the only write that encodes a new tag, and the filter checker asserts that it never lands on a way whose tag word was uncorrectable at P4.
+
+P4 classifies every way once: a way with a lost tag word is never matched, free or a victim, and a way with a good tag and a lost state word matches its line but is never free or a victim. The lookup result then carries ``lk_unknown``, set when the line's own way has a lost state word, or when no good way holds the line and some way of the set is quarantined. A good entry for the line wins over a way with a lost state word, so a stale tag left in a broken way does not hide it.
+
+Every pass that reads a lost or corrected word reports one event on ``csr.err_filter``, registered with the lookup result at the end of P4: an uncorrectable tag first (with the line looked up), then an uncorrectable state word, then a correction (both with the line of the lowest way in that class). The tracker sends the requester and the tracker number with the P1 read (``rd_agent``, ``rd_trk``), and the filter carries them to P4 for the event. Back-invalidations send agent 0.
+
+The removal logic needs to know whether any way is quarantined, so the filter keeps a sticky flag, ``csr.flt_quarantined``. The first lookup that sees an uncorrectable tag word sets it, and only reset clears it, together with the sweep that removes the quarantine from the RAM. The flag only knows words that some pass has read, so it is complete for the sets that a walk has visited.
 
 Victim choice runs in P4 over the non-evicting, non-quarantined ways with a good state word. Policy 0 prefers an entry with one sharer, then any entry, with ties broken by a rotating pointer. Policy 1 takes a way from an LFSR. Values 2 and 3 act as 0. A free way is always used before a victim.
 
@@ -212,7 +218,8 @@ B enters P1 through its own pass, like any re-pass, and inserts itself behind th
 * When the way no longer holds the victim line, or holds a tombstone, B writes R's entry into the way (way A), tells R, unlinks itself (or releases the line if it is active) and frees its tracker.
 * When B is active and the victim has holders, B sends SnpUnique to every holder and writes R's entry in the same pass. It keeps the victim line until the answers are in and any dirty data has its memory B response.
 * When B is waiting and the victim has holders, the pass is dropped.
-* When the way is quarantined, B frees itself without snoops and tells R to pick a way again.
+* When the way is quarantined, B frees itself without snoops and without a write, and R goes on without an entry (see `Unknown presence`_).
+* When the victim's state word is lost, B waits until it is active, then sends SnpUnique to U (below) and writes R's entry, which also repairs the word.
 
 Any pass that leaves an evicting entry without holders writes a tombstone (evicting, Invalid) and wakes the B of that line, found by a 4-way compare against the reserved trackers' victim lines. This covers an Evict or WriteBack of the last holder, a DMA write or an Atomic. A DMA write held for same-ID order therefore never keeps a back-invalidation waiting, and the four reserved trackers are always freed by work that does not depend on other reads.
 
@@ -220,6 +227,34 @@ Corrective passes
 -----------------
 
 P5 writes the entry that the expected answers give. When the snoop unit's summary differs from the expectation (an agent answered I, or a clean E owner answered S under KeepDirty), the tracker queues one more pass after the last answer. That pass rewrites the entry from done_keep and done_owner, keeps the evicting flag, writes a tombstone if the entry became empty while evicting, and only then releases the line. Dirty data at the home that no agent keeps or takes produces a memory write from the same tracker.
+
+A corrective pass that finds the entry's state word lost, or the line missing in a quarantined set, writes nothing. The answers only say which snooped agents dropped their copies, which cannot be applied to an entry that is not known, and the next transaction on the line gets unknown presence and rewrites the word.
+
+Unknown presence
+----------------
+
+lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. New rows (the DMA requests) are added as cases of the same opcode decode.
+
+U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and the requester is always added, because an agent in removal still sends WriteBack and Evict. Every row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Request
+     - Tracker flags
+   * - ReadShared
+     - CompData(E) after the answers, memory read only without snoop data (mrd_if_nodata), CompAck. The requester does not take dirty ownership, so dirty data also goes to memory.
+   * - ReadUnique, Upgrade
+     - As ReadShared, but takes_dirty, so dirty data turns the grant into M and no memory write follows.
+   * - WriteBack, Evict
+     - Comp(I) after the last answer, no GoWrite. A snooped WriteBack, the requester's own included, hands its data as SnpRespData, which goes to memory.
+   * - Atomic
+     - GoWrite once the line is in the buffer, as for an Atomic with holders.
+
+The final entry is Unique(Q) for a read and empty otherwise. A lost state word is rewritten through way B, and its evicting flag is set when a reserved tracker that has not installed its entry names this set and way. Such an entry left empty is a tombstone and wakes its back-invalidation. In a quarantined set a read writes Unique(Q) into the free way if the lookup found one, and otherwise nothing. No victim is taken, so the read never re-passes and CompData does not wait for an install.
+
+The interface specification lets the read whose victim way turned out to be quarantined pick a way again. We end the back-invalidation without a write instead, and the read keeps no entry. This is safe, because the read's line and the victim line both miss the good ways of a quarantined set, so every later lookup treats them as held by U. It costs a snoop to U on the next request for either line, where a new way would have named the holder.
 
 Snoop unit
 ==========
@@ -295,7 +330,7 @@ The turn-taking between DMA requests and the retry queue is not built, because t
 Registers and maintenance
 =========================
 
-The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
+The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port (lhn_err_evt_t: valid, code, agent, tracker, line), with at most one event a cycle. The filter's port carries one event a pass, as `Filter banks`_ describes. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
 
 The walker (not built yet) will visit one set a pass, with at least one P1 slot in sixteen while it has work, and ask for back-invalidations through the reserved trackers. It serves agent removal, filter flush and scrub. The removal logic also holds the confirmation handshake that is needed while a way is quarantined.
 

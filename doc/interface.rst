@@ -1088,7 +1088,7 @@ STATUS.init_done reads 1 from cycle S. In cycles S+2 to S+2N+1 (N enabled agents
 Errors
 ======
 
-Every error event is counted, and the first one since ERR_STATUS was cleared is captured with its code, agent, tracker and line (the register map gives the log). Correctable errors are logged like the others. A filter error is reported by every pass that reads the word, so a quarantined way or an unrepaired state word is logged again at each lookup of its set. A pass reports one filter event: an uncorrectable tag word first, then an uncorrectable state word, then a correction.
+Every error event is counted, and the first one since ERR_STATUS was cleared is captured with its code, agent, tracker and line (the register map gives the log). Correctable errors are logged like the others. A filter error is reported by every pass that reads the word, so a quarantined way or an unrepaired state word is logged again at each lookup of its set. A pass reports one filter event: an uncorrectable tag word first, then an uncorrectable state word, then a correction. The event names the requester and the tracker of the pass (agent 0 for a back-invalidation, agent and tracker 0 for a walker pass). Its line is the line looked up for an uncorrectable tag word, and otherwise the line that the lowest way with that error holds. A walker pass looks up the line with tag zero in its set, so a logged line always gives the set.
 
 .. list-table::
    :header-rows: 1
@@ -1177,7 +1177,7 @@ The testbench reads and writes the filter through the RAM models: ``u_filter.g_b
      - 1,344
      - 1,408
 
-Within an entry, bits [TAG_CW-1:0] are the tag code word (tag in the low TAG_W bits), and the bits above are the state code word (state word in its low 40 bits). The check width is that of the SECDED code of the common blocks (Hamming bits and overall parity). An all-zero code word is valid and decodes to an Invalid entry. The testbench injects errors by flipping bits of a peeked row and poking it back: one flipped bit in a word is correctable, and two in one word are uncorrectable. It needs no knowledge of the check bits for this. When a pass writes a row back, it writes every uncorrectable tag word, and every uncorrectable state word that it does not rewrite, as a fresh code word with its two lowest check bits inverted, so these words stay uncorrectable in the RAM until the reset sweep.
+Within an entry, bits [TAG_CW-1:0] are the tag code word (tag in the low TAG_W bits), and the bits above are the state code word (state word in its low 40 bits). The check width is that of the SECDED code of the common blocks (Hamming bits and overall parity). An all-zero code word is valid and decodes to an Invalid entry. The testbench injects errors by flipping bits of a peeked row and poking it back: one flipped bit in a word is correctable, and two in one word are uncorrectable. It needs no knowledge of the check bits for this. A pass that is between its read and its row write (P1 to P6) writes back the row it read, so a flip must be poked into a set that no pass holds, for example while the slice is idle. When a pass writes a row back, it writes every uncorrectable tag word, and every uncorrectable state word that it does not rewrite, as a fresh code word with its two lowest check bits inverted, so these words stay uncorrectable in the RAM until the reset sweep.
 
 The memory model of the testbench and the reference model start from the same content: 64-bit word w (0 to 7) of line L is ({L, w[2:0]} zero-extended to 64 bits) times 64'h9E37_79B9_7F4A_7C15, modulo 2^64.
 

@@ -25,5 +25,9 @@ bind lhn_filter lhn_filter_chk #(
     .lk_victim_way     (flt.lk_victim_way),
     .lk_ue_tag         (flt.lk_ue_tag),
     .lk_ue_state       (flt.lk_ue_state),
-    .err_valid         (csr.err_filter.valid)
+    .lk_unknown        (flt.lk_unknown),
+    .quarantined       (csr.flt_quarantined),
+    .p6_ue_tag         (p6_ue_tag),
+    .err_valid         (csr.err_filter.valid),
+    .err_code          (csr.err_filter.code)
 );

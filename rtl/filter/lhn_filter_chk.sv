@@ -4,31 +4,35 @@ module lhn_filter_chk
 #(
     parameter int unsigned FILTER_SETS = 4096
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        init_done,
-    input logic                        rd_valid,
-    input logic        [SET_W_MAX-1:0] rd_set,
-    input logic        [   LINE_W-1:0] rd_line,
-    input logic                        wr_valid,
-    input logic        [SET_W_MAX-1:0] wr_set,
-    input logic                        wr_a_valid,
-    input logic        [    WAY_W-1:0] wr_a_way,
-    input logic        [   LINE_W-1:0] wr_a_line,
-    input logic                        wr_b_valid,
-    input logic        [    WAY_W-1:0] wr_b_way,
-    input logic                        lk_valid,
-    input logic                        lk_hit,
-    input logic        [    WAY_W-1:0] lk_hit_way,
-    input logic                        lk_free_valid,
-    input logic        [    WAY_W-1:0] lk_free_way,
-    input logic                        lk_victim_valid,
-    input logic                        lk_victim_evicting,
-    input lhn_fstate_e                 lk_victim_fstate,
-    input logic        [    WAY_W-1:0] lk_victim_way,
-    input logic        [     WAYS-1:0] lk_ue_tag,
-    input logic        [     WAYS-1:0] lk_ue_state,
-    input logic                        err_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_done,
+    input logic                          rd_valid,
+    input logic          [SET_W_MAX-1:0] rd_set,
+    input logic          [   LINE_W-1:0] rd_line,
+    input logic                          wr_valid,
+    input logic          [SET_W_MAX-1:0] wr_set,
+    input logic                          wr_a_valid,
+    input logic          [    WAY_W-1:0] wr_a_way,
+    input logic          [   LINE_W-1:0] wr_a_line,
+    input logic                          wr_b_valid,
+    input logic          [    WAY_W-1:0] wr_b_way,
+    input logic                          lk_valid,
+    input logic                          lk_hit,
+    input logic          [    WAY_W-1:0] lk_hit_way,
+    input logic                          lk_free_valid,
+    input logic          [    WAY_W-1:0] lk_free_way,
+    input logic                          lk_victim_valid,
+    input logic                          lk_victim_evicting,
+    input lhn_fstate_e                   lk_victim_fstate,
+    input logic          [    WAY_W-1:0] lk_victim_way,
+    input logic          [     WAYS-1:0] lk_ue_tag,
+    input logic          [     WAYS-1:0] lk_ue_state,
+    input logic                          lk_unknown,
+    input logic                          quarantined,
+    input logic          [     WAYS-1:0] p6_ue_tag,
+    input logic                          err_valid,
+    input lhn_err_code_e                 err_code
 );
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -111,5 +115,33 @@ module lhn_filter_chk
           !lk_ue_state[lk_victim_way]);
   a_error_with_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> lk_valid);
+
+  // LOST WORDS
+  a_unknown_hit_lost_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_valid && lk_hit |-> lk_unknown == lk_ue_state[lk_hit_way]);
+  a_unknown_miss_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_valid && !lk_hit |-> lk_unknown == (lk_ue_tag != '0));
+  a_error_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && err_valid |->
+      err_code == ((lk_ue_tag != '0) ? ERR_FLT_UE_TAG :
+                   (lk_ue_state != '0) ? ERR_FLT_UE_STATE : ERR_FLT_CE));
+  a_lost_words_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_valid && ((lk_ue_tag | lk_ue_state) != '0) |-> err_valid);
+
+  // QUARANTINE
+  // Installing a line is the only write that re-encodes a tag word, so it must
+  // never land on a quarantined way.
+  a_quarantine_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_a_valid |-> !p6_ue_tag[wr_a_way]);
+  a_quarantine_flag_set :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && (lk_ue_tag != '0) |-> quarantined);
+  a_quarantine_flag_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) quarantined |=> quarantined);
+  a_quarantine_flag_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !quarantined);
 
 endmodule
