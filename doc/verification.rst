@@ -39,7 +39,16 @@ The agents' answers are applied as they arrive. A transaction is released in the
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
-The model does not yet cover unknown presence after filter errors or DMA, and a message of those features is reported as not modelled. It takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid.
+The model does not yet cover DMA, and a message of that feature is reported as not modelled. It takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence.
+
+Removal and filter errors
+-------------------------
+
+The removal and unknown-presence part of the home model is in ``dv/model/lhn_maint.c``. It follows AGENT_EN from the APB writes that the port monitor sees. A cleared bit puts the agent in removal, and from then on its ReadShared, ReadUnique, Upgrade and Atomic requests must get CompErr with tracker zero and nothing else. A request whose REQ flit came less than three cycles after the write, or that was open at the write, may be served or refused. WriteBack and Evict must be served. The testbench tells the model when it sees AGENT_OUT, and the model then checks that the agent holds no line in the reference model and has no request open at the home. From then on a snoop to the agent is an error, the port monitor drops its REQ flits as the slice must (ERR_AGENT_OFF) and expects it to hold no request credit until two return after AGENT_EN is set again.
+
+A back-invalidation that snoops only agents in removal, and not every holder, is taken as a walk for the removal. It ends when its answers and any memory write are in and the line is needed by another transaction, or after 400 quiet cycles, and it leaves the entry with the snooped agents' bits cleared (an Owned entry whose owner left becomes Shared). Any other back-invalidation, including those of a flush, must snoop every holder and leave no entry.
+
+Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. Elsewhere inclusion and precision are checked as before.
 
 We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
 
@@ -84,8 +93,12 @@ Every top-level test prints the points it hit at its end (``LHN-HOME cover``), w
      - a legal Atomic finds holders, or no holder
    * - Atomic CompErr
      - an Atomic is misaligned or unsupported
-
-Error points are added with that feature.
+   * - CompErr during removal
+     - a request of an agent in removal gets CompErr
+   * - removal back-invalidation
+     - a walk for a removal leaves an entry with other holders
+   * - unknown presence, read, Upgrade, WriteBack or Evict, Atomic
+     - a request of that kind starts under unknown presence
 
 Tests
 =====
@@ -178,6 +191,34 @@ Tests
      - a new line taking a victim in a full set while atomics arrive for all 16 resident lines
    * - atomic_reset, random_atomic_*
      - reset with atomics outstanding and an Atomic sent at the first request credit after reset, and mixed random traffic with atomics on 16-set and 4,096-set filters
+   * - register_map
+     - every register of the map: reset value, read-only writes with PSLVERR and no change, write-only reads as zero, read-write read-back, unmapped and misaligned offsets, the error log with its first-event capture, overflow, W1C clear, per-code counters, ERR_CLEAR, IRQ_STATUS.err and the interrupt enable
+   * - filter_window_*
+     - the filter read window under traffic on other lines, compared with the line address, the holders in the reference model and the stored check bits, and a state word with one flipped bit shown as stored with state_ce
+   * - removal_modified_*
+     - an agent removed while it holds M, E, S and O lines, is a sharer under another owner and has a read pending behind a late owner: CompErr for a new ReadUnique, Upgrade and Atomic, its Evict and WriteBack served, out only when it holds nothing, dirty data in memory, agent_out interrupt, a REQ flit while out dropped and logged as ERR_AGENT_OFF, two credits when enabled again. Other agents complete requests throughout, and their count is printed
+   * - dr5_removal_retry
+     - an agent removed with three retried requests queued: their grants still come and the resends get CompErr
+   * - dr6_ue_removal
+     - an agent removed while one of its M lines has an uncorrectable state word and another a corrected one. The agent may leave only when it holds nothing, through the walk or through the AGENT_FLUSH_DONE handshake
+   * - sr5_removal_quarantine
+     - an agent removed while one of its M lines is in a quarantined way: AGENT_FLUSH_WAIT with its interrupt, the other lines walked, the agent still snooped under unknown presence, out only after its own WriteBack and AGENT_FLUSH_DONE, the line in memory
+   * - removal_several
+     - three agents removed at once under traffic, one of them enabled again during its removal, which takes effect when it is out
+   * - sr2_tag_error_stale_*
+     - a full set with two quarantined ways: a ReadUnique meeting the owner's WriteBack and a ReadUnique meeting a sharer's Upgrade. No GoWrite, the snooped WriteBack is cancelled and the Upgrade is served with CompData
+   * - unknown_presence_*
+     - every request type under unknown presence after tag errors (ReadShared, ReadUnique, Upgrade, WriteBack, Evict, a reader of a dirty lost line, Atomic) and after state-word errors (ReadShared of a dirty line, Upgrade), and a resident line of a quarantined set served from its entry
+   * - quarantine_reset
+     - a quarantined way logged again at a later lookup and kept, then cleared by reset with no snoop and no error afterwards
+   * - flush_*
+     - a filter flush under traffic of half the agents in both modes: every entry valid at the start back-invalidated, dirty data in memory, flush_done interrupt, the flush within 16 x FILTER_SETS + 10,000 cycles, and the other agents' request rate before and during the flush printed
+   * - scrub
+     - one flipped bit in eight rows, four in tag and four in state words: eight ERR_FLT_CE after a scrub round, the rows rewritten as they were, none in the next round, then a tag error quarantined by the scrub and logged again at later rounds
+   * - removal_reset, flush_reset
+     - reset in the middle of a removal or a flush under traffic, an APB read and a request in the first cycles after reset, the removal and flush state cleared
+   * - random_removal_*
+     - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds
 
 Retry checks
 ============
@@ -211,11 +252,5 @@ These cases belong to features that are not built yet. Their rules are in the in
      - back-invalidations behind same-ID DMA writes, including all reserved trackers held
    * - hr2_dma_same_id
      - DMA writes of one AXI ID to different sets in consecutive cycles, released and answered in issue order
-   * - dr5_removal_retry
-     - agent removal with retried requests pending
-   * - dr6_ue_removal, sr5_removal_quarantine
-     - uncorrectable filter words during agent removal
-   * - sr2_tag_error_stale
-     - stale WriteBack and Upgrade under unknown presence after a tag error
    * - DMA partial write
      - a DMA partial write to a line modified in an agent

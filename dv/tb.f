@@ -1,6 +1,7 @@
 +incdir+dv/tests
 dv/model/lhn_model.c
 dv/model/lhn_home.c
+dv/model/lhn_maint.c
 dv/model/lhn_atomic_ref.c
 dv/tb/lhn_ref_pkg.sv
 dv/tb/lhn_agent_pkg.sv

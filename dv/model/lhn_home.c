@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "lhn_atomic_ref.h"
+#include "lhn_maint.h"
 #include "lhn_model.h"
 
 #define AGENTS LHN_MODEL_AGENTS
@@ -14,6 +15,7 @@
 #define FILTER_RECHECK_DELAY 400 /* a differing view is read again while the line stays idle */
 #define CHECK_QUEUE 8192
 #define NO_AGENT (-1)
+#define WALK_QUIET 400 /* cycles after the last answer of a removal back-invalidation before it counts as done */
 
 /* TYPES */
 typedef struct {
@@ -106,6 +108,9 @@ typedef struct {
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
+  int unknown;         /* the entry was unknown presence at the start */
+  uint32_t walk_agents; /* holders being removed, which a removal back-invalidation snoops alone */
+  long long last_answer;
 } trk_t;
 
 typedef struct {
@@ -152,6 +157,12 @@ enum {
   COV_AT_HOLDERS,
   COV_AT_MISS,
   COV_AT_COMP_ERR,
+  COV_REMOVAL_COMP_ERR,
+  COV_REMOVAL_BACK_INVAL,
+  COV_UNKNOWN_READ,
+  COV_UNKNOWN_UPGRADE,
+  COV_UNKNOWN_EVICTION,
+  COV_UNKNOWN_ATOMIC,
   COV_COUNT
 };
 
@@ -193,6 +204,12 @@ static const char *cover_name[COV_COUNT] = {
     "Atomic on holders",
     "Atomic miss",
     "Atomic CompErr",
+    "CompErr during removal",
+    "removal back-invalidation",
+    "unknown presence, read",
+    "unknown presence, Upgrade",
+    "unknown presence, WriteBack or Evict",
+    "unknown presence, Atomic",
 };
 
 /* MODEL STATE */
@@ -351,6 +368,80 @@ static entry_t make_entry(uint32_t presence, int owner, int unique, int evicting
 
 static void cover(int point) { home.cover[point]++; }
 
+/* UNKNOWN PRESENCE */
+/* Every request snoops U with SnpUnique and reads memory only when no data came. */
+static void predict_unknown(trk_t *t) {
+  t->targets = maint_everyone();
+  t->snoop_op = LHN_SNP_UNIQUE;
+  t->keep_dirty = 0;
+  t->grant_shared = 0;
+  t->read_rule = READ_IF_NO_DATA;
+  switch (t->op) {
+    case LHN_REQ_READ_SHARED:
+    case LHN_REQ_READ_UNIQUE:
+      t->response = EXPECT_DATA;
+      t->row = COV_UNKNOWN_READ;
+      break;
+    case LHN_REQ_UPGRADE:
+      t->response = EXPECT_DATA;
+      t->row = COV_UNKNOWN_UPGRADE;
+      break;
+    case LHN_REQ_WRITE_BACK:
+    case LHN_REQ_EVICT:
+      t->response = EXPECT_COMP_I;
+      t->read_rule = READ_NONE;
+      t->row = COV_UNKNOWN_EVICTION;
+      break;
+    default:
+      t->response = EXPECT_ATOMIC;
+      t->row = COV_UNKNOWN_ATOMIC;
+      if (!t->atomic_legal) {
+        t->response = EXPECT_COMP_ERR;
+        t->targets = 0;
+        t->read_rule = READ_NONE;
+        t->row = COV_AT_COMP_ERR;
+      }
+  }
+}
+
+static int set_has_room(uint64_t line) {
+  int set = maint_set_of(line);
+  int used = maint_quarantined_ways(set);
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (r->line != line && maint_set_of(r->line) == set && (r->entry.fstate != LHN_FS_INVALID || r->entry.evicting))
+      used++;
+  }
+  return used < 16;
+}
+
+/* Reads end Unique(Q), the others Invalid. A quarantined set without a free way keeps no entry. */
+static entry_t unknown_entry(const trk_t *t) {
+  int evicting = maint_quarantined_ways(maint_set_of(t->line)) ? 0 : t->start.evicting;
+  int keeps = t->op == LHN_REQ_READ_SHARED || t->op == LHN_REQ_READ_UNIQUE || t->op == LHN_REQ_UPGRADE;
+  if (t->response == EXPECT_COMP_ERR) return t->start;
+  if (!keeps || (maint_quarantined_ways(maint_set_of(t->line)) && !maint_state_error(t->line) && !set_has_room(t->line)))
+    return make_entry(0, NO_AGENT, 0, evicting);
+  return make_entry(1u << t->agent, t->agent, 1, evicting);
+}
+
+/* A back-invalidation of the walker for removed agents snoops only them and leaves the others. */
+static int walk_complete(const trk_t *t) {
+  if (!t->active || !t->back_inval || !t->walk_agents) return 0;
+  if (!t->snooped || t->answered != t->snooped || (t->snooped & ~t->walk_agents)) return 0;
+  if (t->snooped == holders_of(&t->start)) return 0;
+  if (t->dirty_answers && t->write_acks < 1) return 0;
+  return t->writes == t->write_acks;
+}
+
+static entry_t walk_entry(const trk_t *t) {
+  const entry_t *e = &t->start;
+  uint32_t left = holders_of(e) & ~t->snooped;
+  int owner = e->fstate == LHN_FS_OWNED && (left >> e->owner & 1) ? e->owner : NO_AGENT;
+  int unique = e->fstate == LHN_FS_UNIQUE && (left >> e->owner & 1);
+  return make_entry(left, unique ? e->owner : owner, unique, e->evicting);
+}
+
 /* DECISION TABLE */
 static void predict(trk_t *t) {
   const entry_t *e = &t->start;
@@ -364,6 +455,16 @@ static void predict(trk_t *t) {
   t->keep_dirty = 0;
   t->read_rule = READ_NONE;
   t->grant_shared = others != 0;
+
+  if (maint_refusal(t->agent, t->txn, t->op) == MAINT_REFUSE) {
+    t->response = EXPECT_COMP_ERR;
+    t->row = COV_REMOVAL_COMP_ERR;
+    return;
+  }
+  if (t->unknown) {
+    predict_unknown(t);
+    return;
+  }
 
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
@@ -466,6 +567,9 @@ static entry_t table_entry(const trk_t *t) {
   uint32_t q = 1u << t->agent;
   uint32_t holders = holders_of(e);
 
+  if (t->unknown) return unknown_entry(t);
+  if (t->response == EXPECT_COMP_ERR) return *e;
+
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
       if (!(holders & ~q)) return make_entry(q, t->agent, 1, e->evicting);
@@ -497,10 +601,12 @@ static entry_t table_entry(const trk_t *t) {
 /* Entry after the answers, as the corrective pass rewrites it. */
 static entry_t final_entry(const trk_t *t) {
   const entry_t *e = &t->start;
+  if (walk_complete(t)) return walk_entry(t);
   if (t->back_inval) {
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     return gone;
   }
+  if (t->unknown) return unknown_entry(t);
   if (!t->targets || t->op == LHN_REQ_ATOMIC) return table_entry(t);
 
   uint32_t q = 1u << t->agent;
@@ -540,6 +646,8 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
 /* MEMORY CHECKS */
 static int write_allowed(const trk_t *t) {
   if (t->back_inval) return t->dirty_answers > 0;
+  if (t->unknown && t->op != LHN_REQ_ATOMIC)
+    return t->op != LHN_REQ_READ_UNIQUE && t->op != LHN_REQ_UPGRADE && t->dirty_answers > 0;
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
       return t->dirty_answers > 0;
@@ -646,6 +754,8 @@ static void release(trk_t *t, int forced, const char *when) {
       t->response == EXPECT_DATA)
     fail(t, "CompData without snoop data or a memory read");
 
+  if (t->unknown) maint_resolved(t->line);
+  if (t->back_inval && t->walk_agents && !forced && expected.fstate != LHN_FS_INVALID) cover(COV_REMOVAL_BACK_INVAL);
   record->first_pass = expected;
   if (t->bound && !t->back_inval) {
     entry_t planned = table_entry(t);
@@ -733,12 +843,14 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   if (!t) return NULL;
   line &= (1ULL << 42) - 1;
   if (t->active && t->line == line) return t;
+  if (walk_complete(t)) release(t, 0, NULL);
   if (t->active) {
     fail(t, "tracker sends %s for line 0x%011llx before it released", what, (unsigned long long)line);
     release(t, 1, "when its tracker was reused");
   }
 
   home_line_t *record = get_line(line);
+  if (record->active >= 0 && walk_complete(&home.trk[record->active])) release(&home.trk[record->active], 0, NULL);
   if (record->active >= 0) {
     trk_t *old = &home.trk[record->active];
     char text[128];
@@ -763,9 +875,17 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   take_view(t, record);
   if (record->entry.fstate == LHN_FS_INVALID && record->entry.evicting) record->evicting_open = 1;
 
+  if (!t->back_inval) t->unknown = maint_unknown(line, t->start.fstate != LHN_FS_INVALID || t->start.evicting);
   if (t->back_inval) {
+    t->walk_agents = holders_of(&t->start) & maint_removing();
     t->targets = holders_of(&t->start);
     t->snoop_op = LHN_SNP_UNIQUE;
+    /* A back-invalidation of a line whose state word is bad can only snoop U. */
+    if (maint_state_error(line)) {
+      t->unknown = 1;
+      t->walk_agents = 0;
+      t->targets = maint_everyone();
+    }
     t->response = EXPECT_NONE;
     cover(COV_BACK_INVAL_SNOOP);
     if (!t->start.evicting) cover(COV_VICTIM_MARKED);
@@ -834,6 +954,7 @@ static trk_t *start_request(int htrk, int agent, int txn, const char *what) {
 void lhn_home_configure(int num_agents, int filter_sets) {
   home.num_agents = num_agents;
   home.filter_sets = filter_sets;
+  maint_configure(num_agents, filter_sets);
 }
 
 void lhn_home_reset(void) {
@@ -849,9 +970,15 @@ void lhn_home_reset(void) {
   memset(home.req, 0, sizeof(home.req));
   home.moesi = 0;
   home.direct = 0;
+  maint_reset();
 }
 
-void lhn_home_cycle(long long cycle) { home.cycle = cycle; }
+void lhn_home_cycle(long long cycle) {
+  home.cycle = cycle;
+  maint_cycle(cycle);
+  for (int h = BACK_INVAL_FIRST; h < TRACKERS; h++)
+    if (walk_complete(&home.trk[h]) && cycle - home.trk[h].last_answer > WALK_QUIET) release(&home.trk[h], 0, NULL);
+}
 
 void lhn_home_mode(int moesi, int direct_transfer) {
   home.moesi = moesi != 0;
@@ -868,6 +995,7 @@ void lhn_home_request(int agent, int txn, int op, long long line) {
   r->atomic_op = 0;
   r->atomic_size = 0;
   r->offset = 0;
+  maint_request(agent, txn, op);
 }
 
 void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offset) {
@@ -886,6 +1014,7 @@ void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, i
   uint32_t bit = 1u << (tgt & 31);
 
   if (t->snooped & bit) fail(t, "second snoop to agent %d", tgt);
+  if (maint_is_out(tgt)) fail(t, "%s to agent %d, which is out", snoop_name[op & 7], tgt);
   t->snooped |= bit;
 
   for (int x = 0; x < TXNS; x++) {
@@ -915,6 +1044,7 @@ void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwde
     return;
   }
   t->answered |= bit;
+  t->last_answer = home.cycle;
   t->answer_state[src & 31] = (uint8_t)state;
   if (state == LHN_ST_O) t->answer_owner = src;
   if (kind == LHN_ANSWER_DATA) {
@@ -960,6 +1090,29 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     return;
   }
 
+  /* A request refused during a removal takes no tracker and may pass an active transaction on its line. */
+  if (r && op == LHN_RSP_COMP_ERR && maint_refusal(tgt, txn, r->op) != MAINT_SERVE) {
+    if (htrk != 0) fail(NULL, "CompErr to agent %d txn %d names tracker %d, zero due", tgt, txn, htrk);
+    if (state != LHN_ST_I) fail(NULL, "CompErr to agent %d txn %d carries state %s", tgt, txn, state_name[state & 7]);
+    cover(COV_REMOVAL_COMP_ERR);
+    r->open = 0;
+    return;
+  }
+  if (r && op == LHN_RSP_COMP_ERR && (r->op == LHN_REQ_WRITE_BACK || r->op == LHN_REQ_EVICT)) {
+    fail(NULL, "CompErr to agent %d txn %d %s line 0x%011llx, which is served during a removal too", tgt, txn,
+         op_name[r->op & 7], (unsigned long long)r->line);
+    r->open = 0;
+    return;
+  }
+
+  /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction. */
+  if (r && r->open && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
+    home_line_t *record = find_line(r->line);
+    if (record && record->active >= 0 && !home.trk[record->active].bound && !home.trk[record->active].back_inval)
+      htrk = record->active;
+    if (record && record->active == htrk) r = NULL;
+  }
+
   /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */
   trk_t instant;
   trk_t *t;
@@ -988,6 +1141,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     t->op = r->op;
     t->atomic_legal = lhn_atomic_legal(r->atomic_op, r->atomic_size, r->offset);
     t->active = 1;
+    t->unknown = maint_unknown(t->line, t->start.fstate != LHN_FS_INVALID || t->start.evicting);
     take_view(t, record);
     predict(t);
     cover(t->row);
@@ -1002,7 +1156,8 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
       fail(t, "CompErr, %s due", t->response == EXPECT_ATOMIC ? "GoWrite for a legal Atomic" : "another response");
     if (htrk != 0) fail(t, "CompErr names tracker %d, zero due", htrk);
   } else if (t->response == EXPECT_COMP_ERR) {
-    fail(t, "%s, CompErr due for an illegal Atomic", response_name[op]);
+    fail(t, "%s, CompErr due%s", response_name[op],
+         t->row == COV_REMOVAL_COMP_ERR ? " because the agent is being removed" : " for an illegal Atomic");
   } else if (op == LHN_RSP_GO_WRITE && t->response == EXPECT_ATOMIC) {
     check_answers_in(t, "GoWrite");
     if (!t->data_answers && !t->reads) fail(t, "GoWrite before the line came from a snoop or a memory read");
@@ -1169,7 +1324,7 @@ int lhn_home_check_due(long long *line, int all) {
 void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence) {
   home_line_t *record = get_line((uint64_t)line);
   entry_t seen = {LHN_FS_INVALID, 0, 0, 0};
-  if (record->active >= 0) {
+  if (record->active >= 0 || maint_state_error(record->line)) {
     home.filter_skips++;
     return;
   }
@@ -1227,6 +1382,7 @@ int lhn_home_final_check(void) {
   int start = home.errors;
   for (int h = 0; h < TRACKERS; h++) {
     trk_t *t = &home.trk[h];
+    if (walk_complete(t)) release(t, 0, NULL);
     if (t->active) release(t, 1, "at the end of the test");
   }
   for (int a = 0; a < AGENTS; a++)
@@ -1251,3 +1407,29 @@ void lhn_home_cover_report(void) {
 }
 
 int lhn_home_errors(void) { return home.errors; }
+
+/* FOR THE MAINTENANCE PART */
+int home_agent_busy(int agent) {
+  for (int x = 0; x < TXNS; x++)
+    if (home.req[agent][x].open) return 1;
+  for (int h = 0; h < TRACKERS; h++)
+    if (home.trk[h].active && home.trk[h].bound && home.trk[h].agent == agent) return 1;
+  return 0;
+}
+
+void home_forget_entry(uint64_t line) {
+  entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+  home_line_t *record = get_line(line);
+  record->entry = gone;
+  record->first_pass = gone;
+  record->recheck = 0;
+}
+
+void home_error(const char *format, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  fail(NULL, "%s", text);
+}

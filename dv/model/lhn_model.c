@@ -622,3 +622,11 @@ void lhn_model_initial(long long line, uint32_t *value) {
   initial_value((uint64_t)line & ((1ULL << 42) - 1), words);
   pack(words, value);
 }
+
+/* A read or Upgrade refused with CompErr during a removal changes nothing. */
+void lhn_model_agent_comp_err(int agent, long long line) {
+  if (!agent_ok(agent, line)) return;
+  line_t *record = get_line((uint64_t)line);
+  if (record->request[agent] == NO_OP) report(agent, record->line, "CompErr with no request outstanding");
+  record->request[agent] = NO_OP;
+}

@@ -103,6 +103,16 @@ int lhn_home_final_check(void);
 void lhn_home_cover_report(void);
 int lhn_home_errors(void);
 
+/* AGENT REMOVAL AND FILTER ERRORS, FOR THE HOME MODEL */
+void lhn_home_agent_enable(long long mask);
+int lhn_home_agent_out(int agent);
+int lhn_home_agent_status(int agent);
+void lhn_home_state_error(long long line);
+void lhn_home_quarantine(int set, long long lost_line, int lost);
+int lhn_home_presence_unknown(long long line);
+void lhn_home_maint_report(void);
+void lhn_model_agent_comp_err(int agent, long long line);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1010,6 +1010,168 @@ static void home_atomic_entry_kept(void) {
   expect("home: entry left valid after an Atomic", 1);
 }
 
+/* AGENT REMOVAL AND UNKNOWN PRESENCE */
+static void maint_start(int moesi) {
+  lhn_home_configure(4, 4096);
+  home_start(moesi, 0);
+  for (int i = 0; i < 4; i++) port();
+}
+
+static int set_of(long long line) {
+  long long t = (line >> 12) & 0xFFF;
+  return (int)(((line & 0xFFF) ^ t ^ (t << 1)) & 0xFFF);
+}
+
+static void remove_agent(int agent) {
+  port();
+  lhn_home_agent_enable(0xF & ~(1 << agent));
+  for (int i = 0; i < 4; i++) port();
+}
+
+/* CompErr for a read of an agent in removal, its WriteBack still served */
+static void maint_legal_removal(void) {
+  long long line = 0x7100;
+  maint_start(0);
+  home_read_miss(1, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  remove_agent(1);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_READ_SHARED, 0x7200);
+  port();
+  lhn_home_response(1, 2, 0, LHN_RSP_COMP_ERR, LHN_ST_I);
+  port();
+  lhn_home_request(1, 3, LHN_REQ_WRITE_BACK, line);
+  port();
+  lhn_home_response(1, 3, 5, LHN_RSP_GO_WRITE, LHN_ST_I);
+  port();
+  lhn_home_write_data(1, 5, 0);
+  lhn_home_mem_write(5, line);
+  port();
+  lhn_home_mem_b(5);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect("home: CompErr in removal, WriteBack served", 0);
+}
+
+static void maint_served_in_removal(void) {
+  maint_start(0);
+  remove_agent(2);
+  home_read_miss(2, 1, 3, 0x7300, LHN_REQ_READ_SHARED, LHN_ST_E);
+  expect("home: read of an agent in removal served", 3);
+}
+
+static void maint_evict_refused(void) {
+  long long line = 0x7400;
+  maint_start(0);
+  home_read_miss(3, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  remove_agent(3);
+  port();
+  lhn_home_request(3, 2, LHN_REQ_EVICT, line);
+  port();
+  lhn_home_response(3, 2, 0, LHN_RSP_COMP_ERR, LHN_ST_I);
+  expect("home: CompErr to an Evict in removal", 1);
+}
+
+/* The walker snoops the agent in removal alone and the other sharer keeps its bit. */
+static void maint_legal_walk(void) {
+  long long line = 0x7500;
+  maint_start(0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  remove_agent(1);
+  port();
+  lhn_home_snoop(125, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(1, 125, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  view(line, 1, LHN_FS_SHARED, 0, 0x1);
+  lhn_home_final_check();
+  expect("home: removal back-invalidation of one sharer", 0);
+}
+
+static void maint_out_holding(void) {
+  long long line = 0x7600;
+  uint32_t words[LHN_MODEL_LINE_WORDS];
+  maint_start(0);
+  latest(line, words);
+  tick();
+  lhn_model_agent_request(2, line, LHN_REQ_READ_SHARED);
+  tick();
+  lhn_model_agent_fill(2, line, words, LHN_ST_E);
+  lhn_model_agent_state(2, line, LHN_ST_E);
+  remove_agent(2);
+  lhn_home_agent_out(2);
+  expect("home: agent out while it holds a line", 1);
+}
+
+static void maint_snoop_out(void) {
+  long long line = 0x7700;
+  maint_start(0);
+  remove_agent(3);
+  lhn_home_agent_out(3);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_UNIQUE, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_snoop(4, 3, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  expect("home: snoop to an agent that is out", 1);
+}
+
+/* ReadShared missing a set with a quarantined way: SnpUnique to U, E from memory */
+static void unknown_read(int skip_requester, const char *name, int errors) {
+  long long line = 0x7800;
+  maint_start(1);
+  lhn_home_quarantine(set_of(line), 0, 0);
+  port();
+  lhn_home_request(2, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  for (int a = 0; a < 4; a++)
+    if (!(skip_requester && a == 2)) lhn_home_snoop(6, a, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  for (int a = 0; a < 4; a++)
+    if (!(skip_requester && a == 2)) lhn_home_answer(a, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(6, line);
+  comp_data(2, 1, 6, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 2, 0x4);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* WriteBack of a line whose state word is bad: its own data comes back by the snoop, Comp(I), no GoWrite */
+static void unknown_writeback(int go_write, const char *name, int errors) {
+  long long line = 0x7900;
+  maint_start(0);
+  home_read_miss(1, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  lhn_home_state_error(line);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_WRITE_BACK, line);
+  port();
+  if (go_write) {
+    lhn_home_response(1, 2, 7, LHN_RSP_GO_WRITE, LHN_ST_I);
+  } else {
+    for (int a = 0; a < 4; a++) lhn_home_snoop(7, a, LHN_SNP_UNIQUE, line, 0, 0, 0);
+    port();
+    for (int a = 0; a < 4; a++)
+      lhn_home_answer(a, 7, a == 1 ? LHN_ANSWER_DATA : LHN_ANSWER_RESP, LHN_ST_I, a == 1, 0);
+    port();
+    lhn_home_mem_write(7, line);
+    port();
+    lhn_home_mem_b(7);
+    lhn_home_response(1, 2, 7, LHN_RSP_COMP, LHN_ST_I);
+    view(line, 0, 0, 0, 0);
+  }
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 int main(void) {
   lhn_model_max_prints(1000);
 
@@ -1070,6 +1232,17 @@ int main(void) {
   home_atomic_no_write();
   home_atomic_wrong_state();
   home_atomic_entry_kept();
+
+  maint_legal_removal();
+  maint_served_in_removal();
+  maint_evict_refused();
+  maint_legal_walk();
+  maint_out_holding();
+  maint_snoop_out();
+  unknown_read(0, "home: ReadShared under unknown presence", 0);
+  unknown_read(1, "home: unknown presence without the requester's snoop", 3);
+  unknown_writeback(0, "home: WriteBack under unknown presence", 0);
+  unknown_writeback(1, "home: GoWrite under unknown presence", 2);
 
   printf("%d cases, %d failed\n", cases, failures);
   return failures ? 1 : 0;

@@ -173,6 +173,7 @@ package lhn_agent_pkg;
     longint answered_snoops;
     longint atomics_done;
     longint atomic_errors;  // CompErr
+    longint removal_errors;  // CompErr while the agent is being removed
     longint counter_added;
     logic [FLIT_DATA_W-1:0] last_atomic_old;
     logic [WORDS_PER_FLIT-1:0] last_atomic_poison;
@@ -1021,6 +1022,11 @@ package lhn_agent_pkg;
           if (req.op == REQ_ATOMIC) begin
             lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
             atomic_errors++;
+          end else if (lhn_home_agent_status(
+                  id
+              ) != 0 && req.op != REQ_WRITE_BACK && req.op != REQ_EVICT) begin
+            lhn_model_agent_comp_err(id, req.line);
+            removal_errors++;
           end else if (!expect_comp_err)
             tb_error($sformatf("agent %0d CompErr for %s of line %h", id, op_name(req.op), req.line
                      ));

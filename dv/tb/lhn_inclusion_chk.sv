@@ -21,6 +21,14 @@ module lhn_inclusion_chk
   int miss_count;
   int entry_count;
   bit unknown_sets[int];
+  bit [WAYS-1:0] quarantined_ways[int];  // by set, until reset
+  lhn_fword_t bad_state_words[int];  // by set * WAYS + way, as injected
+
+  // A way is left out while its tag is quarantined or its state word still holds the injected bits
+  function automatic bit bad_way(int set, int way, lhn_fword_t word);
+    if (quarantined_ways.exists(set) && quarantined_ways[set][way]) return 1'b1;
+    return bad_state_words.exists(set * WAYS + way) && bad_state_words[set*WAYS+way] == word;
+  endfunction
 
   function automatic void miss(string text);
     miss_count++;
@@ -127,6 +135,7 @@ module lhn_inclusion_chk
       lhn_fword_t way_word;
       entry = row_word[way*ENTRY_W+:ENTRY_W];
       way_word = entry[TAG_CW+:FWORD_W];
+      if (bad_way(int'(set), way, way_word)) continue;
       if (way_word.fstate == FS_INVALID && !way_word.evicting) continue;
       if (LINE_W'(entry[TAG_W-1:0]) != (line >> SET_W)) continue;
       found = 1'b1;
@@ -150,7 +159,14 @@ module lhn_inclusion_chk
     end
   endfunction
 
-  always @(posedge clk) if (rst_n) compare_due(1'b0);
+  // Quarantine marks last until reset
+  always @(posedge clk) begin
+    if (rst_n) compare_due(1'b0);
+    else begin
+      quarantined_ways.delete();
+      bad_state_words.delete();
+    end
+  end
 
   // A test that corrupts a row marks its set, whose lines then count as held by every agent.
   function automatic void mark_unknown_set(int set);
@@ -159,6 +175,17 @@ module lhn_inclusion_chk
 
   function automatic void clear_unknown_sets();
     unknown_sets.delete();
+    quarantined_ways.delete();
+    bad_state_words.delete();
+  endfunction
+
+  function automatic void mark_quarantined_way(int set, int way);
+    if (!quarantined_ways.exists(set)) quarantined_ways[set] = '0;
+    quarantined_ways[set][way] = 1'b1;
+  endfunction
+
+  function automatic void mark_bad_state_word(int set, int way, lhn_fword_t word);
+    bad_state_words[set*WAYS+way] = word;
   endfunction
 
   // WHOLE FILTER
@@ -188,6 +215,7 @@ module lhn_inclusion_chk
           entry = row_word[way*ENTRY_W+:ENTRY_W];
           tag   = entry[TAG_W-1:0];
           word  = entry[TAG_CW+:FWORD_W];
+          if (bad_way(int'(set), way, word)) continue;
           if (word.fstate == FS_INVALID && !word.evicting) continue;
           line = tag_to_line(LINE_W'(tag), set, SET_W);
           entry_count++;
@@ -207,6 +235,7 @@ module lhn_inclusion_chk
       lhn_ref::line_get(i, line, holders);
       if (holders == '0 || found.exists(line)) continue;
       if (unknown_sets.exists(int'(set_index(line, SET_W)))) continue;
+      if (lhn_home_presence_unknown(longint'(line)) != 0) continue;
       for (int a = 0; a < NUM_AGENTS; a++)
       if (holders[a])
         miss($sformatf(

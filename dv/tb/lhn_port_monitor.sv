@@ -141,6 +141,7 @@ module lhn_port_monitor
   localparam int unsigned SB_W = S_AXI_ID_W + 2;
   localparam int unsigned SR_W = S_AXI_ID_W + FLIT_DATA_W + 3;
   localparam logic [11:0] REG_MODE = 12'h004;
+  localparam logic [11:0] REG_AGENT_EN = 12'h008;
   localparam int unsigned RETRY_WAIT = 64;  // cycles at the ingress head before Retry
 
   // REQUEST RECORDS
@@ -506,6 +507,12 @@ module lhn_port_monitor
     a = int'(req_flit.src);
     t = int'(req_flit.txn);
     p = int'(req_flit.prio);
+
+    // An agent that is out holds no credit, and its flits are dropped (ERR_AGENT_OFF).
+    if (a < NUM_AGENTS && lhn_home_agent_status(a) == 2) begin
+      dropped_requests++;
+      return;
+    end
 
     // Credit or grant. The slice drops a flit that has neither (ERR_NO_CREDIT).
     if (a >= NUM_AGENTS) begin
@@ -1268,6 +1275,8 @@ module lhn_port_monitor
   function automatic void watch_mode();
     if (psel && penable && pready && pwrite && paddr == REG_MODE && !pslverr)
       lhn_home_mode(int'(pwdata[0]), int'(pwdata[1]));
+    if (psel && penable && pready && pwrite && paddr == REG_AGENT_EN && !pslverr)
+      lhn_home_agent_enable(longint'(pwdata));
   endfunction
 
   function automatic void sample ();
@@ -1308,7 +1317,7 @@ module lhn_port_monitor
     int start_errors;
     start_errors = error_count;
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (req_credits[a] != REQ_CREDITS)
+      if (req_credits[a] != (lhn_home_agent_status(a) == 2 ? 0 : REQ_CREDITS))
         fail($sformatf("agent %0d holds %0d request credits at the end", a, req_credits[a]));
       for (int p = 0; p < 2; p++) begin
         if (retry_waiting[a][p] != 0)
@@ -1335,10 +1344,24 @@ module lhn_port_monitor
       fail($sformatf("%0d AW but %0d W bursts", aw_count, w_bursts));
     void'(lhn_home_final_check());
     lhn_home_cover_report();
+    lhn_home_maint_report();
     $display(
         "LHN-MON final check: %0d errors at the ports (%0d new at quiescence), %0d broken inputs, %0d dropped requests, %0d Retry, %0d CreditGrant, %0d resends",
         error_count, error_count - start_errors, input_errors, dropped_requests, retry_flits,
         grant_flits, resend_flits);
+  endfunction
+
+  // AGENT OUT
+  // The test saw AGENT_OUT. The agent's credits are gone, and two return when it is enabled.
+  function automatic void agent_out(int agent);
+    void'(lhn_home_agent_out(agent));
+    req_credits[agent] = 0;
+  endfunction
+
+  // An idle agent in removal whose bit was set again: its credits go when it is out,
+  // and the two that return then are counted from zero.
+  function automatic void forget_credits(int agent);
+    req_credits[agent] = 0;
   endfunction
 
   // QUERIES

@@ -166,6 +166,23 @@ package lhn_ref_pkg;
   import "DPI-C" function int lhn_home_final_check();
   import "DPI-C" function void lhn_home_cover_report();
 
+  // AGENT REMOVAL AND FILTER ERRORS
+  import "DPI-C" function void lhn_home_agent_enable(longint mask);
+  import "DPI-C" function int lhn_home_agent_out(int agent);
+  import "DPI-C" function int lhn_home_agent_status(int agent);
+  import "DPI-C" function void lhn_home_state_error(longint line);
+  import "DPI-C" function void lhn_home_quarantine(
+    int set,
+    longint lost_line,
+    int lost
+  );
+  import "DPI-C" function int lhn_home_presence_unknown(longint line);
+  import "DPI-C" function void lhn_home_maint_report();
+  import "DPI-C" function void lhn_model_agent_comp_err(
+    int agent,
+    longint line
+  );
+
   // Answer kinds of lhn_home_answer
   localparam int HOME_ANSWER_RESP = 0;
   localparam int HOME_ANSWER_FWDED = 1;

@@ -757,6 +757,7 @@ endtask
 `include "lhn_tests_retry.sv"
 
 `include "lhn_tests_atomic.sv"
+`include "lhn_tests_maint.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -817,7 +818,7 @@ task automatic run_test(string name);
     "atomic_writeback_crossing": t_atomic_writeback_crossing();
     "atomic_victim": t_atomic_victim();
     "atomic_comp_err_fields": t_atomic_comp_err_fields();
-    default: report(0, $sformatf("unknown test '%s'", name));
+    default: run_maint_test(name);
   endcase
   finish_test(1, end_errors_expected);
 endtask

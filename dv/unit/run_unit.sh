@@ -90,7 +90,7 @@ if (($# == 0)) || [[ " $* " == *" unit_model "* ]]; then
   dir=$build/unit_model
   mkdir -p "$dir"
   if ! cc -std=c99 -Wall -Wextra -Werror -O1 -I dv/model -o "$dir/model_test" dv/model/lhn_model_test.c \
-    dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_atomic_ref.c >"$dir/build.log" 2>&1; then
+    dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_maint.c dv/model/lhn_atomic_ref.c >"$dir/build.log" 2>&1; then
     echo "TEST unit_model FAIL build (see $dir/build.log)"
     failed=$((failed + 1))
   elif timeout "$time_limit" "$dir/model_test" >"$dir/run.log" 2>&1 && grep -q '^[0-9]* cases, 0 failed$' "$dir/run.log"; then
