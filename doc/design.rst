@@ -66,10 +66,10 @@ Units
      - lhn_atomic
      - ALU over one data flit
    * - Maintenance and registers
-     - lhn_regs
-     - APB registers, modes, error log, walker
+     - lhn_regs, lhn_walker
+     - APB registers, modes, error log and counters, agent removal, filter flush, scrub, filter read window
 
-The present top level has no I/O port, holds the AXI slave not ready, and has no walker. The sections on them below describe the design that the interface specification asks for.
+The present top level has no I/O port and holds the AXI slave not ready. The sections on them below describe the design that the interface specification asks for.
 
 Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
 
@@ -102,8 +102,14 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - memport, databuf
      - R beats into the buffer, W beats out of it.
    * - lhn_csr_if
-     - regs, all
-     - Modes, init_done, tracker occupancy, one error-event port a unit.
+     - regs, walker, all
+     - Modes, init_done, tracker occupancy, one error-event port a unit, the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker.
+   * - lhn_maint_if
+     - regs, walker
+     - Maintenance controls written by software (AGENT_EN, flush, scrub, read window) and the walker's status.
+   * - lhn_walk_if
+     - walker, tracker
+     - One walker candidate for P1, its result at P6, and the reserved trackers in use.
 
 Coherence pipeline
 ==================
@@ -134,7 +140,7 @@ Coherence pipeline
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
 
-P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress candidate (later also DMA and walker candidates). A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
+P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress candidate, then the walker. A walker candidate that has waited 9 cycles goes ahead of all of them. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
 
 Every pass reads the filter. A pass writes its row at P6 only when it changes an entry or when a single-bit error was corrected.
 
@@ -332,7 +338,29 @@ Registers and maintenance
 
 The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port (lhn_err_evt_t: valid, code, agent, tracker, line), with at most one event a cycle. The filter's port carries one event a pass, as `Filter banks`_ describes. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
 
-The walker (not built yet) will visit one set a pass, with at least one P1 slot in sixteen while it has work, and ask for back-invalidations through the reserved trackers. It serves agent removal, filter flush and scrub. The removal logic also holds the confirmation handshake that is needed while a way is quarantined.
+The register block drives pulses to the walker in the access cycle of a write (flush start, AGENT_FLUSH_DONE, read-window start), so the walker acts at the same edge at which a register would change. It counts events per error code with one saturating 16-bit counter a code beside the total, and ERR_CLEAR zeroes them all.
+
+Walker
+------
+
+The walker (lhn_walker) serves agent removal, the filter flush, scrub and the filter read window. It sends one pass at a time to P1 and waits for its result at P6 before it sends the next. Its candidate goes last at P1, and first once it has waited 9 cycles. With the 6 cycles from P1 to the result, the walker gets a pass in every 16 cycles while it has work and its set is not held by the interlock.
+
+A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads its set at P1 like any pass. At P4 a selector beside the filter lookup (lhn_walk_select) picks the lowest way, at or above the way named by the pass, whose tag and state words are good, whose entry is valid and not evicting, and whose presence has a bit of the pass's agent mask. At P5 the pass takes a free reserved tracker for that way and marks the entry evicting with a way B write, just as a read marks its victim. The reserved tracker then works as a back-invalidation without a waiting read:
+
+* It inserts itself behind the active tracker of the line and checks its way in every pass.
+* When it is active and the way still holds the line, it sends SnpUnique to the holders in its mask, writes the entry without them and without the evicting mark, and keeps the line until the answers are in and any dirty data has its memory B response.
+* When the way no longer holds the line, or holds a tombstone, it clears the tombstone and frees itself.
+* When the entry's state word is uncorrectable, it snoops every agent in U and writes the entry empty.
+
+The walker steps through a set way by way: after a way was taken the next pass starts one way higher, and a way that found no free reserved tracker is tried again. When no way is left the walker moves to the next set. A walk round visits every set once. It starts when the walker is idle and a flush is requested or some agent in removal has drained, and it covers every agent when it is a flush and the drained agents otherwise. Agents that drain during a round wait for the next one. At the end of the round the walker waits until every reserved tracker that was in use has been freed once, because victim back-invalidations of ways that the walk skipped as evicting may still hold one of the agents' lines.
+
+Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. A way with an uncorrectable state word is skipped too, because its holders cannot be read. The transaction that later rewrites the word snoops U.
+
+Removal keeps five bits an agent: removing, drained, walking, flush wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the agent is out when the filter's quarantine flag is clear and the round saw no uncorrectable state word, and otherwise it waits for AGENT_FLUSH_DONE. The second condition is ours: a lost state word may hide one of the agent's lines just as a quarantined way may.
+
+Ingress refuses the ReadShared, ReadUnique, Upgrade and Atomic requests of a removing agent at the head of its buffer or resend slots, one a cycle. The refused request leaves with CompErr through a four-entry FIFO that takes turns with the retry messages on the way to RSP out. A refused buffer head returns its credit, and a refused resend returns its promised tracker. A head that has already waited 64 cycles gets its Retry instead, and its resend is refused later. A REQ flit from an agent that is out is dropped and logged as ERR_AGENT_OFF. When the agent becomes out its credit counts are cleared, and when it is enabled again it is owed two credits.
+
+Scrub passes are walker passes with an empty mask. Their lookup corrects and writes back the row like any pass, and the filter logs and keeps the uncorrectable words. A read-window pass reads the named way: the selector registers the raw entry from the P3 row and the decode flags of that way at P4, and the result goes to the register block with the pass result.
 
 Atomic unit
 ===========

@@ -283,7 +283,7 @@ The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level fro
    * - Register
      - Bit a
    * - AGENT_REMOVING
-     - Set by the write that clears AGENT_EN bit a of an agent that is not in removal and not out. Cleared when the agent is out.
+     - Set by the write that clears AGENT_EN bit a of an agent that is not in removal and not out, from the second cycle after its access cycle. Cleared when the agent is out.
    * - AGENT_FLUSH_WAIT
      - Set when the walk for agent a has finished while some way of the filter is quarantined. Cleared when the agent is out.
    * - AGENT_FLUSH_DONE
@@ -316,7 +316,7 @@ An agent that is enabled again gets two request credits, one a cycle, in the cyc
      - 1 runs scrub passes, visiting the sets in increasing order and starting again at set 0 after the last set
    * - SCRUB_INTERVAL.cycles
      - 23:0
-     - Cycles from one scrub pass request to the next. Zero acts as one. A pass request waits while the walker has another pass pending.
+     - Cycles between scrub pass requests while scrub is enabled. Zero acts as one. The count stops while a requested pass waits for the pipeline.
 
 .. list-table:: MAINT_STATUS
    :header-rows: 1
@@ -358,7 +358,7 @@ An agent that is enabled again gets two request credits, one a cycle, in the cyc
      - Meaning
    * - FLT_WIN_SEL.set
      - 11:0
-     - Set to read. Bits from SET_W up are ignored.
+     - Set to read. Bits from SET_W up read as zero and ignore writes.
    * - FLT_WIN_SEL.way
      - 19:16
      - Way to read
@@ -367,7 +367,7 @@ An agent that is enabled again gets two request credits, one a cycle, in the cyc
      - A read is waiting for its pipeline pass. Set by the write to FLT_WIN_SEL.
    * - FLT_WIN_STATUS.valid
      - 1
-     - The data registers hold the way named by FLT_WIN_SEL. Cleared by the write to FLT_WIN_SEL, set when its pass reaches P5.
+     - The data registers hold the way named by FLT_WIN_SEL. Cleared by the write to FLT_WIN_SEL, set when its pass leaves P6.
    * - FLT_WIN_STATUS.tag_ce, tag_ue
      - 4, 5
      - The tag word had a correctable or an uncorrectable error

@@ -9,6 +9,8 @@ rtl/common/lhn_dataout_if.sv
 rtl/common/lhn_buf_wr_if.sv
 rtl/common/lhn_buf_rd_if.sv
 rtl/common/lhn_csr_if.sv
+rtl/common/lhn_maint_if.sv
+rtl/common/lhn_walk_if.sv
 rtl/common/lhn_fifo.sv
 rtl/common/lhn_rr_arb.sv
 rtl/common/lhn_secded_enc.sv
@@ -19,8 +21,11 @@ rtl/ingress/lhn_ingress_retry.sv
 rtl/ingress/lhn_ingress.sv
 rtl/hazard/lhn_hazard.sv
 rtl/filter/lhn_filter_lookup.sv
+rtl/maint/lhn_walk_select.sv
 rtl/filter/lhn_filter.sv
 rtl/tracker/lhn_tracker_decide.sv
+rtl/tracker/lhn_tracker_walk.sv
+rtl/tracker/lhn_tracker_unknown.sv
 rtl/tracker/lhn_tracker_jobs.sv
 rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv
@@ -34,4 +39,5 @@ rtl/databuf/lhn_databuf_atomic.sv
 rtl/databuf/lhn_databuf.sv
 rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv
+rtl/maint/lhn_walker.sv
 rtl/top/lhn_top.sv

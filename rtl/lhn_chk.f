@@ -12,8 +12,10 @@ rtl/hazard/lhn_hazard_chk.sv
 rtl/ingress/lhn_ingress_chk.sv
 rtl/memport/lhn_memport_chk.sv
 rtl/regs/lhn_regs_chk.sv
+rtl/maint/lhn_walker_chk.sv
 rtl/snoop/lhn_snoop_chk.sv
 rtl/tracker/lhn_tracker_chk.sv
+rtl/tracker/lhn_tracker_unknown_chk.sv
 rtl/common/lhn_fifo_bind.sv
 rtl/common/lhn_ram_1p_bind.sv
 rtl/common/lhn_ram_1r1w_bind.sv
@@ -28,5 +30,7 @@ rtl/hazard/lhn_hazard_bind.sv
 rtl/ingress/lhn_ingress_bind.sv
 rtl/memport/lhn_memport_bind.sv
 rtl/regs/lhn_regs_bind.sv
+rtl/maint/lhn_walker_bind.sv
 rtl/snoop/lhn_snoop_bind.sv
 rtl/tracker/lhn_tracker_bind.sv
+rtl/tracker/lhn_tracker_unknown_bind.sv

@@ -18,12 +18,13 @@ tests=(
   "unit_set_index|lhn_set_index_tb|rtl/common/lhn_pkg.sv dv/unit/setindex/lhn_set_index_tb.sv|"
   "unit_hazard|tb_hazard|$(tr '\n' ' ' <dv/unit/hazard/tb_hazard.f)|+seed=1|-O1"
   "unit_ingress|tb_ingress|$(tr '\n' ' ' <dv/unit/ingress/tb_ingress.f)|+seed=1"
-  "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv|+seed=1"
-  "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
+  "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv|+seed=1"
+  "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
   "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"
   "unit_databuf|tb_databuf|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
   "unit_mempath|tb_mempath|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
   "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"
+  "unit_walker|tb_walker|$common rtl/maint/lhn_walker.sv rtl/maint/lhn_walker_chk.sv rtl/maint/lhn_walker_bind.sv dv/unit/walker/tb_walker.sv|+seed=1"
   "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/unit/atomic/tb_atomic.sv|+seed=1"
 )
 

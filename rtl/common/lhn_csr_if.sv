@@ -2,18 +2,24 @@
 interface lhn_csr_if;
   import lhn_pkg::*;
 
-  lhn_mode_t              mode;
-  logic                   init_done;  // filter sweep finished
-  logic                   flt_quarantined;  // a lookup has seen an uncorrectable tag word
-  logic         [TRK_W:0] trk_busy;  // allocated trackers
+  lhn_mode_t                     mode;
+  logic                          init_done;  // filter sweep finished
+  logic                          flt_quarantined;  // a lookup has seen an uncorrectable tag word
+  logic         [       TRK_W:0] trk_busy;  // allocated trackers
+
+  // AGENT REMOVAL
+  logic         [MAX_AGENTS-1:0] agent_removing;  // in removal, not yet out
+  logic         [MAX_AGENTS-1:0] agent_out;
+  logic         [MAX_AGENTS-1:0] agent_ingress_busy;  // buffered, retried or granted requests
+  logic         [MAX_AGENTS-1:0] agent_trk_busy;  // holds a general tracker
 
   // ERROR EVENTS, ONE PORT A UNIT
-  lhn_err_evt_t           err_ingress;
-  lhn_err_evt_t           err_filter;
-  lhn_err_evt_t           err_tracker;
-  lhn_err_evt_t           err_snoop;
-  lhn_err_evt_t           err_databuf;
-  lhn_err_evt_t           err_memport;
+  lhn_err_evt_t                  err_ingress;
+  lhn_err_evt_t                  err_filter;
+  lhn_err_evt_t                  err_tracker;
+  lhn_err_evt_t                  err_snoop;
+  lhn_err_evt_t                  err_databuf;
+  lhn_err_evt_t                  err_memport;
 
   modport regs(
       output mode,
@@ -28,9 +34,31 @@ interface lhn_csr_if;
       input err_memport
   );
 
-  modport ingress(input mode, input init_done, output err_ingress);
+  modport walker(
+      input flt_quarantined,
+      output agent_removing,
+      output agent_out,
+      input agent_ingress_busy,
+      input agent_trk_busy
+  );
+
+  modport ingress(
+      input mode,
+      input init_done,
+      input agent_removing,
+      input agent_out,
+      output agent_ingress_busy,
+      output err_ingress
+  );
   modport filter(input mode, output init_done, output flt_quarantined, output err_filter);
-  modport tracker(input mode, input init_done, output trk_busy, output err_tracker);
+  modport tracker(
+      input mode,
+      input init_done,
+      input agent_removing,
+      output trk_busy,
+      output agent_trk_busy,
+      output err_tracker
+  );
   modport snoop(input mode, output err_snoop);
   modport databuf(output err_databuf);
   modport memport(output err_memport);

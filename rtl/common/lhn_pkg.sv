@@ -217,6 +217,22 @@ package lhn_pkg;
     logic [LINE_W-1:0]  line;
   } lhn_err_evt_t;
 
+  // FILTER READ WINDOW
+  // Words as stored, before correction, with the decode result.
+  localparam int unsigned WIN_TAG_W = 34;  // widest tag, SET_W 8
+  localparam int unsigned WIN_CHK_W = 7;
+
+  typedef struct packed {
+    logic [WIN_TAG_W-1:0] tag;
+    logic [WIN_CHK_W-1:0] tag_chk;
+    lhn_fword_t           word;
+    logic [WIN_CHK_W-1:0] word_chk;
+    logic                 tag_ce;
+    logic                 tag_ue;
+    logic                 word_ce;
+    logic                 word_ue;
+  } lhn_win_entry_t;
+
   // SECDED CHECK WIDTH (Hamming bits plus overall parity)
   function automatic int unsigned secded_chk_w(input int unsigned data_w);
     int unsigned r;

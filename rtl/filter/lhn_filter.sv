@@ -250,6 +250,31 @@ module lhn_filter
       .err            (csr.err_filter)
   );
 
+  // WALKER VIEW
+  lhn_walk_select #(
+      .SET_W(SET_W)
+  ) u_walk_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .row       (p3_row),
+      .row_way   (flt.wk_row_way),
+      .valid     (p4_valid),
+      .set       (p4_set),
+      .tags      (p4_tag),
+      .words     (p4_word),
+      .ce_tag    (p4_ce_tag),
+      .ce_state  (p4_ce_state),
+      .ue_tag    (p4_ue_tag),
+      .ue_state  (p4_ue_state),
+      .from      (flt.wk_from),
+      .mask      (flt.wk_mask),
+      .walk_valid(flt.lk_walk_valid),
+      .walk_way  (flt.lk_walk_way),
+      .walk_line (flt.lk_walk_line),
+      .walk_word (flt.lk_walk_word),
+      .win_entry (flt.lk_win_entry)
+  );
+
   // QUARANTINE FLAG
   // Set by the first lookup that sees a lost tag word. The RAM keeps the
   // quarantine itself, so only reset, which also sweeps the RAM, clears it.

@@ -58,6 +58,11 @@ module lhn_ingress
     return idx;
   endfunction
 
+  // Requests that an agent in removal may no longer make.
+  function automatic logic refused_op(input lhn_req_op_e opcode);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_ATOMIC};
+  endfunction
+
   // INPUT REGISTER (cycle 0)
   logic             in_valid_q;
   lhn_ingress_req_t in_req_q;
@@ -121,6 +126,11 @@ module lhn_ingress
   logic resend_use;
   logic resend_void;
   logic resend_take;
+  logic reject_resend;
+  logic retry_msg_valid;
+  lhn_rsp_flit_t retry_msg;
+  logic retry_msg_take;
+  logic [NUM_AGENTS-1:0] retry_pending;
 
   // FLIT CHECKS
   agent_vec_t has_credit;
@@ -133,6 +143,9 @@ module lhn_ingress
   agent_vec_t in_consume;  // flit takes the agent's credit
   agent_vec_t in_accept;  // flit goes to the agent's buffer
   agent_vec_t rs_accept;  // resend goes to the agent's resend slots
+  agent_vec_t removing;
+  agent_vec_t out;
+  logic in_out;  // flit from an agent that is out
 
   always_comb begin
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
@@ -140,14 +153,17 @@ module lhn_ingress
       buf_empty[a]  = count_q[a] == '0;
       rs_empty[a]   = rs_count_q[a] == '0;
     end
+    removing     = csr.agent_removing[NUM_AGENTS-1:0];
+    out          = csr.agent_out[NUM_AGENTS-1:0];
+    in_out       = |(in_agent_q & out);
     in_opcode_ok = !(in_req_q.flit.opcode[2] && in_req_q.flit.opcode[1]);
     in_resend    = in_req_q.flit.resend;
     in_credit    = |(in_agent_q & has_credit);
-    in_allowed   = in_resend ? resend_granted : in_credit;
-    in_consume   = in_resend ? '0 : (in_agent_q & has_credit);
+    in_allowed   = !in_out && (in_resend ? resend_granted : in_credit);
+    in_consume   = in_resend ? '0 : (in_agent_q & has_credit & ~out);
     in_accept    = in_opcode_ok ? in_consume : '0;
-    rs_accept    = (in_resend && resend_granted && in_opcode_ok) ? in_agent_q : '0;
-    resend_use   = in_valid_q && in_resend && resend_granted;
+    rs_accept    = (in_resend && resend_granted && in_opcode_ok && !in_out) ? in_agent_q : '0;
+    resend_use   = in_valid_q && in_resend && resend_granted && !in_out;
     resend_void  = resend_use && !in_opcode_ok;
   end
 
@@ -168,6 +184,9 @@ module lhn_ingress
   agent_vec_t expired;
   agent_vec_t credit_req;
   agent_vec_t head_req;
+  agent_vec_t head_reject;  // buffer head refused with CompErr
+  agent_vec_t rs_reject;  // resend refused with CompErr
+  logic in_reject;
 
   always_comb begin
     for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
@@ -195,10 +214,20 @@ module lhn_ingress
       expired[a] = wait_q[a] == WAIT_W'(HEAD_WAIT);
     end
 
+    // A removing agent's requests that would take ownership or data are
+    // refused at the head. A head that already waits for Retry is retried.
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      head_reject[a] = removing[a] && !buf_empty[a] && refused_op(slot_q[a][0].flit.opcode) &&
+          !expired[a];
+      rs_reject[a] = removing[a] && !rs_empty[a] && refused_op(rs_slot_q[a][0].flit.opcode);
+    end
+    in_reject = refused_op(in_req_q.flit.opcode);
+
     head_present = ~buf_empty | in_accept;
-    credit_req = ((~buf_empty & head_eligible) | (buf_empty & in_accept & {NUM_AGENTS{in_eligible}}))
+    credit_req = ((~buf_empty & head_eligible & ~head_reject) |
+        (buf_empty & in_accept & ~(removing & {NUM_AGENTS{in_reject}}) & {NUM_AGENTS{in_eligible}}))
         & head_admit & ~expired;
-    head_req = rs_eligible | credit_req;
+    head_req = (rs_eligible & ~rs_reject) | credit_req;
   end
 
   // CANDIDATE
@@ -215,7 +244,7 @@ module lhn_ingress
 
   always_comb begin
     grant        = rr_pick(head_req, rr_mask_q);
-    grant_resend = |(grant & rs_eligible);
+    grant_resend = |(grant & rs_eligible & ~rs_reject);
     grant_bypass = |(grant & buf_empty);
     head_sel     = '0;
     resend_sel   = '0;
@@ -224,8 +253,8 @@ module lhn_ingress
       if (grant[a]) resend_sel = resend_sel | rs_slot_q[a][0];
     end
     taken        = p1.cand_take ? grant : '0;
-    taken_resend = taken & rs_eligible;
-    taken_credit = taken & ~rs_eligible;
+    taken_resend = taken & rs_eligible & ~rs_reject;
+    taken_credit = taken & ~(rs_eligible & ~rs_reject);
     resend_take  = |taken_resend;
   end
 
@@ -277,6 +306,7 @@ module lhn_ingress
       .free_count    (p1.free_count),
       .cand_take     (p1.cand_take),
       .resend_take   (resend_take),
+      .resend_drop   (reject_resend),
       .admit_high    (admit_high),
       .admit_low     (admit_low),
       .short_high    (short_high),
@@ -291,10 +321,74 @@ module lhn_ingress
       .resend_granted(resend_granted),
       .resend_use    (resend_use),
       .resend_void   (resend_void),
-      .msg_valid     (p1.msg_valid),
-      .msg           (p1.msg),
-      .msg_take      (p1.msg_take)
+      .msg_valid     (retry_msg_valid),
+      .msg           (retry_msg),
+      .msg_take      (retry_msg_take),
+      .agent_pending (retry_pending)
   );
+
+  // COMPERR FOR REFUSED REQUESTS
+  // One refused head a cycle, a resend before the buffer head of its agent.
+  // The CompErr flits take turns with the retry messages on the way to RSP out.
+  localparam int unsigned REJECT_DEPTH = 4;
+
+  agent_vec_t reject_pick;
+  agent_vec_t reject_head;  // buffer head leaves with CompErr
+  agent_vec_t reject_rs;  // resend leaves with CompErr
+  lhn_rsp_flit_t reject_flit;
+  logic reject_room;
+  logic reject_push;
+  logic reject_valid;
+  lhn_rsp_flit_t reject_out;
+  logic reject_take;
+  logic reject_turn_q;
+  logic [$clog2(REJECT_DEPTH+1)-1:0] reject_count;
+
+  always_comb begin
+    reject_pick = lowest_one(head_reject | rs_reject);
+    reject_push = (|reject_pick) && reject_room;
+    reject_rs = reject_push ? (reject_pick & rs_reject) : '0;
+    reject_head = reject_push ? (reject_pick & head_reject & ~rs_reject) : '0;
+    reject_resend = |reject_rs;
+    reject_flit = '0;
+    reject_flit.opcode = RSP_COMP_ERR;
+    reject_flit.tgt = encode(reject_pick);
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (reject_pick[a]) begin
+        reject_flit.txn = rs_reject[a] ? rs_slot_q[a][0].flit.txn : slot_q[a][0].flit.txn;
+      end
+    end
+  end
+
+  lhn_fifo #(
+      .WIDTH($bits(lhn_rsp_flit_t)),
+      .DEPTH(REJECT_DEPTH)
+  ) u_reject_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(reject_push),
+      .push_ready(reject_room),
+      .push_data (reject_flit),
+      .pop_valid (reject_valid),
+      .pop_ready (reject_take),
+      .pop_data  (reject_out),
+      .count     (reject_count)
+  );
+
+  logic reject_sel;
+
+  always_comb begin
+    reject_sel     = reject_valid && (!retry_msg_valid || reject_turn_q);
+    p1.msg_valid   = retry_msg_valid || reject_valid;
+    p1.msg         = reject_sel ? reject_out : retry_msg;
+    retry_msg_take = p1.msg_take && !reject_sel;
+    reject_take    = p1.msg_take && reject_sel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reject_turn_q <= 1'b0;
+    else if (p1.msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
+  end
 
   // BUFFERS
   logic [LATER_W-1:0] in_later_next;
@@ -307,7 +401,7 @@ module lhn_ingress
     logic leave;  // the buffer head is taken or retried
     logic [CNT_W-1:0] kept;  // entries left after the pop
 
-    assign leave = taken_credit[a] || retried[a];
+    assign leave = taken_credit[a] || retried[a] || reject_head[a];
 
     always_comb begin
       pop  = leave && !buf_empty[a];
@@ -355,7 +449,8 @@ module lhn_ingress
         wait_q[a] <= '0;
       end else if (leave) begin
         wait_q[a] <= '0;
-      end else if (head_present[a] && !head_admit[a] && head_short[a] && !expired[a]) begin
+      end else if (head_present[a] && !head_admit[a] && head_short[a] && !expired[a] &&
+                   !head_reject[a]) begin
         wait_q[a] <= wait_q[a] + WAIT_W'(1);
       end
     end
@@ -366,7 +461,7 @@ module lhn_ingress
     logic [RS_CNT_W-1:0] rs_kept;
 
     always_comb begin
-      rs_pop  = taken_resend[a];
+      rs_pop  = taken_resend[a] || reject_rs[a];
       rs_push = rs_accept[a];
       rs_kept = rs_count_q[a] - RS_CNT_W'(rs_pop);
     end
@@ -410,29 +505,42 @@ module lhn_ingress
   agent_vec_t owed_any;
   agent_vec_t crd_grant;
   logic       init_rise;
+  agent_vec_t out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_q <= '0;
+    else out_q <= out;
+  end
 
   always_comb begin
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       owed_any[a] = owed_q[a] != '0;
     end
-    crd_grant = rr_pick(owed_any, crd_mask_q);
+    crd_grant = rr_pick(owed_any & ~out, crd_mask_q);
     init_rise = csr.init_done && !credits_given_q;
   end
 
   for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_credit
     logic [CNT_W-1:0] owed_add;
 
-    assign owed_add = CNT_W'(taken_credit[a]) + CNT_W'(retried[a])
+    assign owed_add = CNT_W'(taken_credit[a]) + CNT_W'(retried[a]) + CNT_W'(reject_head[a])
         + CNT_W'(in_consume[a] && !in_opcode_ok);
 
+    // An agent that is out holds no credit. Enabled again, it gets two.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        held_q[a] <= '0;
+        owed_q[a] <= '0;
+      end else if (out[a]) begin
         held_q[a] <= '0;
         owed_q[a] <= '0;
       end else begin
         held_q[a] <= held_q[a] - CNT_W'(in_consume[a]) + CNT_W'(crd_grant[a]);
         if (init_rise) begin
           owed_q[a] <= CNT_W'(REQ_CREDITS);
+        end else if (out_q[a]) begin
+          // Requests still buffered keep their credits until they leave.
+          owed_q[a] <= CNT_W'(REQ_CREDITS) - count_q[a] + owed_add;
         end else begin
           owed_q[a] <= owed_q[a] + owed_add - CNT_W'(crd_grant[a]);
         end
@@ -454,6 +562,15 @@ module lhn_ingress
     end
   end
 
+  // AGENTS WITH REQUESTS HELD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.agent_ingress_busy <= '0;
+    end else begin
+      csr.agent_ingress_busy <= MAX_AGENTS'(~buf_empty | ~rs_empty | in_agent_q | retry_pending);
+    end
+  end
+
   // ERROR EVENTS
   // A source outside NUM_AGENTS never holds a credit or a grant and logs as a
   // flit without one.
@@ -462,7 +579,7 @@ module lhn_ingress
   always_comb begin
     err_d       = '0;
     err_d.valid = in_valid_q && (!in_allowed || !in_opcode_ok);
-    err_d.code  = in_allowed ? ERR_BAD_OPCODE : ERR_NO_CREDIT;
+    err_d.code  = in_out ? ERR_AGENT_OFF : (in_allowed ? ERR_BAD_OPCODE : ERR_NO_CREDIT);
     err_d.agent = in_req_q.flit.src;
     err_d.line  = addr_to_line(in_req_q.flit.addr);
   end
@@ -474,5 +591,9 @@ module lhn_ingress
       csr.err_ingress <= err_d;
     end
   end
+
+  // UNUSED OUTPUTS
+  logic unused_count;
+  assign unused_count = ^reject_count;
 
 endmodule

@@ -41,5 +41,7 @@ bind lhn_ingress lhn_ingress_chk #(
     .granted_q      (u_retry.granted_q),
     .promised_q     (u_retry.promised_q),
     .took_q         (u_retry.took_q),
-    .grant_fire     (u_retry.grant_fire)
+    .grant_fire     (u_retry.grant_fire),
+    .out            (out),
+    .out_q          (out_q)
 );

@@ -50,7 +50,11 @@ module lhn_ingress_chk
     input logic [PAIR_CNT_W-1:0] granted_q   [ NUM_AGENTS][2],
     input logic [     TRK_W-1:0] promised_q,
     input logic                  took_q,
-    input logic                  grant_fire
+    input logic                  grant_fire,
+
+    // AGENT REMOVAL
+    input logic [NUM_AGENTS-1:0] out,
+    input logic [NUM_AGENTS-1:0] out_q
 );
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -103,10 +107,15 @@ module lhn_ingress_chk
       req_crd_valid |-> (32'(req_crd_agent) < NUM_AGENTS));
 
   for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_agent
+    // An agent that is out holds no credit, and gets them back a cycle after it is enabled.
     a_credit_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
-        credits_given_q
+        credits_given_q && !out[a] && !out_q[a]
         |-> (32'(held_q[a]) + 32'(owed_q[a]) + 32'(count_q[a]) == REQ_CREDITS));
+
+    a_out_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_q[a] |-> (held_q[a] == '0) && (owed_q[a] == '0));
 
     a_no_credit_before_init :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,7 +215,7 @@ module lhn_ingress_chk
   // HOME MESSAGES
   a_msg_opcode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_valid |-> msg.opcode inside {RSP_RETRY, RSP_CREDIT_GRANT});
+      msg_valid |-> msg.opcode inside {RSP_RETRY, RSP_CREDIT_GRANT, RSP_COMP_ERR});
 
   a_msg_known_agent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> 32'(msg.tgt) < NUM_AGENTS);

@@ -11,6 +11,7 @@ module lhn_ingress_retry
     input  logic [TRK_W-1:0] free_count,
     input  logic             cand_take,
     input  logic             resend_take,
+    input  logic             resend_drop,  // a resend refused at the head returns its promise
     output logic             admit_high,
     output logic             admit_low,
     output logic             short_high,
@@ -33,7 +34,10 @@ module lhn_ingress_retry
     // HOME MESSAGES TO RSP OUT
     output logic          msg_valid,
     output lhn_rsp_flit_t msg,
-    input  logic          msg_take
+    input  logic          msg_take,
+
+    // RETRIES AND GRANTS HELD PER AGENT
+    output logic [NUM_AGENTS-1:0] agent_pending
 );
 
   localparam int unsigned CLASSES = 2;
@@ -164,6 +168,13 @@ module lhn_ingress_retry
     end
   end
 
+  always_comb begin
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      agent_pending[a] = (count_q[a][0] != '0) || (count_q[a][1] != '0) ||
+          (granted_q[a][0] != '0) || (granted_q[a][1] != '0);
+    end
+  end
+
   assign resend_granted = (32'(resend_agent) < NUM_AGENTS)
       && (granted_q[resend_agent][resend_prio] != '0);
 
@@ -175,8 +186,9 @@ module lhn_ingress_retry
       promised_q <= '0;
       took_q     <= 1'b0;
     end else begin
-      promised_q <= promised_q + TRK_W'(grant_fire) - TRK_W'(resend_take) - TRK_W'(resend_void);
-      took_q     <= cand_take;
+      promised_q <= promised_q + TRK_W'(grant_fire) - TRK_W'(resend_take) - TRK_W'(resend_void)
+          - TRK_W'(resend_drop);
+      took_q <= cand_take;
     end
   end
 

@@ -13,7 +13,9 @@ module lhn_regs_chk
     input logic                        pready,
     input logic                        pslverr,
     input logic                        irq,
-    input logic                        irq_en_q,
+    input logic          [        3:0] irq_en_q,
+    input logic          [        3:0] irq_status,
+    input logic                        write_err_clear,
     input logic                        err_valid_q,
     input logic                        clear_valid,
     input logic                        capture,
@@ -73,9 +75,15 @@ module lhn_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> !err_valid_q || clear_valid);
 
   a_count_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> err_count_q >= $past(err_count_q));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_err_clear && pwdata[0]) |=> err_count_q >= $past(
+      err_count_q
+  ));
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == (err_valid_q && irq_en_q));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (|(irq_status & irq_en_q)));
+
+  a_irq_err :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_status[0] == err_valid_q);
 
 endmodule

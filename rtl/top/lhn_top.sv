@@ -138,6 +138,8 @@ module lhn_top
   lhn_buf_wr_if mem_rdata ();
   lhn_buf_rd_if mem_wdata ();
   lhn_csr_if csr ();
+  lhn_maint_if maint ();
+  lhn_walk_if walk ();
 
   // REQUEST INGRESS
   lhn_ingress #(
@@ -188,6 +190,7 @@ module lhn_top
       .mem          (mem.tracker),
       .dout         (dataout.tracker),
       .csr          (csr.tracker),
+      .walk         (walk.tracker),
       .rsp_in_valid (rsp_in_valid),
       .rsp_in_flit  (rsp_in_flit),
       .rsp_out_valid(rsp_out_valid),
@@ -277,10 +280,14 @@ module lhn_top
   );
 
   // REGISTERS
-  lhn_regs u_regs (
+  lhn_regs #(
+      .NUM_AGENTS (NUM_AGENTS),
+      .FILTER_SETS(FILTER_SETS)
+  ) u_regs (
       .clk    (clk),
       .rst_n  (rst_n),
       .csr    (csr.regs),
+      .maint  (maint.regs),
       .paddr  (paddr),
       .psel   (psel),
       .penable(penable),
@@ -292,6 +299,18 @@ module lhn_top
       .pready (pready),
       .pslverr(pslverr),
       .irq    (irq)
+  );
+
+  // FILTER WALKER
+  lhn_walker #(
+      .NUM_AGENTS (NUM_AGENTS),
+      .FILTER_SETS(FILTER_SETS)
+  ) u_walker (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .maint(maint.walker),
+      .csr  (csr.walker),
+      .walk (walk.walker)
   );
 
   // I/O-COHERENT SLAVE, NOT YET BUILT: never ready, never responds

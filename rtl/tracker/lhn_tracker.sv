@@ -17,6 +17,7 @@ module lhn_tracker
     lhn_mem_if.tracker     mem,
     lhn_dataout_if.tracker dout,
     lhn_csr_if.tracker     csr,
+    lhn_walk_if.tracker    walk,
 
     // RSP IN (COMPACK) AND RSP OUT
     input  logic           rsp_in_valid,
@@ -29,61 +30,64 @@ module lhn_tracker
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
 
   // PIPELINE TO TABLE
-  logic                                               pend_take_valid;
-  logic            [        TRK_W-1:0]                pend_take_trk;
-  logic                                               new_valid;
-  logic            [        TRK_W-1:0]                new_trk;
-  lhn_trk_static_t                                    new_static;
-  logic                                               binv_insert_valid;
-  logic            [       RSVD_W-1:0]                binv_insert_idx;
-  logic                                               ins_event_valid;
-  logic            [        TRK_W-1:0]                ins_event_trk;
-  logic                                               ins_event_active;
-  logic            [        TRK_W-1:0]                ins_event_pred;
-  lhn_action_t                                        act;
-  logic            [RSVD_TRACKERS-1:0]                rsvd_busy;
-  logic                                               lk_expected;
+  logic                                                pend_take_valid;
+  logic            [        TRK_W-1:0]                 pend_take_trk;
+  logic                                                new_valid;
+  logic            [        TRK_W-1:0]                 new_trk;
+  lhn_trk_static_t                                     new_static;
+  logic                                                binv_insert_valid;
+  logic            [       RSVD_W-1:0]                 binv_insert_idx;
+  logic                                                ins_event_valid;
+  logic            [        TRK_W-1:0]                 ins_event_trk;
+  logic                                                ins_event_active;
+  logic            [        TRK_W-1:0]                 ins_event_pred;
+  lhn_action_t                                         act;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_busy;
+  logic                                                lk_expected;
 
   // TABLE STATE
-  logic            [ NUM_TRACKERS-1:0]                alloc;
-  logic            [ NUM_TRACKERS-1:0]                pend;
-  logic            [ NUM_TRACKERS-1:0]                pend_correct;
-  logic            [ NUM_TRACKERS-1:0]                corr_drop;
-  logic            [ NUM_TRACKERS-1:0]                corr_shared;
-  logic            [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent;
-  logic            [RSVD_TRACKERS-1:0]                rsvd_alloc;
-  logic            [RSVD_TRACKERS-1:0]                rsvd_inserted;
-  logic            [RSVD_TRACKERS-1:0]                rsvd_installed;
-  logic            [RSVD_TRACKERS-1:0]                rsvd_active;
-  logic            [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line;
-  logic            [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set;
-  logic            [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way;
-  logic            [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line;
-  lhn_fword_t      [RSVD_TRACKERS-1:0]                rsvd_new_word;
-  logic            [ NUM_TRACKERS-1:0]                mrd_go;
-  logic            [ NUM_TRACKERS-1:0]                mwr_go;
-  logic            [ NUM_TRACKERS-1:0]                cd_go;
-  logic            [ NUM_TRACKERS-1:0]                rsp_go;
-  logic            [ NUM_TRACKERS-1:0][  AGENT_W-1:0] agent;
-  logic            [ NUM_TRACKERS-1:0][    TXN_W-1:0] txn;
-  lhn_state_e      [ NUM_TRACKERS-1:0]                cd_state;
-  lhn_rsp_op_e     [ NUM_TRACKERS-1:0]                rsp_op;
-  lhn_state_e      [ NUM_TRACKERS-1:0]                rsp_state;
-  logic            [ NUM_TRACKERS-1:0]                w_snp;
-  logic            [ NUM_TRACKERS-1:0]                w_mwr;
-  logic            [ NUM_TRACKERS-1:0]                inst_ok;
+  logic            [ NUM_TRACKERS-1:0]                 alloc;
+  logic            [ NUM_TRACKERS-1:0]                 pend;
+  logic            [ NUM_TRACKERS-1:0]                 pend_correct;
+  logic            [ NUM_TRACKERS-1:0]                 corr_drop;
+  logic            [ NUM_TRACKERS-1:0]                 corr_shared;
+  logic            [ NUM_TRACKERS-1:0]                 repick;
+  logic            [ NUM_TRACKERS-1:0][   AGENT_W-1:0] snp_agent;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_alloc;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_inserted;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_installed;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_active;
+  logic            [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_line;
+  logic            [RSVD_TRACKERS-1:0][ SET_W_MAX-1:0] rsvd_set;
+  logic            [RSVD_TRACKERS-1:0][     WAY_W-1:0] rsvd_way;
+  logic            [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_new_line;
+  lhn_fword_t      [RSVD_TRACKERS-1:0]                 rsvd_new_word;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_walk;
+  logic            [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask;
+  logic            [ NUM_TRACKERS-1:0]                 mrd_go;
+  logic            [ NUM_TRACKERS-1:0]                 mwr_go;
+  logic            [ NUM_TRACKERS-1:0]                 cd_go;
+  logic            [ NUM_TRACKERS-1:0]                 rsp_go;
+  logic            [ NUM_TRACKERS-1:0][   AGENT_W-1:0] agent;
+  logic            [ NUM_TRACKERS-1:0][     TXN_W-1:0] txn;
+  lhn_state_e      [ NUM_TRACKERS-1:0]                 cd_state;
+  lhn_rsp_op_e     [ NUM_TRACKERS-1:0]                 rsp_op;
+  lhn_state_e      [ NUM_TRACKERS-1:0]                 rsp_state;
+  logic            [ NUM_TRACKERS-1:0]                 w_snp;
+  logic            [ NUM_TRACKERS-1:0]                 w_mwr;
+  logic            [ NUM_TRACKERS-1:0]                 inst_ok;
 
-  logic                                               gen_free_any;
+  logic                                                gen_free_any;
 
   // JOB GRANTS
-  logic                                               mem_grant_valid;
-  logic            [        TRK_W-1:0]                mem_grant_trk;
-  logic                                               mem_grant_write;
-  logic                                               cd_grant_valid;
-  logic            [        TRK_W-1:0]                cd_grant_trk;
-  logic                                               rsp_grant_valid;
-  logic            [        TRK_W-1:0]                rsp_grant_trk;
-  logic            [   LINK_CRD_W-1:0]                rsp_credits;
+  logic                                                mem_grant_valid;
+  logic            [        TRK_W-1:0]                 mem_grant_trk;
+  logic                                                mem_grant_write;
+  logic                                                cd_grant_valid;
+  logic            [        TRK_W-1:0]                 cd_grant_trk;
+  logic                                                rsp_grant_valid;
+  logic            [        TRK_W-1:0]                 rsp_grant_trk;
+  logic            [   LINK_CRD_W-1:0]                 rsp_credits;
 
   // COHERENCE PIPELINE
   lhn_tracker_pipe #(
@@ -95,6 +99,7 @@ module lhn_tracker
       .rst_n            (rst_n),
       .init_done        (csr.init_done),
       .mode             (csr.mode),
+      .agent_removing   (csr.agent_removing),
       .cand_valid       (p1.cand_valid),
       .cand             (p1.cand),
       .cand_take        (p1.cand_take),
@@ -102,6 +107,19 @@ module lhn_tracker
       .blk_set_valid    (p1.blk_set_valid),
       .blk_set          (p1.blk_set),
       .admit            (gen_free_any),
+      .walk_cand_valid  (walk.cand_valid),
+      .walk_cand_set    (walk.cand_set),
+      .walk_cand_from   (walk.cand_from),
+      .walk_cand_mask   (walk.cand_mask),
+      .walk_cand_window (walk.cand_window),
+      .walk_cand_urgent (walk.cand_urgent),
+      .walk_cand_take   (walk.cand_take),
+      .walk_res_valid   (walk.res_valid),
+      .walk_res_found   (walk.res_found),
+      .walk_res_alloc   (walk.res_alloc),
+      .walk_res_way     (walk.res_way),
+      .walk_res_ue      (walk.res_ue),
+      .walk_res_entry   (walk.res_entry),
       .ins_valid        (hzd.ins_valid),
       .ins_trk          (hzd.ins_trk),
       .ins_line         (hzd.ins_line),
@@ -113,6 +131,8 @@ module lhn_tracker
       .rd_valid         (flt.rd_valid),
       .rd_set           (flt.rd_set),
       .rd_line          (flt.rd_line),
+      .rd_agent         (flt.rd_agent),
+      .rd_trk           (flt.rd_trk),
       .lk_valid         (flt.lk_valid),
       .lk_hit           (flt.lk_hit),
       .lk_hit_way       (flt.lk_hit_way),
@@ -124,11 +144,23 @@ module lhn_tracker
       .lk_victim_word   (flt.lk_victim_word),
       .lk_victim_line   (flt.lk_victim_line),
       .lk_corrected     (flt.lk_corrected),
+      .lk_ue_tag        (flt.lk_ue_tag),
+      .lk_ue_state      (flt.lk_ue_state),
+      .wk_mask          (flt.wk_mask),
+      .wk_from          (flt.wk_from),
+      .wk_row_way       (flt.wk_row_way),
+      .lk_walk_valid    (flt.lk_walk_valid),
+      .lk_walk_way      (flt.lk_walk_way),
+      .lk_walk_line     (flt.lk_walk_line),
+      .lk_walk_word     (flt.lk_walk_word),
+      .lk_win_entry     (flt.lk_win_entry),
+      .lk_unknown       (flt.lk_unknown),
       .alloc            (alloc),
       .pend             (pend),
       .pend_correct     (pend_correct),
       .corr_drop        (corr_drop),
       .corr_shared      (corr_shared),
+      .repick           (repick),
       .snp_agent        (snp_agent),
       .rsvd_alloc       (rsvd_alloc),
       .rsvd_inserted    (rsvd_inserted),
@@ -139,6 +171,8 @@ module lhn_tracker
       .rsvd_way         (rsvd_way),
       .rsvd_new_line    (rsvd_new_line),
       .rsvd_new_word    (rsvd_new_word),
+      .rsvd_walk        (rsvd_walk),
+      .rsvd_mask        (rsvd_mask),
       .pend_take_valid  (pend_take_valid),
       .pend_take_trk    (pend_take_trk),
       .new_valid        (new_valid),
@@ -161,6 +195,23 @@ module lhn_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) p1.free_count <= '0;
     else p1.free_count <= TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]));
+  end
+
+  // RESERVED TRACKERS AND AGENTS WITH A TRACKER
+  assign walk.rsvd_alloc = rsvd_alloc;
+
+  logic [MAX_AGENTS-1:0] agent_held;
+
+  always_comb begin
+    agent_held = '0;
+    for (int t = 0; t < int'(GEN_TRACKERS); t++) begin
+      agent_held = agent_held | ({MAX_AGENTS{alloc[t]}} & (MAX_AGENTS'(1) << agent[t]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) csr.agent_trk_busy <= '0;
+    else csr.agent_trk_busy <= agent_held;
   end
 
   // P6 FILTER WRITE
@@ -239,6 +290,7 @@ module lhn_tracker
       .pend_correct     (pend_correct),
       .corr_drop        (corr_drop),
       .corr_shared      (corr_shared),
+      .repick           (repick),
       .snp_agent        (snp_agent),
       .rsvd_alloc       (rsvd_alloc),
       .rsvd_inserted    (rsvd_inserted),
@@ -249,6 +301,8 @@ module lhn_tracker
       .rsvd_way         (rsvd_way),
       .rsvd_new_line    (rsvd_new_line),
       .rsvd_new_word    (rsvd_new_word),
+      .rsvd_walk        (rsvd_walk),
+      .rsvd_mask        (rsvd_mask),
       .mrd_go           (mrd_go),
       .mwr_go           (mwr_go),
       .cd_go            (cd_go),
@@ -335,7 +389,7 @@ module lhn_tracker
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
   assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, mem.wr_done_err,
-                           flt.lk_ue_tag, flt.lk_ue_state, csr.mode.agent_enable, new_static.opcode,
+                           new_static.opcode,
                            new_static.atomic};
 
 endmodule

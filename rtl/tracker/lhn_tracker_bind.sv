@@ -7,7 +7,7 @@ bind lhn_tracker lhn_tracker_chk #(
     .alloc          (alloc),
     .new_valid      (new_valid),
     .new_trk        (new_trk),
-    .act_valid      (act.valid),
+    .act_valid      (act.valid && act.kind != lhn_tracker_pkg::PASS_WALK),
     .act_trk        (act.trk),
     .binv_alloc     (act.binv_alloc),
     .binv_idx       (act.binv_idx),

@@ -375,6 +375,7 @@ module lhn_tracker_decide
 
   // UNUSED MODE FIELDS
   logic unused_fields;
-  assign unused_fields = ^{mode.victim_policy, mode.agent_enable, pass.inserted};
+  assign unused_fields = ^{mode.victim_policy, mode.agent_enable, pass.inserted, pass.walk_mask,
+                           pass.walk_from, pass.walk_window, pass.install, binv.walk, binv.walk_mask};
 
 endmodule

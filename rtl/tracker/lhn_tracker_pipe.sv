@@ -7,10 +7,11 @@ module lhn_tracker_pipe
     parameter int unsigned NUM_AGENTS   = 32,
     parameter int unsigned FILTER_SETS  = 4096
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      init_done,
-    input lhn_mode_t mode,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input lhn_mode_t                  mode,
+    input logic      [MAX_AGENTS-1:0] agent_removing,
 
     // INGRESS CANDIDATE
     input  logic                                        cand_valid,
@@ -20,6 +21,21 @@ module lhn_tracker_pipe
     output logic             [      4:0]                blk_set_valid,
     output logic             [      4:0][SET_W_MAX-1:0] blk_set,
     output logic                                        admit,
+
+    // WALKER CANDIDATE AND RESULT
+    input  logic                            walk_cand_valid,
+    input  logic           [ SET_W_MAX-1:0] walk_cand_set,
+    input  logic           [     WAY_W-1:0] walk_cand_from,
+    input  logic           [MAX_AGENTS-1:0] walk_cand_mask,
+    input  logic                            walk_cand_window,
+    input  logic                            walk_cand_urgent,
+    output logic                            walk_cand_take,
+    output logic                            walk_res_valid,
+    output logic                            walk_res_found,
+    output logic                            walk_res_alloc,
+    output logic           [     WAY_W-1:0] walk_res_way,
+    output logic                            walk_res_ue,
+    output lhn_win_entry_t                  walk_res_entry,
 
     // HAZARD INSERT
     output logic              ins_valid,
@@ -32,37 +48,53 @@ module lhn_tracker_pipe
     input  logic [ TRK_W-1:0] ins_rsp_pred,
 
     // FILTER
-    output logic                       rd_valid,
-    output logic       [SET_W_MAX-1:0] rd_set,
-    output logic       [   LINE_W-1:0] rd_line,
-    input  logic                       lk_valid,
-    input  logic                       lk_hit,
-    input  logic       [    WAY_W-1:0] lk_hit_way,
-    input  lhn_fword_t                 lk_hit_word,
-    input  logic                       lk_free_valid,
-    input  logic       [    WAY_W-1:0] lk_free_way,
-    input  logic                       lk_victim_valid,
-    input  logic       [    WAY_W-1:0] lk_victim_way,
-    input  lhn_fword_t                 lk_victim_word,
-    input  logic       [   LINE_W-1:0] lk_victim_line,
-    input  logic                       lk_corrected,
+    output logic                            rd_valid,
+    output logic           [ SET_W_MAX-1:0] rd_set,
+    output logic           [    LINE_W-1:0] rd_line,
+    output logic           [   AGENT_W-1:0] rd_agent,
+    output logic           [     TRK_W-1:0] rd_trk,
+    input  logic                            lk_valid,
+    input  logic                            lk_hit,
+    input  logic           [     WAY_W-1:0] lk_hit_way,
+    input  lhn_fword_t                      lk_hit_word,
+    input  logic                            lk_free_valid,
+    input  logic           [     WAY_W-1:0] lk_free_way,
+    input  logic                            lk_victim_valid,
+    input  logic           [     WAY_W-1:0] lk_victim_way,
+    input  lhn_fword_t                      lk_victim_word,
+    input  logic           [    LINE_W-1:0] lk_victim_line,
+    input  logic                            lk_corrected,
+    input  logic           [      WAYS-1:0] lk_ue_state,
+    output logic           [MAX_AGENTS-1:0] wk_mask,
+    output logic           [     WAY_W-1:0] wk_from,
+    output logic           [     WAY_W-1:0] wk_row_way,
+    input  logic                            lk_walk_valid,
+    input  logic           [     WAY_W-1:0] lk_walk_way,
+    input  logic           [    LINE_W-1:0] lk_walk_line,
+    input  lhn_fword_t                      lk_walk_word,
+    input  lhn_win_entry_t                  lk_win_entry,
+    input  logic           [      WAYS-1:0] lk_ue_tag,
+    input  logic                            lk_unknown,
 
     // TRACKER TABLE STATE
-    input logic       [ NUM_TRACKERS-1:0]                alloc,
-    input logic       [ NUM_TRACKERS-1:0]                pend,
-    input logic       [ NUM_TRACKERS-1:0]                pend_correct,
-    input logic       [ NUM_TRACKERS-1:0]                corr_drop,
-    input logic       [ NUM_TRACKERS-1:0]                corr_shared,
-    input logic       [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent,
-    input logic       [RSVD_TRACKERS-1:0]                rsvd_alloc,
-    input logic       [RSVD_TRACKERS-1:0]                rsvd_inserted,
-    input logic       [RSVD_TRACKERS-1:0]                rsvd_installed,
-    input logic       [RSVD_TRACKERS-1:0]                rsvd_active,
-    input logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line,
-    input logic       [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set,
-    input logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
-    input logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
-    input lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+    input logic       [ NUM_TRACKERS-1:0]                 alloc,
+    input logic       [ NUM_TRACKERS-1:0]                 pend,
+    input logic       [ NUM_TRACKERS-1:0]                 pend_correct,
+    input logic       [ NUM_TRACKERS-1:0]                 corr_drop,
+    input logic       [ NUM_TRACKERS-1:0]                 corr_shared,
+    input logic       [ NUM_TRACKERS-1:0]                 repick,
+    input logic       [ NUM_TRACKERS-1:0][   AGENT_W-1:0] snp_agent,
+    input logic       [RSVD_TRACKERS-1:0]                 rsvd_alloc,
+    input logic       [RSVD_TRACKERS-1:0]                 rsvd_inserted,
+    input logic       [RSVD_TRACKERS-1:0]                 rsvd_installed,
+    input logic       [RSVD_TRACKERS-1:0]                 rsvd_active,
+    input logic       [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_line,
+    input logic       [RSVD_TRACKERS-1:0][ SET_W_MAX-1:0] rsvd_set,
+    input logic       [RSVD_TRACKERS-1:0][     WAY_W-1:0] rsvd_way,
+    input logic       [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_new_line,
+    input lhn_fword_t [RSVD_TRACKERS-1:0]                 rsvd_new_word,
+    input logic       [RSVD_TRACKERS-1:0]                 rsvd_walk,
+    input logic       [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask,
 
     // EVENTS TO THE TABLE
     output logic                                pend_take_valid,
@@ -135,6 +167,14 @@ module lhn_tracker_pipe
   assign pend_take_valid = cq_load;
   assign pend_take_trk   = TRK_W'(pend_grant_idx);
 
+  // The repick flag is cleared at the take, so the candidate keeps its own copy.
+  logic cq_install;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cq_install <= 1'b0;
+    else if (cq_load) cq_install <= |(repick & pend_grant);
+  end
+
   // STATIC FIELDS
   // The read address follows the candidate register so the data is valid
   // in every cycle the candidate waits at P1.
@@ -183,7 +223,24 @@ module lhn_tracker_pipe
     end
   end
 
-  assign take_trk = init_done && cq_valid && !cq_blocked;
+  // WALKER CANDIDATE
+  // The walker goes last at P1 until it has waited long enough, and then first.
+  logic walk_blocked;
+  logic walk_ok;
+  logic walk_first;
+  logic take_walk;
+
+  always_comb begin
+    walk_blocked = blk_bank[set_bank(walk_cand_set)];
+    for (int s = 0; s < 5; s++) begin
+      if (blk_set_valid[s] && blk_set[s] == walk_cand_set) walk_blocked = 1'b1;
+    end
+  end
+
+  assign walk_ok    = init_done && walk_cand_valid && !walk_blocked;
+  assign walk_first = walk_ok && walk_cand_urgent;
+
+  assign take_trk   = init_done && cq_valid && !cq_blocked && !walk_first;
 
   // P1 NEW REQUEST
   logic [GEN_TRACKERS-1:0] gen_free;
@@ -208,8 +265,10 @@ module lhn_tracker_pipe
     endcase
   end
 
-  assign take_ing = init_done && !take_trk && cand_valid && admit;
+  assign take_ing = init_done && !take_trk && !walk_first && cand_valid && admit;
   assign cand_take = take_ing;
+  assign take_walk = walk_ok && !take_trk && !take_ing;
+  assign walk_cand_take = take_walk;
 
   assign new_valid = take_ing;
   assign new_trk = free_trk;
@@ -242,6 +301,7 @@ module lhn_tracker_pipe
       p1.atomic      = static_rd.atomic;
       p1.corr_drop   = corr_drop[cq_trk];
       p1.corr_shared = corr_shared[cq_trk];
+      p1.install     = !cq_is_binv && cq_install;
       p1.snp_agent   = snp_agent[cq_trk];
     end else if (take_ing) begin
       p1.valid    = 1'b1;
@@ -256,6 +316,15 @@ module lhn_tracker_pipe
       p1.txn      = new_static.txn;
       p1.opcode   = new_static.opcode;
       p1.atomic   = new_static.atomic;
+    end else if (take_walk) begin
+      p1.valid       = 1'b1;
+      p1.kind        = PASS_WALK;
+      p1.lookup      = 1'b1;
+      p1.line        = tag_to_line('0, walk_cand_set, SET_W);
+      p1.set         = walk_cand_set;
+      p1.walk_mask   = walk_cand_mask;
+      p1.walk_from   = walk_cand_from;
+      p1.walk_window = walk_cand_window;
     end
   end
 
@@ -265,6 +334,8 @@ module lhn_tracker_pipe
   assign rd_valid          = p1.valid && p1.lookup;
   assign rd_set            = p1.set;
   assign rd_line           = p1.line;
+  assign rd_agent          = (p1.kind == PASS_BINV) ? '0 : p1.agent;
+  assign rd_trk            = p1.trk;
 
   assign ins_valid         = p1.valid && p1.inserted;
   assign ins_trk           = p1.trk;
@@ -289,13 +360,19 @@ module lhn_tracker_pipe
   lhn_binv_view_t binv_view;
   logic [RSVD_W-1:0] p5_rsvd;
   logic [RSVD_TRACKERS-1:0] rsvd_avail;
+  lhn_action_t act_table;
+  lhn_action_t act_unknown;
   lhn_action_t act_next;
+  logic unknown_take;
+  logic [MAX_AGENTS-1:0] unknown_agents;
 
   assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
   assign binv_view.installed = rsvd_installed[p5_rsvd];
   assign binv_view.way = rsvd_way[p5_rsvd];
   assign binv_view.new_line = rsvd_new_line[p5_rsvd];
   assign binv_view.new_word = rsvd_new_word[p5_rsvd];
+  assign binv_view.walk = rsvd_walk[p5_rsvd] && (p5.kind == PASS_BINV);
+  assign binv_view.walk_mask = rsvd_mask[p5_rsvd];
 
   // A reserved tracker taken by the pass in P6 is not yet marked in the table.
   assign rsvd_avail = ~rsvd_alloc &
@@ -319,8 +396,89 @@ module lhn_tracker_pipe
       .mode           (mode),
       .rsvd_avail     (rsvd_avail),
       .binv           (binv_view),
-      .act            (act_next)
+      .act            (act_table)
   );
+
+  // UNKNOWN PRESENCE
+  assign unknown_agents = mode.agent_enable | agent_removing;
+
+  lhn_tracker_unknown #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_unknown (
+      .pass          (p5),
+      .lk_valid      (lk_valid),
+      .lk_unknown    (lk_unknown),
+      .lk_hit        (lk_hit),
+      .lk_hit_way    (lk_hit_way),
+      .lk_free_valid (lk_free_valid),
+      .lk_free_way   (lk_free_way),
+      .lk_corrected  (lk_corrected),
+      .lk_ue_tag     (lk_ue_tag),
+      .unknown_agents(unknown_agents),
+      .rsvd_alloc    (rsvd_alloc),
+      .rsvd_installed(rsvd_installed),
+      .rsvd_set      (rsvd_set),
+      .rsvd_way      (rsvd_way),
+      .binv          (binv_view),
+      .take          (unknown_take),
+      .act           (act_unknown)
+  );
+
+  // WALKER DECISION
+  lhn_action_t act_walk;
+  logic walk_take;
+  logic walk_found_next;
+  logic walk_alloc_next;
+  logic walk_ue_next;
+
+  lhn_tracker_walk #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_walk (
+      .pass          (p5),
+      .lk_valid      (lk_valid),
+      .lk_hit        (lk_hit),
+      .lk_hit_way    (lk_hit_way),
+      .lk_hit_word   (lk_hit_word),
+      .lk_corrected  (lk_corrected),
+      .lk_unknown    (lk_unknown),
+      .lk_ue_state   (lk_ue_state),
+      .lk_walk_valid (lk_walk_valid),
+      .lk_walk_way   (lk_walk_way),
+      .lk_walk_line  (lk_walk_line),
+      .lk_walk_word  (lk_walk_word),
+      .unknown_agents(unknown_agents),
+      .rsvd_avail    (rsvd_avail),
+      .binv          (binv_view),
+      .take          (walk_take),
+      .act           (act_walk),
+      .res_found     (walk_found_next),
+      .res_alloc     (walk_alloc_next),
+      .res_ue        (walk_ue_next)
+  );
+
+  assign act_next = walk_take ? act_walk : (unknown_take ? act_unknown : act_table);
+
+  // WALKER RESULT AT P6
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_res_valid <= 1'b0;
+    end else begin
+      walk_res_valid <= p5.valid && p5.kind == PASS_WALK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_res_found <= walk_found_next;
+    walk_res_alloc <= walk_alloc_next;
+    walk_res_way   <= p5.walk_window ? p5.walk_from : lk_walk_way;
+    walk_res_ue    <= walk_ue_next;
+    walk_res_entry <= lk_win_entry;
+  end
+
+  // FILTER WALK INPUTS
+  assign wk_mask    = (p4.valid && p4.kind == PASS_WALK) ? p4.walk_mask : '0;
+  assign wk_from    = p4.walk_from;
+  assign wk_row_way = p3.walk_from;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

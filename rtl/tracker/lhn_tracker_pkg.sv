@@ -8,7 +8,8 @@ package lhn_tracker_pkg;
   typedef enum logic [1:0] {
     PASS_DECIDE  = 2'd0,  // decision pass of a request
     PASS_CORRECT = 2'd1,  // entry rewrite after the last snoop answer
-    PASS_BINV    = 2'd2   // back-invalidation
+    PASS_BINV    = 2'd2,  // back-invalidation
+    PASS_WALK    = 2'd3   // walker visit of a set, no tracker
   } lhn_pass_kind_e;
 
   // ATOMIC TARGET
@@ -29,29 +30,35 @@ package lhn_tracker_pkg;
 
   // ONE PASS IN P1 TO P5
   typedef struct packed {
-    logic                 valid;
-    logic [TRK_W-1:0]     trk;
-    lhn_pass_kind_e       kind;
-    logic                 lookup;       // filter read issued at P1
-    logic                 inserted;     // hazard insert issued at P1
-    logic                 active;       // owns its line
-    logic [LINE_W-1:0]    line;
-    logic [SET_W_MAX-1:0] set;
-    logic [AGENT_W-1:0]   agent;
-    logic [TXN_W-1:0]     txn;
-    lhn_req_op_e          opcode;
-    lhn_atomic_req_t      atomic;
-    logic                 corr_drop;    // snooped agent answered I
-    logic                 corr_shared;  // snooped owner answered S
-    logic [AGENT_W-1:0]   snp_agent;
+    logic                  valid;
+    logic [TRK_W-1:0]      trk;
+    lhn_pass_kind_e        kind;
+    logic                  lookup;       // filter read issued at P1
+    logic                  inserted;     // hazard insert issued at P1
+    logic                  active;       // owns its line
+    logic [LINE_W-1:0]     line;
+    logic [SET_W_MAX-1:0]  set;
+    logic [AGENT_W-1:0]    agent;
+    logic [TXN_W-1:0]      txn;
+    lhn_req_op_e           opcode;
+    lhn_atomic_req_t       atomic;
+    logic                  corr_drop;    // snooped agent answered I
+    logic                  corr_shared;  // snooped owner answered S
+    logic [AGENT_W-1:0]    snp_agent;
+    logic [MAX_AGENTS-1:0] walk_mask;    // agents to back-invalidate
+    logic [WAY_W-1:0]      walk_from;    // lowest way, or the read-window way
+    logic                  walk_window;
+    logic                  install;      // the read picks a way again for its entry
   } lhn_pass_t;
 
   // BACK-INVALIDATION RECORD AS SEEN BY P5
   typedef struct packed {
-    logic              installed;
-    logic [WAY_W-1:0]  way;
-    logic [LINE_W-1:0] new_line;
-    lhn_fword_t        new_word;
+    logic                  installed;
+    logic [WAY_W-1:0]      way;
+    logic [LINE_W-1:0]     new_line;
+    lhn_fword_t            new_word;
+    logic                  walk;       // started by the walker, no read waits
+    logic [MAX_AGENTS-1:0] walk_mask;
   } lhn_binv_view_t;
 
   // P5 DECISION, HELD IN P6
@@ -106,12 +113,16 @@ package lhn_tracker_pkg;
     lhn_atomic_req_t    atomic_req;
 
     // BACK-INVALIDATION
-    logic              binv_alloc;
-    logic [RSVD_W-1:0] binv_idx;
-    logic [LINE_W-1:0] binv_line;
-    logic [WAY_W-1:0]  binv_way;
-    lhn_fword_t        binv_word;
-    logic              binv_install;
+    logic                  binv_alloc;
+    logic [RSVD_W-1:0]     binv_idx;
+    logic [LINE_W-1:0]     binv_line;
+    logic [WAY_W-1:0]      binv_way;
+    lhn_fword_t            binv_word;
+    logic                  binv_install;
+    logic                  binv_repick;   // victim way quarantined, the read picks again
+    logic                  inst_done;     // the read's entry is in place, or never will be
+    logic                  binv_walk;
+    logic [MAX_AGENTS-1:0] binv_mask;
   } lhn_action_t;
 
 endpackage

@@ -63,21 +63,24 @@ module lhn_tracker_table
     input logic [TRK_W-1:0] rsp_grant_trk,
 
     // STATE FOR THE PIPELINE
-    output logic       [ NUM_TRACKERS-1:0]                alloc,
-    output logic       [ NUM_TRACKERS-1:0]                pend,
-    output logic       [ NUM_TRACKERS-1:0]                pend_correct,
-    output logic       [ NUM_TRACKERS-1:0]                corr_drop,
-    output logic       [ NUM_TRACKERS-1:0]                corr_shared,
-    output logic       [ NUM_TRACKERS-1:0][  AGENT_W-1:0] snp_agent,
-    output logic       [RSVD_TRACKERS-1:0]                rsvd_alloc,
-    output logic       [RSVD_TRACKERS-1:0]                rsvd_inserted,
-    output logic       [RSVD_TRACKERS-1:0]                rsvd_installed,
-    output logic       [RSVD_TRACKERS-1:0]                rsvd_active,
-    output logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_line,
-    output logic       [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set,
-    output logic       [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
-    output logic       [RSVD_TRACKERS-1:0][   LINE_W-1:0] rsvd_new_line,
-    output lhn_fword_t [RSVD_TRACKERS-1:0]                rsvd_new_word,
+    output logic       [ NUM_TRACKERS-1:0]                 alloc,
+    output logic       [ NUM_TRACKERS-1:0]                 pend,
+    output logic       [ NUM_TRACKERS-1:0]                 pend_correct,
+    output logic       [ NUM_TRACKERS-1:0]                 corr_drop,
+    output logic       [ NUM_TRACKERS-1:0]                 corr_shared,
+    output logic       [ NUM_TRACKERS-1:0]                 repick,
+    output logic       [ NUM_TRACKERS-1:0][   AGENT_W-1:0] snp_agent,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_alloc,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_inserted,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_installed,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_active,
+    output logic       [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_line,
+    output logic       [RSVD_TRACKERS-1:0][ SET_W_MAX-1:0] rsvd_set,
+    output logic       [RSVD_TRACKERS-1:0][     WAY_W-1:0] rsvd_way,
+    output logic       [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_new_line,
+    output lhn_fword_t [RSVD_TRACKERS-1:0]                 rsvd_new_word,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_walk,
+    output logic       [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask,
 
     // STATE FOR THE JOBS
     output logic        [NUM_TRACKERS-1:0]              mrd_go,
@@ -215,12 +218,19 @@ module lhn_tracker_table
   vec_t data_set_v;
   assign data_set_v = wd_seen ? ((wd_ok_event && !evt_cancel) ? evt_v : '0) : evt_v;
 
+  // A back-invalidation that finds its victim way quarantined hands the
+  // read a new pass to pick a way instead of an installed entry.
+  vec_t repick_set_v;
+
   always_comb begin
-    inst_set_v = '0;
+    inst_set_v   = '0;
+    repick_set_v = '0;
     if (act.valid && act.decided && !act.inst_wait) inst_set_v = act_v;
+    if (act.valid && act.inst_done) inst_set_v = act_v;
     for (int b = 0; b < RSVD_TRACKERS; b++) begin
-      if (act.valid && act.binv_install && act.trk == TRK_W'(GEN_TRACKERS + b)) begin
-        inst_set_v = inst_set_v | onehot(1'b1, rsvd_read_trk[b]);
+      if (act.valid && act.binv_install && act.trk == TRK_W'(GEN_TRACKERS + b) && !rsvd_walk[b]) begin
+        if (act.binv_repick) repick_set_v = repick_set_v | onehot(1'b1, rsvd_read_trk[b]);
+        else inst_set_v = inst_set_v | onehot(1'b1, rsvd_read_trk[b]);
       end
     end
   end
@@ -333,6 +343,7 @@ module lhn_tracker_table
       decided       <= '0;
       hold_line     <= '0;
       pend_decide   <= '0;
+      repick        <= '0;
       pend_correct  <= '0;
       vwait         <= '0;
       need_ack      <= '0;
@@ -364,6 +375,7 @@ module lhn_tracker_table
       decided <= (decided & ~free_v) | dec_v;
       hold_line <= (hold_line & ~free_v) | (act.hold_line ? dec_v : '0);
 
+      repick <= (repick & ~take_v & ~free_v) | repick_set_v;
       pend_decide <= (pend_decide & ~take_v & ~free_v) | (wake_v & ~decided) |
           (any_rsvd_free ? vwait : '0);
       vwait <= ((vwait & ~{NUM_TRACKERS{any_rsvd_free}}) & ~free_v) | (act.repass ? act_v : '0);
@@ -457,6 +469,8 @@ module lhn_tracker_table
       rsvd_way       <= '0;
       rsvd_new_line  <= '0;
       rsvd_new_word  <= '0;
+      rsvd_walk      <= '0;
+      rsvd_mask      <= '0;
       pend_binv      <= '0;
     end else begin
       for (int b = 0; b < RSVD_TRACKERS; b++) begin
@@ -483,6 +497,8 @@ module lhn_tracker_table
           rsvd_way[b]       <= act.binv_way;
           rsvd_new_line[b]  <= act.line;
           rsvd_new_word[b]  <= act.binv_word;
+          rsvd_walk[b]      <= act.binv_walk;
+          rsvd_mask[b]      <= act.binv_mask;
         end else begin
           if (binv_insert_valid && binv_insert_idx == RSVD_W'(b)) rsvd_inserted[b] <= 1'b1;
           if (act.valid && act.binv_install && act.trk == trk) rsvd_installed[b] <= 1'b1;
@@ -510,7 +526,7 @@ module lhn_tracker_table
   end
 
   always_comb begin
-    pend = pend_decide | pend_correct;
+    pend = pend_decide | pend_correct | repick;
     for (int b = 0; b < RSVD_TRACKERS; b++) begin
       pend[GEN_TRACKERS+b] = pend_binv[b];
     end

@@ -47,16 +47,19 @@ module lhn_filter_tb
     logic              corrected;
     logic [WAYS-1:0]   ue_tag;
     logic [WAYS-1:0]   ue_state;
+    logic              unknown;
     logic              err_valid;
     logic [3:0]        err_code;      // lhn_err_code_e
     logic [LINE_W-1:0] err_line;
   } expect_t;
 
   typedef struct {
-    logic              valid;
-    int                set;
-    logic [LINE_W-1:0] line;
-    expect_t           result;
+    logic               valid;
+    int                 set;
+    logic [LINE_W-1:0]  line;
+    logic [AGENT_W-1:0] agent;
+    logic [TRK_W-1:0]   trk;
+    expect_t            result;
   } pass_t;
 
   // CLOCK, RESET, DUT
@@ -98,6 +101,7 @@ module lhn_filter_tb
   int unsigned cycle;
   int unsigned errors;
   int checked_set;  // row written last cycle, checked through peek
+  bit quarantined;  // some lookup since reset has seen a lost tag word
   lhn_victim_policy_e policy;
 
   // COVERAGE COUNTS
@@ -106,6 +110,8 @@ module lhn_filter_tb
   int unsigned n_tombstone_hits;
   int unsigned n_evicting_hits;
   int unsigned n_unknown_hits;
+  int unsigned n_unknown_misses;
+  int unsigned n_quarantine_writes;
   int unsigned n_free;
   int unsigned n_victim_single;
   int unsigned n_victim_multi;
@@ -284,6 +290,9 @@ module lhn_filter_tb
     for (int w = WAYS - 1; w >= 0; w--) if (known[w]) result.hit_way = WAY_W'(w);
     result.hit = (known | unknown) != '0;
     result.hit_known = known != '0;
+
+    // unknown presence: the line's way lost its state word, or a quarantined way may hold it
+    result.unknown = !result.hit_known && (unknown != '0 || result.ue_tag != '0);
     if (result.hit_known) result.hit_word = model[set][result.hit_way].word;
 
     // victim under policy 0
@@ -349,6 +358,17 @@ module lhn_filter_tb
     if (flt.lk_corrected !== want.corrected) fail("lk_corrected differs");
     if (flt.lk_ue_tag !== want.ue_tag) fail("lk_ue_tag differs");
     if (flt.lk_ue_state !== want.ue_state) fail("lk_ue_state differs");
+    if (flt.lk_unknown !== want.unknown)
+      fail($sformatf(
+           "set %0d line %h: unknown %0b, expected %0b",
+           pass.set,
+           pass.line,
+           flt.lk_unknown,
+           want.unknown
+           ));
+    if (want.ue_tag != '0) quarantined = 1'b1;
+    if (csr.flt_quarantined !== quarantined)
+      fail($sformatf("quarantine flag %0b, expected %0b", csr.flt_quarantined, quarantined));
 
     // victim
     if (flt.lk_victim_valid !== want.victim_valid) fail("lk_victim_valid differs");
@@ -385,6 +405,14 @@ module lhn_filter_tb
       fail($sformatf("error code %0d, expected %0d", csr.err_filter.code, want.err_code));
     if (want.err_valid && csr.err_filter.line !== want.err_line)
       fail($sformatf("error line %h, expected %h", csr.err_filter.line, want.err_line));
+    if (want.err_valid && (csr.err_filter.agent !== pass.agent || csr.err_filter.trk !== pass.trk))
+      fail($sformatf(
+           "error agent %0d tracker %0d, expected %0d and %0d",
+           csr.err_filter.agent,
+           csr.err_filter.trk,
+           pass.agent,
+           pass.trk
+           ));
 
     // coverage
     if (want.hit) n_hits++;
@@ -393,6 +421,7 @@ module lhn_filter_tb
       if (want.hit_word.fstate == FS_INVALID) n_tombstone_hits++;
     end
     if (want.hit && !want.hit_known) n_unknown_hits++;
+    if (!want.hit && want.unknown) n_unknown_misses++;
     if (want.free_valid) n_free++;
     if (want.corrected) n_ce++;
     if (want.ue_tag != '0) n_ue_tag++;
@@ -507,6 +536,12 @@ module lhn_filter_tb
     flt.wr_b_word  = word_b;
     n_writes++;
     if (r.corrected) n_corrected_writes++;
+    for (int w = 0; w < WAYS; w++) begin
+      if (model[pass.set][w].tag_flips == DOUBLE && w != way_a) begin
+        n_quarantine_writes++;
+        break;
+      end
+    end
 
     // model update: the whole row goes back corrected, lost words stay lost
     for (int w = 0; w < WAYS; w++) begin
@@ -595,6 +630,11 @@ module lhn_filter_tb
     flt.rd_valid   = 1'b0;
     flt.rd_set     = '0;
     flt.rd_line    = '0;
+    flt.rd_agent   = '0;
+    flt.rd_trk     = '0;
+    flt.wk_mask    = '0;
+    flt.wk_from    = '0;
+    flt.wk_row_way = '0;
     flt.wr_valid   = 1'b0;
     flt.wr_set     = '0;
     flt.wr_a_valid = 1'b0;
@@ -626,6 +666,7 @@ module lhn_filter_tb
       cycle++;
       waited++;
       if (flt.lk_valid || csr.err_filter.valid) fail("lookup output during the sweep");
+      if (csr.flt_quarantined) fail("quarantine flag set after reset");
       if (csr.init_done || waited > ROWS + 8) break;
     end
     if (waited != ROWS) fail($sformatf("sweep took %0d cycles, expected %0d", waited, ROWS));
@@ -639,6 +680,7 @@ module lhn_filter_tb
     for (int i = 0; i < 8; i++) passes[i].valid = 1'b0;
     rotate = 0;
     checked_set = -1;
+    quarantined = 1'b0;
     n_sweeps++;
   endtask
 
@@ -666,6 +708,7 @@ module lhn_filter_tb
     end else if (flt.lk_valid || csr.err_filter.valid) begin
       fail("lookup output without a read four cycles earlier");
     end
+    if (csr.flt_quarantined !== quarantined) fail("quarantine flag changed without a lookup");
 
     // P6 write
     p6 = passes[(cycle-WRITE_AT)%8];
@@ -699,6 +742,8 @@ module lhn_filter_tb
         p1.valid = 1'b1;
         p1.set = set;
         p1.result = '{default: '0};
+        p1.agent = AGENT_W'($urandom_range(0, MAX_AGENTS - 1));
+        p1.trk = TRK_W'($urandom_range(0, 127));
         w = WAY_W'($urandom_range(0, WAYS - 1));
         if ($urandom_range(0, 99) < 55) p1.line = line_of(model[set][w].tag, set);
         else p1.line = fresh_line(set);
@@ -706,6 +751,8 @@ module lhn_filter_tb
         flt.rd_valid = 1'b1;
         flt.rd_set = SET_W_MAX'(set);
         flt.rd_line = p1.line;
+        flt.rd_agent = p1.agent;
+        flt.rd_trk = p1.trk;
       end else begin
         passes[cycle%8].valid = 1'b0;
       end
@@ -767,6 +814,8 @@ module lhn_filter_tb
     for (int w = 0; w < WAYS; w++) distinct += random_ways_seen[w];
     $display("lookups %0d hits %0d (evicting %0d, tombstone %0d, lost state %0d) free %0d",
              n_lookups, n_hits, n_evicting_hits, n_tombstone_hits, n_unknown_hits, n_free);
+    $display("unknown presence: lost state word %0d, quarantined miss %0d; quarantine writes %0d",
+             n_unknown_hits, n_unknown_misses, n_quarantine_writes);
     $display("victims: policy 0 single %0d multi %0d, policy 1 %0d (%0d ways, %0d over a single)",
              n_victim_single, n_victim_multi, n_random_victims, distinct, n_random_over_single);
     $display("errors seen: corrected %0d, tag lost %0d, state lost %0d; writes %0d (%0d corrected)",
@@ -780,6 +829,8 @@ module lhn_filter_tb
       fail("policy 1 choices do not spread over the candidates");
     if (n_ce == 0 || n_ue_tag == 0 || n_ue_state == 0 || n_corrected_writes == 0)
       fail("error scenarios not reached");
+    if (n_unknown_hits == 0 || n_unknown_misses == 0 || n_quarantine_writes == 0)
+      fail("unknown presence and quarantine scenarios not reached");
 
     if (errors == 0) begin
       $display("PASS lhn_filter_tb FILTER_SETS=%0d seed=%0d", FILTER_SETS, seed);

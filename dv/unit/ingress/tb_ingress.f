@@ -1,6 +1,9 @@
 rtl/common/lhn_pkg.sv
 rtl/common/lhn_ingress_if.sv
 rtl/common/lhn_csr_if.sv
+rtl/common/lhn_fifo.sv
+rtl/common/lhn_fifo_chk.sv
+rtl/common/lhn_fifo_bind.sv
 rtl/ingress/lhn_ingress_retry.sv
 rtl/ingress/lhn_ingress.sv
 rtl/ingress/lhn_ingress_chk.sv

@@ -527,6 +527,8 @@ module tb_ingress
     p1.msg_take = 1'b0;
     csr.init_done = 1'b0;
     csr.mode = '1;
+    csr.agent_removing = '0;
+    csr.agent_out = '0;
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);

@@ -16,6 +16,25 @@ module tb_regs;
   localparam logic [11:0] ERR_LINE_HI = 12'h01C;
   localparam logic [11:0] ERR_COUNT = 12'h020;
   localparam logic [11:0] IRQ_EN = 12'h024;
+  localparam logic [11:0] IRQ_STATUS = 12'h028;
+  localparam logic [11:0] AGENT_OUT = 12'h02C;
+  localparam logic [11:0] AGENT_FLUSH_WAIT = 12'h030;
+  localparam logic [11:0] AGENT_FLUSH_DONE = 12'h034;
+  localparam logic [11:0] AGENT_REMOVING = 12'h038;
+  localparam logic [11:0] FLUSH_CTRL = 12'h03C;
+  localparam logic [11:0] SCRUB_CTRL = 12'h040;
+  localparam logic [11:0] SCRUB_INTERVAL = 12'h044;
+  localparam logic [11:0] MAINT_STATUS = 12'h048;
+  localparam logic [11:0] ERR_CLEAR = 12'h04C;
+  localparam logic [11:0] FLT_WIN_SEL = 12'h050;
+  localparam logic [11:0] FLT_WIN_STATUS = 12'h054;
+  localparam logic [11:0] FLT_WIN_TAG_LO = 12'h058;
+  localparam logic [11:0] FLT_WIN_TAG_HI = 12'h05C;
+  localparam logic [11:0] FLT_WIN_PRESENCE = 12'h060;
+  localparam logic [11:0] FLT_WIN_STATE = 12'h064;
+  localparam logic [11:0] ERR_CNT_BASE = 12'h080;  // code c at 0x080 + 4 (c - 1)
+  localparam int unsigned CODES = 11;
+  localparam logic [31:0] SCRUB_INTERVAL_RESET = 32'h0000_1000;
   localparam logic [31:0] ID_VALUE = 32'h4C48_4E01;
   localparam logic [31:0] COUNT_MAX = 32'h0000_FFFF;
 
@@ -38,11 +57,13 @@ module tb_regs;
   always #5 clk = ~clk;
 
   lhn_csr_if csr ();
+  lhn_maint_if maint ();
 
   lhn_regs dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .csr    (csr.regs),
+      .maint  (maint.regs),
       .paddr  (paddr),
       .psel   (psel),
       .penable(penable),
@@ -75,6 +96,13 @@ module tb_regs;
   logic model_overflow;
   lhn_err_evt_t model_logged;
   logic [31:0] model_count;
+  logic [31:0] model_code_count[CODES];
+  logic [31:0] model_agent_en;
+  logic [31:0] model_scrub_ctrl;
+  logic [31:0] model_scrub_interval;
+  logic [31:0] model_win_sel;
+  logic model_flush_done;
+  logic model_agent_out_irq;
 
   int unsigned cycle;
   int unsigned errors;
@@ -89,36 +117,94 @@ module tb_regs;
   int unsigned n_saturated;
   int unsigned n_irq;
   int unsigned n_slverr;
+  int unsigned n_counter_clear;
+  int unsigned n_flush_start;
+  int unsigned n_irq_maint;
 
   task automatic fail(input string msg);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
 
+  function automatic logic is_code_count(input logic [11:0] addr);
+    return addr >= ERR_CNT_BASE && addr < ERR_CNT_BASE + 12'(4 * CODES) && addr[1:0] == 2'b00;
+  endfunction
+
   function automatic logic mapped(input logic [11:0] addr);
     return addr inside {ID, MODE, AGENT_EN, STATUS, ERR_STATUS, ERR_INFO0, ERR_LINE_LO,
-                        ERR_LINE_HI, ERR_COUNT, IRQ_EN};
+                        ERR_LINE_HI, ERR_COUNT, IRQ_EN, IRQ_STATUS, AGENT_OUT, AGENT_FLUSH_WAIT,
+                        AGENT_FLUSH_DONE, AGENT_REMOVING, FLUSH_CTRL, SCRUB_CTRL, SCRUB_INTERVAL,
+                        MAINT_STATUS, ERR_CLEAR, FLT_WIN_SEL, FLT_WIN_STATUS, FLT_WIN_TAG_LO,
+                        FLT_WIN_TAG_HI, FLT_WIN_PRESENCE, FLT_WIN_STATE} || is_code_count(addr);
   endfunction
 
   function automatic logic writable(input logic [11:0] addr);
-    return addr inside {MODE, ERR_STATUS, IRQ_EN};
+    return addr inside {MODE, AGENT_EN, ERR_STATUS, IRQ_EN, IRQ_STATUS, AGENT_FLUSH_DONE,
+                        FLUSH_CTRL, SCRUB_CTRL, SCRUB_INTERVAL, ERR_CLEAR, FLT_WIN_SEL};
+  endfunction
+
+  function automatic logic [31:0] model_irq_status();
+    return {28'b0, |maint.agent_flush_wait, model_agent_out_irq, model_flush_done, model_valid};
   endfunction
 
   function automatic logic [31:0] expected_read(input logic [11:0] addr);
     case (addr)
-      ID:          return ID_VALUE;
-      MODE:        return model_mode;
-      AGENT_EN:    return 32'hFFFF_FFFF;
-      STATUS:      return {16'b0, 8'(csr.trk_busy), 7'b0, csr.init_done};
-      ERR_STATUS:  return {30'b0, model_overflow, model_valid};
+      ID: return ID_VALUE;
+      MODE: return model_mode;
+      AGENT_EN: return model_agent_en;
+      STATUS: return {16'b0, 8'(csr.trk_busy), 7'b0, csr.init_done};
+      ERR_STATUS: return {30'b0, model_overflow, model_valid};
       ERR_INFO0: begin
         return {16'b0, 7'(model_logged.trk), 5'(model_logged.agent), 4'(model_logged.code)};
       end
       ERR_LINE_LO: return model_logged.line[31:0];
       ERR_LINE_HI: return {22'b0, model_logged.line[41:32]};
-      ERR_COUNT:   return model_count;
-      IRQ_EN:      return model_irq_en;
-      default:     return 32'b0;
+      ERR_COUNT: return model_count;
+      IRQ_EN: return model_irq_en;
+      IRQ_STATUS: return model_irq_status();
+      AGENT_OUT: return maint.agent_out;
+      AGENT_FLUSH_WAIT: return maint.agent_flush_wait;
+      AGENT_REMOVING: return maint.agent_removing;
+      FLUSH_CTRL: return {31'b0, maint.flush_busy};
+      SCRUB_CTRL: return model_scrub_ctrl;
+      SCRUB_INTERVAL: return model_scrub_interval;
+      MAINT_STATUS: begin
+        return {
+          maint.scrub_rounds, 13'b0, csr.flt_quarantined, maint.removal_busy, maint.flush_busy
+        };
+      end
+      FLT_WIN_SEL: return model_win_sel;
+      FLT_WIN_STATUS: begin
+        return {
+          24'b0,
+          maint.win_entry.word_ue,
+          maint.win_entry.word_ce,
+          maint.win_entry.tag_ue,
+          maint.win_entry.tag_ce,
+          2'b0,
+          maint.win_valid,
+          maint.win_busy
+        };
+      end
+      FLT_WIN_TAG_LO: return maint.win_entry.tag[31:0];
+      FLT_WIN_TAG_HI: return {17'b0, 7'(maint.win_entry.tag_chk), 6'b0, maint.win_entry.tag[33:32]};
+      FLT_WIN_PRESENCE: return maint.win_entry.word.presence;
+      FLT_WIN_STATE: begin
+        return {
+          9'b0,
+          7'(maint.win_entry.word_chk),
+          3'b0,
+          maint.win_entry.word.evicting,
+          3'b0,
+          maint.win_entry.word.owner,
+          2'b0,
+          2'(maint.win_entry.word.fstate)
+        };
+      end
+      default: begin
+        if (is_code_count(addr)) return model_code_count[(addr-ERR_CNT_BASE)>>2];
+        return 32'b0;
+      end
     endcase
   endfunction
 
@@ -129,6 +215,13 @@ module tb_regs;
     model_overflow = 1'b0;
     model_logged   = '0;
     model_count    = '0;
+    foreach (model_code_count[c]) model_code_count[c] = '0;
+    model_agent_en = 32'hFFFF_FFFF;
+    model_scrub_ctrl = '0;
+    model_scrub_interval = SCRUB_INTERVAL_RESET;
+    model_win_sel = '0;
+    model_flush_done = 1'b0;
+    model_agent_out_irq = 1'b0;
   endtask
 
   // Updates at every rising edge from the APB access and the error ports as
@@ -178,14 +271,45 @@ module tb_regs;
       if (lost && clear_overflow) n_clear_and_lost++;
       model_overflow = lost || (model_overflow && !clear_overflow);
 
+      if (write && paddr == ERR_CLEAR && pwdata[0]) begin
+        model_count = '0;
+        foreach (model_code_count[c]) model_code_count[c] = '0;
+        n_counter_clear++;
+      end
       model_count = model_count + fired;
       if (model_count > COUNT_MAX) begin
         model_count = COUNT_MAX;
         n_saturated++;
       end
+      for (int u = 0; u < int'(UNITS); u++) begin
+        if (events[u].valid && events[u].code != ERR_NONE && int'(events[u].code) <= int'(CODES)) begin
+          model_code_count[int'(events[u].code)-1]++;
+        end
+      end
+      foreach (model_code_count[c]) begin
+        if (model_code_count[c] > COUNT_MAX) model_code_count[c] = COUNT_MAX;
+      end
+
+      // Pulses to the walker leave in the access cycle of the write.
+      if (maint.flush_start !== (write && paddr == FLUSH_CTRL && pwdata[0]))
+        fail($sformatf("flush_start %b", maint.flush_start));
+      if (maint.flush_done_wr !== ((write && paddr == AGENT_FLUSH_DONE) ? pwdata : 32'b0))
+        fail($sformatf("flush_done_wr %h", maint.flush_done_wr));
+      if (maint.win_start !== (write && paddr == FLT_WIN_SEL))
+        fail($sformatf("win_start %b", maint.win_start));
+      if (maint.flush_start) n_flush_start++;
+
+      model_flush_done = maint.flush_done_event ||
+          (model_flush_done && !(write && paddr == IRQ_STATUS && pwdata[1]));
+      model_agent_out_irq = maint.agent_out_event ||
+          (model_agent_out_irq && !(write && paddr == IRQ_STATUS && pwdata[2]));
 
       if (write && paddr == MODE) model_mode = {28'b0, pwdata[3:0]};
-      if (write && paddr == IRQ_EN) model_irq_en = {31'b0, pwdata[0]};
+      if (write && paddr == IRQ_EN) model_irq_en = {28'b0, pwdata[3:0]};
+      if (write && paddr == AGENT_EN) model_agent_en = pwdata;
+      if (write && paddr == SCRUB_CTRL) model_scrub_ctrl = {31'b0, pwdata[0]};
+      if (write && paddr == SCRUB_INTERVAL) model_scrub_interval = {8'b0, pwdata[23:0]};
+      if (write && paddr == FLT_WIN_SEL) model_win_sel = pwdata & 32'h000F_0FFF;
     end
   end
 
@@ -193,13 +317,18 @@ module tb_regs;
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (irq !== (model_valid && model_irq_en[0]))
-        fail($sformatf("irq %b, expected %b", irq, model_valid && model_irq_en[0]));
+      if (irq !== (|(model_irq_status() & model_irq_en)))
+        fail($sformatf("irq %b, expected %b", irq, |(model_irq_status() & model_irq_en)));
       if (irq) n_irq++;
+      if (irq && !(model_valid && model_irq_en[0])) n_irq_maint++;
       if (csr.mode.moesi !== model_mode[0] || csr.mode.direct_transfer !== model_mode[1] ||
-          csr.mode.victim_policy !== model_mode[3:2] || csr.mode.agent_enable !== '1)
+          csr.mode.victim_policy !== model_mode[3:2] || csr.mode.agent_enable !== ~maint.agent_out)
         fail($sformatf("mode output %h, register %h", csr.mode, model_mode));
       if (psel && penable && pready !== 1'b1) fail("pready low in an access cycle");
+      if (maint.agent_en !== model_agent_en || maint.scrub_en !== model_scrub_ctrl[0] ||
+          maint.scrub_interval !== model_scrub_interval[23:0] ||
+          maint.win_set !== 12'(model_win_sel[11:0]) || maint.win_way !== model_win_sel[19:16])
+        fail("maintenance control outputs differ from the registers");
     end
   end
 
@@ -307,10 +436,42 @@ module tb_regs;
     idle();
   endtask
 
+  // WALKER STATUS INPUTS
+  task automatic walker_idle();
+    maint.agent_removing   = '0;
+    maint.agent_flush_wait = '0;
+    maint.agent_out        = '0;
+    maint.agent_out_event  = 1'b0;
+    maint.flush_busy       = 1'b0;
+    maint.flush_done_event = 1'b0;
+    maint.removal_busy     = 1'b0;
+    maint.scrub_rounds     = '0;
+    maint.win_busy         = 1'b0;
+    maint.win_valid        = 1'b0;
+    maint.win_entry        = '0;
+    csr.flt_quarantined    = 1'b0;
+  endtask
+
+  task automatic walker_random();
+    maint.agent_removing   = $urandom() & $urandom();
+    maint.agent_flush_wait = ($urandom() % 4 == 0) ? ($urandom() & $urandom()) : '0;
+    maint.agent_out        = $urandom() & $urandom();
+    maint.agent_out_event  = ($urandom() % 8 == 0);
+    maint.flush_busy       = 1'($urandom());
+    maint.flush_done_event = ($urandom() % 8 == 0);
+    maint.removal_busy     = 1'($urandom());
+    maint.scrub_rounds     = 16'($urandom());
+    maint.win_busy         = 1'($urandom());
+    maint.win_valid        = 1'($urandom());
+    maint.win_entry        = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    csr.flt_quarantined    = 1'($urandom());
+  endtask
+
   task automatic apply_reset();
     rst_n = 1'b0;
     idle();
     drive_events('0);
+    walker_idle();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -326,6 +487,127 @@ module tb_regs;
     read_expect(ERR_LINE_HI, 32'h0);
     read_expect(ERR_COUNT, 32'h0);
     read_expect(IRQ_EN, 32'h0);
+    read_expect(IRQ_STATUS, 32'h0);
+    read_expect(AGENT_OUT, 32'h0);
+    read_expect(AGENT_FLUSH_WAIT, 32'h0);
+    read_expect(AGENT_FLUSH_DONE, 32'h0);
+    read_expect(AGENT_REMOVING, 32'h0);
+    read_expect(FLUSH_CTRL, 32'h0);
+    read_expect(SCRUB_CTRL, 32'h0);
+    read_expect(SCRUB_INTERVAL, 32'h0000_1000);
+    read_expect(MAINT_STATUS, 32'h0);
+    read_expect(ERR_CLEAR, 32'h0);
+    read_expect(FLT_WIN_SEL, 32'h0);
+    read_expect(FLT_WIN_STATUS, 32'h0);
+    read_expect(FLT_WIN_TAG_LO, 32'h0);
+    read_expect(FLT_WIN_TAG_HI, 32'h0);
+    read_expect(FLT_WIN_PRESENCE, 32'h0);
+    read_expect(FLT_WIN_STATE, 32'h0);
+    for (int c = 0; c < int'(CODES); c++) read_expect(ERR_CNT_BASE + 12'(4 * c), 32'h0);
+  endtask
+
+  // Fields of the walker's status registers, from the register description.
+  task automatic check_maint();
+    logic [31:0] data;
+
+    write(AGENT_EN, 32'h0000_0005);
+    read_expect(AGENT_EN, 32'h0000_0005);
+    write(AGENT_EN, 32'hFFFF_FFFF);
+    read_expect(AGENT_EN, 32'hFFFF_FFFF);
+    write(SCRUB_CTRL, 32'hFFFF_FFFF);
+    read_expect(SCRUB_CTRL, 32'h1);
+    write(SCRUB_INTERVAL, 32'hFFFF_FFFF);
+    read_expect(SCRUB_INTERVAL, 32'h00FF_FFFF);
+    write(SCRUB_INTERVAL, 32'h0000_0010);
+    write(SCRUB_CTRL, 32'h0);
+    write(FLT_WIN_SEL, 32'hFFFF_FFFF);
+    read_expect(FLT_WIN_SEL, 32'h000F_0FFF);
+    write(FLT_WIN_SEL, 32'h0003_0123);
+    read_expect(FLT_WIN_SEL, 32'h0003_0123);
+    write(FLUSH_CTRL, 32'h1);
+    write(AGENT_FLUSH_DONE, 32'h0000_0030);
+    read_expect(AGENT_FLUSH_DONE, 32'h0);
+    write(ERR_CLEAR, 32'h1);
+    read_expect(ERR_CLEAR, 32'h0);
+
+    maint.agent_removing          = 32'h0000_0101;
+    maint.agent_flush_wait        = 32'h0000_0100;
+    maint.agent_out               = 32'h8000_0002;
+    maint.flush_busy              = 1'b1;
+    maint.removal_busy            = 1'b1;
+    maint.scrub_rounds            = 16'hBEEF;
+    csr.flt_quarantined           = 1'b1;
+    maint.win_busy                = 1'b0;
+    maint.win_valid               = 1'b1;
+    maint.win_entry.tag           = 34'h2_DEAD_BEEF;
+    maint.win_entry.tag_chk       = 7'h55;
+    maint.win_entry.word.evicting = 1'b1;
+    maint.win_entry.word.fstate   = FS_OWNED;
+    maint.win_entry.word.owner    = 5'd17;
+    maint.win_entry.word.presence = 32'h0002_0001;
+    maint.win_entry.word_chk      = 7'h2A;
+    maint.win_entry.tag_ce        = 1'b1;
+    maint.win_entry.tag_ue        = 1'b0;
+    maint.win_entry.word_ce       = 1'b0;
+    maint.win_entry.word_ue       = 1'b1;
+    @(negedge clk);
+    read_expect(AGENT_REMOVING, 32'h0000_0101);
+    read_expect(AGENT_FLUSH_WAIT, 32'h0000_0100);
+    read_expect(AGENT_OUT, 32'h8000_0002);
+    read_expect(FLUSH_CTRL, 32'h1);
+    read_expect(MAINT_STATUS, 32'hBEEF_0007);
+    read_expect(FLT_WIN_STATUS, 32'h0000_00092);
+    read_expect(FLT_WIN_TAG_LO, 32'hDEAD_BEEF);
+    read_expect(FLT_WIN_TAG_HI, 32'h0000_5502);
+    read_expect(FLT_WIN_PRESENCE, 32'h0002_0001);
+    read_expect(FLT_WIN_STATE, 32'h002A_1113);
+    read_expect(IRQ_STATUS, 32'h8);
+
+    // flush_done and agent_out are sticky and cleared by writing 1
+    maint.flush_done_event = 1'b1;
+    @(negedge clk);
+    maint.flush_done_event = 1'b0;
+    maint.agent_out_event  = 1'b1;
+    @(negedge clk);
+    maint.agent_out_event = 1'b0;
+    read_expect(IRQ_STATUS, 32'hE);
+    write(IRQ_EN, 32'h2);
+    if (irq !== 1'b1) fail("irq off with flush_done enabled");
+    write(IRQ_STATUS, 32'h2);
+    read_expect(IRQ_STATUS, 32'hC);
+    if (irq !== 1'b0) fail("irq on after flush_done was cleared");
+    write(IRQ_STATUS, 32'hF);
+    read_expect(IRQ_STATUS, 32'h8);
+    write(IRQ_EN, 32'h8);
+    if (irq !== 1'b1) fail("irq off with flush_wait enabled");
+    write(IRQ_EN, 32'h0);
+    read(ERR_STATUS, data);
+    walker_idle();
+    write(AGENT_EN, 32'hFFFF_FFFF);
+  endtask
+
+  // Counters per code, and their clear.
+  task automatic check_code_counts();
+    lhn_err_evt_t evt;
+
+    write(ERR_CLEAR, 32'h1);
+    for (int c = 1; c <= int'(CODES); c++) begin
+      for (int n = 0; n < c; n++) begin
+        evt = random_event();
+        evt.code = lhn_err_code_e'(c);
+        events[n%UNITS] = evt;
+        @(negedge clk);
+        drive_events('0);
+      end
+    end
+    for (int c = 1; c <= int'(CODES); c++) read_expect(ERR_CNT_BASE + 12'(4 * (c - 1)), 32'(c));
+    read_expect(ERR_COUNT, 32'd66);
+    write(ERR_CLEAR, 32'h0);
+    read_expect(ERR_COUNT, 32'd66);
+    write(ERR_CLEAR, 32'h1);
+    for (int c = 1; c <= int'(CODES); c++) read_expect(ERR_CNT_BASE + 12'(4 * (c - 1)), 32'h0);
+    read_expect(ERR_COUNT, 32'h0);
+    write(ERR_STATUS, 32'h3);
   endtask
 
   task automatic check_mode();
@@ -346,7 +628,7 @@ module tb_regs;
     read_expect(MODE, 32'h0);
 
     write(IRQ_EN, 32'hFFFF_FFFF);
-    read_expect(IRQ_EN, 32'h1);
+    read_expect(IRQ_EN, 32'hF);
     write(IRQ_EN, 32'h0);
   endtask
 
@@ -367,9 +649,12 @@ module tb_regs;
   task automatic check_slverr();
     logic [31:0] data;
     logic err;
-    logic [11:0] unmapped[12] = '{
-        12'h028,
-        12'h02C,
+    logic [11:0] unmapped[17] = '{
+        12'h068,
+        12'h06C,
+        12'h07C,
+        12'h0AC,
+        12'h0FC,
         12'h100,
         12'h7FC,
         12'hFFC,
@@ -379,16 +664,29 @@ module tb_regs;
         12'h005,
         12'h006,
         12'h013,
-        12'h025
+        12'h025,
+        12'h081,
+        12'h0A9
     };
-    logic [11:0] read_only[7] = '{
+    logic [11:0] read_only[18] = '{
         ID,
-        AGENT_EN,
         STATUS,
         ERR_INFO0,
         ERR_LINE_LO,
         ERR_LINE_HI,
-        ERR_COUNT
+        ERR_COUNT,
+        AGENT_OUT,
+        AGENT_FLUSH_WAIT,
+        AGENT_REMOVING,
+        MAINT_STATUS,
+        FLT_WIN_STATUS,
+        FLT_WIN_TAG_LO,
+        FLT_WIN_TAG_HI,
+        FLT_WIN_PRESENCE,
+        FLT_WIN_STATE,
+        ERR_CNT_BASE,
+        12'h094,
+        12'h0A8
     };
 
     foreach (unmapped[i]) begin
@@ -507,11 +805,15 @@ module tb_regs;
       if ($urandom() % 4 == 0) drive_events(UNITS'($urandom() & $urandom()));
       else drive_events('0);
 
-      case ($urandom() % 8)
-        0: addr = 12'($urandom()) & 12'h03F;
+      if ($urandom() % 4 == 0) walker_random();
+      case ($urandom() % 10)
+        0: addr = 12'($urandom()) & 12'h0FF;
         1, 2: addr = ERR_STATUS;
         3: addr = MODE;
         4: addr = IRQ_EN;
+        5: addr = IRQ_STATUS;
+        6: addr = ($urandom() % 8 == 0) ? ERR_CLEAR : ERR_CNT_BASE + 12'($urandom_range(10) * 4);
+        7: addr = 12'($urandom_range(26) * 4);
         default: addr = 12'($urandom_range(9) * 4);
       endcase
       strb = ($urandom() % 5 == 0) ? 4'($urandom()) : 4'($urandom()) | 4'b0001;
@@ -525,7 +827,10 @@ module tb_regs;
         transfer(1'($urandom()), addr, data, strb, data, err);
         drive_events('0);
       end
+      maint.agent_out_event  = 1'b0;
+      maint.flush_done_event = 1'b0;
     end
+    walker_idle();
   endtask
 
   // MAIN
@@ -536,10 +841,13 @@ module tb_regs;
     cycle = 0;
     csr.init_done = 1'b0;
     csr.trk_busy = '0;
+    walker_idle();
     apply_reset();
 
     check_reset_values();
     check_mode();
+    check_maint();
+    check_code_counts();
     check_status();
     check_slverr();
     check_order();
@@ -561,8 +869,11 @@ module tb_regs;
     $display(
         "clear with capture %0d, clear with loss %0d, saturated %0d, irq cycles %0d, pslverr %0d",
         n_clear_and_capture, n_clear_and_lost, n_saturated, n_irq, n_slverr);
+    $display("counter clears %0d, flush starts %0d, irq cycles from maintenance %0d",
+             n_counter_clear, n_flush_start, n_irq_maint);
     if (n_clear_and_capture == 0 || n_clear_and_lost == 0 || n_saturated == 0 || n_irq == 0 ||
-        n_lost_busy == 0 || n_lost_same_cycle == 0 || n_slverr == 0)
+        n_lost_busy == 0 || n_lost_same_cycle == 0 || n_slverr == 0 || n_counter_clear == 0 ||
+        n_flush_start == 0 || n_irq_maint == 0)
       fail("a scenario was never reached");
 
     if (errors == 0) begin

@@ -1,0 +1,22 @@
+// Binds the walker checker.
+bind lhn_walker lhn_walker_chk #(
+    .NUM_AGENTS(NUM_AGENTS)
+) u_walker_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cand_valid  (walk.cand_valid),
+    .cand_take   (walk.cand_take),
+    .cand_urgent (walk.cand_urgent),
+    .cand_mask   (walk.cand_mask),
+    .cand_window (walk.cand_window),
+    .res_valid   (walk.res_valid),
+    .inflight_q  (inflight_q),
+    .removing_q  (removing_q),
+    .drained_q   (drained_q),
+    .walking_q   (walking_q),
+    .flush_wait_q(flush_wait_q),
+    .out_q       (out_q),
+    .round_q     (round_q),
+    .tail_q      (tail_q),
+    .round_mask_q(round_mask_q)
+);

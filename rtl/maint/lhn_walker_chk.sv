@@ -1,0 +1,71 @@
+// Assertions on the walker's passes and agent removal states.
+module lhn_walker_chk
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 32
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  cand_valid,
+    input logic                  cand_take,
+    input logic                  cand_urgent,
+    input logic [MAX_AGENTS-1:0] cand_mask,
+    input logic                  cand_window,
+    input logic                  res_valid,
+    input logic                  inflight_q,
+    input logic [MAX_AGENTS-1:0] removing_q,
+    input logic [MAX_AGENTS-1:0] drained_q,
+    input logic [MAX_AGENTS-1:0] walking_q,
+    input logic [MAX_AGENTS-1:0] flush_wait_q,
+    input logic [MAX_AGENTS-1:0] out_q,
+    input logic                  round_q,
+    input logic                  tail_q,
+    input logic [MAX_AGENTS-1:0] round_mask_q
+);
+
+  localparam logic [MAX_AGENTS-1:0] AGENT_MASK = MAX_AGENTS'((64'd1 << NUM_AGENTS) - 64'd1);
+
+  // PASS HANDSHAKE
+  a_take_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_take |-> cand_valid);
+
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !inflight_q);
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> inflight_q);
+
+  a_urgent_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_urgent |-> cand_valid);
+
+  a_window_no_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && cand_window |-> cand_mask == '0);
+
+  // AGENT STATES
+  a_agents_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((removing_q | out_q | drained_q | walking_q | flush_wait_q) & ~AGENT_MASK) == '0);
+
+  a_out_not_removing :
+  assert property (@(posedge clk) disable iff (!rst_n) (out_q & removing_q) == '0);
+
+  a_steps_in_removal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((drained_q | walking_q | flush_wait_q) & ~removing_q) == '0);
+
+  a_steps_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drained_q & walking_q) == '0 && (walking_q & flush_wait_q) == '0 &&
+      (drained_q & flush_wait_q) == '0);
+
+  a_walking_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walking_q != '0 |-> (round_q || tail_q) && ((walking_q & ~round_mask_q) == '0));
+
+  // An agent leaves removal only through out.
+  a_removal_ends_out :
+  assert property (@(posedge clk) disable iff (!rst_n) (($past(
+      removing_q
+  ) & ~removing_q) & ~out_q) == '0);
+
+endmodule
