@@ -4,6 +4,7 @@ Registers
 The register block is an APB4 slave on ``clk`` with 32-bit registers and a 12-bit address.
 Every transfer takes the setup cycle and one access cycle. PREADY is low while reset is asserted and high from the second cycle after reset on.
 We sample the read data and the error response in the setup cycle and hold them through the access cycle.
+PRDATA is zero in the access cycle of a write.
 A write takes effect at the end of its access cycle, so a read that follows it back to back returns the new value.
 
 PSLVERR is asserted in the access cycle of a transfer to an unmapped address (any address not in the table below, including one that is not a multiple of four) and of a write to a read-only register.

@@ -376,6 +376,8 @@ module tb_regs;
       fail($sformatf("%s %h: pslverr %b, expected %b", write ? "write" : "read", addr, err, want_err
            ));
     if (want_err) n_slverr++;
+    if (write && rdata !== 32'b0)
+      fail($sformatf("write %h: prdata %h, expected zero", addr, rdata));
     if (!write && rdata !== (want_err ? 32'b0 : want))
       fail($sformatf("read %h: %h, expected %h", addr, rdata, want_err ? 32'b0 : want));
     @(negedge clk);
