@@ -15,6 +15,7 @@
 #define FILTER_RECHECK_DELAY 400 /* a differing view is read again while the line stays idle */
 #define CHECK_QUEUE 8192
 #define NO_AGENT (-1)
+#define MODE_WINDOW 64 /* cycles after a MODE write in which a transaction may still be decided in the old modes */
 #define WALK_QUIET 400 /* cycles after the last answer of a removal back-invalidation before it counts as done */
 
 /* TYPES */
@@ -34,6 +35,7 @@ typedef struct {
   entry_t view;      /* that view */
   entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
+  int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
 } home_line_t;
 
 typedef struct {
@@ -111,6 +113,9 @@ typedef struct {
   int unknown;         /* the entry was unknown presence at the start */
   uint32_t walk_agents; /* holders being removed, which a removal back-invalidation snoops alone */
   long long last_answer;
+  int mode_alt;        /* 1: the modes before the last MODE write may apply, 2: they do */
+  int entry_optional;
+  int line_lost;       /* the tag word of the line's way was broken while the transaction ran */
 } trk_t;
 
 typedef struct {
@@ -234,6 +239,9 @@ typedef struct {
   long long filter_skips;
   long long views_ahead; /* differing views taken after the next transaction's pass */
   int draining;
+  int prev_moesi;
+  int prev_direct;
+  long long mode_cycle;
 } home_t;
 
 static home_t home = {.num_agents = AGENTS, .filter_sets = 4096};
@@ -631,6 +639,13 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
          text, t->targets);
     return;
   }
+  /* A transaction decided just before a MODE write shows the old modes in its first snoop. */
+  if ((s->op != t->snoop_op || s->keep_dirty != t->keep_dirty) && t->mode_alt == 1 && t->bound && !t->back_inval) {
+    t->mode_alt = 2;
+    t->moesi = home.prev_moesi;
+    t->direct = home.prev_direct;
+    predict(t);
+  }
   if (s->op != t->snoop_op)
     fail(t, "%s to agent %d, %s due", snoop_name[s->op & 7], s->tgt, snoop_name[t->snoop_op & 7]);
   if (s->keep_dirty != t->keep_dirty)
@@ -719,6 +734,10 @@ static void schedule_filter_check(home_line_t *record) {
 static void release(trk_t *t, int forced, const char *when) {
   home_line_t *record = get_line(t->line);
   entry_t expected = final_entry(t);
+  if (t->line_lost) {
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    expected = gone;
+  }
 
   if (forced) {
     char what[256] = "";
@@ -763,6 +782,7 @@ static void release(trk_t *t, int forced, const char *when) {
     record->first_pass = planned;
   }
   record->entry = expected;
+  record->entry_optional = t->entry_optional && expected.fstate != LHN_FS_INVALID;
   record->active = -1;
   schedule_filter_check(record);
   t->active = 0;
@@ -867,6 +887,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   t->answer_owner = NO_AGENT;
   t->moesi = home.moesi;
   t->direct = home.direct;
+  t->mode_alt = home.cycle - home.mode_cycle <= MODE_WINDOW && home.mode_cycle > 0;
   t->start_cycle = home.cycle;
   t->start = record->entry;
   t->back_inval = htrk >= BACK_INVAL_FIRST;
@@ -970,6 +991,9 @@ void lhn_home_reset(void) {
   memset(home.req, 0, sizeof(home.req));
   home.moesi = 0;
   home.direct = 0;
+  home.prev_moesi = 0;
+  home.prev_direct = 0;
+  home.mode_cycle = 0;
   maint_reset();
 }
 
@@ -981,6 +1005,16 @@ void lhn_home_cycle(long long cycle) {
 }
 
 void lhn_home_mode(int moesi, int direct_transfer) {
+  int pending = 0;
+  for (int a = 0; a < AGENTS && !pending; a++)
+    for (int x = 0; x < TXNS && !pending; x++) pending = home.req[a][x].open;
+
+  /* Requests open at the write may have been decided in the old modes. */
+  if (pending && ((moesi != 0) != home.moesi || (direct_transfer != 0) != home.direct)) {
+    home.prev_moesi = home.moesi;
+    home.prev_direct = home.direct;
+    home.mode_cycle = home.cycle;
+  }
   home.moesi = moesi != 0;
   home.direct = direct_transfer != 0;
 }
@@ -1355,6 +1389,14 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
   }
   if (entries_equal(&seen, &record->entry)) {
     record->recheck = 0;
+    record->entry_optional = 0;
+    return;
+  }
+  if (!found && record->entry_optional) {
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    record->entry = gone;
+    record->entry_optional = 0;
+    record->recheck = 0;
     return;
   }
 
@@ -1420,6 +1462,7 @@ int home_agent_busy(int agent) {
 void home_forget_entry(uint64_t line) {
   entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
   home_line_t *record = get_line(line);
+  if (record->active >= 0) home.trk[record->active].line_lost = 1;
   record->entry = gone;
   record->first_pass = gone;
   record->recheck = 0;
@@ -1432,4 +1475,13 @@ void home_error(const char *format, ...) {
   vsnprintf(text, sizeof(text), format, args);
   va_end(args);
   fail(NULL, "%s", text);
+}
+
+/* A read in flight when its set gets a quarantined way may end without an entry, because its new pass for a
+ * way follows unknown presence. */
+void home_quarantine_in_flight(int set) {
+  for (int h = 0; h < TRACKERS; h++) {
+    trk_t *t = &home.trk[h];
+    if (t->active && !t->back_inval && maint_set_of(t->line) == set) t->entry_optional = 1;
+  }
 }

@@ -186,6 +186,7 @@ void lhn_home_quarantine(int set, long long lost_line, int lost) {
   if (set < 0 || set >= MAX_SETS) return;
   maint.quarantined[set]++;
   if (lost) home_forget_entry((uint64_t)lost_line & ((1ULL << 42) - 1));
+  home_quarantine_in_flight(set);
 }
 
 /* For the inclusion check: a line that may be held without an entry. */

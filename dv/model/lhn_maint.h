@@ -25,6 +25,7 @@ int maint_quarantined_ways(int set);
 /* From the home model */
 int home_agent_busy(int agent);
 void home_forget_entry(uint64_t line);
+void home_quarantine_in_flight(int set);
 void home_error(const char *format, ...);
 
 #endif

@@ -1172,6 +1172,27 @@ static void unknown_writeback(int go_write, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* A ReadShared open at a write from MOESI to MESI may still show KeepDirty, but not long after it. */
+static void mode_change_in_flight(int late, const char *name, int errors) {
+  long long line = 0x7A00;
+  maint_start(1);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_mode(0, 0);
+  for (int i = 0; i < (late ? 100 : 2); i++) port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 1, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x3);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 int main(void) {
   lhn_model_max_prints(1000);
 
@@ -1243,6 +1264,8 @@ int main(void) {
   unknown_read(1, "home: unknown presence without the requester's snoop", 3);
   unknown_writeback(0, "home: WriteBack under unknown presence", 0);
   unknown_writeback(1, "home: GoWrite under unknown presence", 2);
+  mode_change_in_flight(0, "home: KeepDirty just after a change to MESI", 0);
+  mode_change_in_flight(1, "home: KeepDirty long after a change to MESI", 1);
 
   printf("%d cases, %d failed\n", cases, failures);
   return failures ? 1 : 0;

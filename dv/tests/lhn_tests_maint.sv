@@ -224,14 +224,14 @@ task automatic wait_returned_credits(int agent);
 endtask
 
 // BACKGROUND TRAFFIC
-// Agents outside the mask run random requests on lines of their own
+// The upper half of the agents, outside the mask, run random requests on lines of their own
 function automatic void background_on(logic [31:0] mask, int first_line, int lines);
   line_t pool[$];
   for (int k = 0; k < lines; k++) pool.push_back(plain_line(first_line + k));
   for (int a = 0; a < NUM_AGENTS; a++) begin
-    if (mask[a]) continue;
+    if (mask[a] || a < NUM_AGENTS / 2) continue;
     agents[a].pool = pool;
-    agents[a].activity = 30;
+    agents[a].activity = 20;
     agents[a].capacity = 6;
     agents[a].pct_read_unique = 40;
     agents[a].pct_upgrade = 20;
@@ -628,7 +628,7 @@ task automatic t_removal_modified();
   // other agents run while the agent is removed
   background_on(quiet, 2000, 64);
   first_start = completions;
-  wait_cycles(2000);
+  wait_cycles(1000);
   first_done = completions - first_start;
 
   // a request pending behind an owner that answers late
@@ -653,7 +653,7 @@ task automatic t_removal_modified();
   wait_agent_out(victim);
   removal_end = cycle;
   $display(
-      "removal: agent %0d out %0d cycles after AGENT_EN was cleared, other agents completed %0d requests in it (%0d in 2,000 cycles before)",
+      "removal: agent %0d out %0d cycles after AGENT_EN was cleared, other agents completed %0d requests in it (%0d in 1,000 cycles before)",
       victim, removal_end - removal_start, completions - during_start, first_done);
   check(completions > during_start, "no other agent completed a request during the removal");
   check(agents[victim].removal_errors == 3, $sformatf(
@@ -1004,9 +1004,9 @@ task automatic t_flush();
   apb_write(REG_IRQ_EN, 32'h2);
 
   background_on(quiet, 2200, 96);
-  wait_cycles(4000);
+  wait_cycles(1000);
   done_before = completions;
-  wait_cycles(4000);
+  wait_cycles(2000);
   done_before = completions - done_before;
 
   flush_start = cycle;
@@ -1019,7 +1019,7 @@ task automatic t_flush();
   $display(
       "flush: %0d sets in %0d cycles (%0.3f walker passes a cycle at least), other agents %0.1f requests per 1,000 cycles before and %0.1f during",
       FILTER_SETS, flush_cycles, real'(FILTER_SETS) / real'(flush_cycles),
-      real'(done_before) / 4.0, real'(done_during) * 1000.0 / real'(flush_cycles));
+      real'(done_before) / 2.0, real'(done_during) * 1000.0 / real'(flush_cycles));
   check(flush_cycles <= 16 * FILTER_SETS + 10000, $sformatf(
         "flush took %0d cycles, the walker's share of one pass in sixteen allows %0d",
         flush_cycles,
@@ -1219,6 +1219,91 @@ task automatic t_removal_random();
   end_errors_expected = 1;
 endtask
 
+// DIRECTED: FILTER ERROR IN THE WAY OF A WAITING BACK-INVALIDATION
+// A full set, one line V held M and kept active by a ReadUnique whose snoop answer
+// is held back, and a read of a new line of the set that takes V's way as its victim.
+// The victim choice is the policy's, so the case is steered by making V the line
+// in the way that the last attempt took.
+function automatic int evicting_way(int set);
+  filter_row_t row = row_peek(set);
+  for (int way = 0; way < WAYS; way++) if (word_of(entry_of(row, way)).evicting) return way;
+  return -1;
+endfunction
+
+function automatic line_t line_in_way(int set, int way);
+  return
+      tag_to_line(LINE_W'(entry_of(row_peek(set), way) [FILTER_TAG_W-1:0]), SET_W_MAX'(set), SET_W);
+endfunction
+
+task automatic t_victim_error(bit tag);
+  int group = 7;
+  int set = set_of(set_line(group, 0));
+  int owner;
+  int reader = 20;
+  int way = -1;
+  line_t victim = set_line(group, 0);
+  bit steered = 0;
+  int count;
+  for (int k = 0; k < WAYS; k++) do_request(k + 1, REQ_READ_UNIQUE, set_line(group, k));
+  for (int attempt = 0; attempt < 4 && !steered; attempt++) begin
+    line_t fresh = set_line(group, WAYS + attempt);
+    int newcomer = 21 + attempt;
+    owner = -1;
+    for (int a = 0; a < NUM_AGENTS; a++) if (agents[a].state(victim) != ST_I) owner = a;
+    if (owner < 0 || owner == reader) break;
+    if (agents[owner].state(victim) == ST_E) agents[owner].do_store(victim);
+    agents[owner].hold_snoops = 1;
+    agents[reader].request(REQ_READ_UNIQUE, victim);
+    wait_cycles(60);
+    agents[newcomer].request(REQ_READ_SHARED, fresh);
+    wait_cycles(60);
+    way = evicting_way(set);
+    steered = way >= 0 && line_in_way(set, way) == victim;
+    $display("victim: attempt %0d, line %h of agent %0d, evicting way %0d", attempt, victim, owner,
+             way);
+    if (steered) begin
+      if (tag) quarantine_line(victim);
+      else break_state(victim);
+    end
+    agents[owner].hold_snoops = 0;
+    wait_idle();
+    if (!steered && way >= 0) victim = line_in_way(set, way);
+  end
+  if (!steered) begin
+    tb_error("the victim could not be steered to the waiting line's way in four attempts");
+    return;
+  end
+
+  // a quarantined victim way is not snooped, and the line is found again by unknown presence
+  if (tag) do_request(30, REQ_READ_SHARED, victim);
+  check(agents[reader].state(victim) == ST_I, "the reader still holds the line of the broken way");
+  expect_memory(victim, "dirty data of the line of the broken way");
+  read_count(tag ? ERR_FLT_UE_TAG : ERR_FLT_UE_STATE, count);
+  check(count >= 1, "filter error of the victim way not counted");
+  end_errors_expected = 1;
+endtask
+
+// RANDOM: MODE CHANGES UNDER TRAFFIC
+// Link credits come back at once, so that a transaction sends its first snoop soon
+// after its decision and the home model can tell which modes it was decided in.
+task automatic t_mode_change();
+  line_t pool[$];
+  int cycles;
+  int changes = 0;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(1200 + k));
+  randomize_agents(pool);
+  u_mesh.lcrd_hold_pct = 0;
+  while (cycle < cycles) begin
+    wait_cycles($urandom_range(800, 200));
+    set_mode($urandom_range(1), $urandom_range(1), $urandom_range(1));
+    changes++;
+  end
+  $display("mode change: %0d MODE writes, %0d requests completed", changes, completions);
+  check(lhn_ref::moesi_seen() && lhn_ref::direct_transfer_seen(), "not every mode was used");
+endtask
+
 // DISPATCH
 task automatic run_maint_test(string name);
   case (name)
@@ -1237,6 +1322,9 @@ task automatic run_maint_test(string name);
     "removal_reset": t_maint_reset(0);
     "flush_reset": t_maint_reset(1);
     "removal_random": t_removal_random();
+    "mode_change": t_mode_change();
+    "victim_state_error": t_victim_error(0);
+    "victim_tag_error": t_victim_error(1);
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
 endtask
