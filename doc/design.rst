@@ -345,7 +345,7 @@ Walker
 
 The walker (lhn_walker) serves agent removal, the filter flush, scrub and the filter read window. It sends one pass at a time to P1 and waits for its result at P6 before it sends the next. Its candidate goes last at P1, and first once it has waited 9 cycles. With the 6 cycles from P1 to the result, the walker gets a pass in every 16 cycles while it has work and its set is not held by the interlock.
 
-A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads its set at P1 like any pass. At P4 a selector beside the filter lookup (lhn_walk_select) picks the lowest way, at or above the way named by the pass, whose tag and state words are good, whose entry is valid and not evicting, and whose presence has a bit of the pass's agent mask. At P5 the pass takes a free reserved tracker for that way and marks the entry evicting with a way B write, just as a read marks its victim. The reserved tracker then works as a back-invalidation without a waiting read:
+A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads its set at P1 like any pass. At P4 a selector beside the filter lookup (lhn_walk_select) picks the lowest way, at or above the way named by the pass, whose tag word is good and whose entry is valid, not evicting, and has a bit of the pass's agent mask in its presence. A way with an uncorrectable state word qualifies for any mask that is not empty, because it may name any agent. At P5 the pass takes a free reserved tracker for that way and marks the entry evicting with a way B write, just as a read marks its victim. A lost state word is not written, so the line keeps unknown presence. The reserved tracker then works as a back-invalidation without a waiting read:
 
 * It inserts itself behind the active tracker of the line and checks its way in every pass.
 * When it is active and the way still holds the line, it sends SnpUnique to the holders in its mask, writes the entry without them and without the evicting mark, and keeps the line until the answers are in and any dirty data has its memory B response.
@@ -354,9 +354,9 @@ A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads i
 
 The walker steps through a set way by way: after a way was taken the next pass starts one way higher, and a way that found no free reserved tracker is tried again. When no way is left the walker moves to the next set. A walk round visits every set once. It starts when the walker is idle and a flush is requested or some agent in removal has drained, and it covers every agent when it is a flush and the drained agents otherwise. Agents that drain during a round wait for the next one. At the end of the round the walker waits until every reserved tracker that was in use has been freed once, because victim back-invalidations of ways that the walk skipped as evicting may still hold one of the agents' lines.
 
-Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. A way with an uncorrectable state word is skipped too, because its holders cannot be read. The transaction that later rewrites the word snoops U.
+Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
 
-Removal keeps five bits an agent: removing, drained, walking, flush wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the agent is out when the filter's quarantine flag is clear and the round saw no uncorrectable state word, and otherwise it waits for AGENT_FLUSH_DONE. The second condition is ours: a lost state word may hide one of the agent's lines just as a quarantined way may.
+Removal keeps five bits an agent: removing, drained, walking, flush wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the agent is out when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set.
 
 Ingress refuses the ReadShared, ReadUnique, Upgrade and Atomic requests of a removing agent at the head of its buffer or resend slots, one a cycle. The refused request leaves with CompErr through a four-entry FIFO that takes turns with the retry messages on the way to RSP out. A refused buffer head returns its credit, and a refused resend returns its promised tracker. A head that has already waited 64 cycles gets its Retry instead, and its resend is refused later. A REQ flit from an agent that is out is dropped and logged as ERR_AGENT_OFF. When the agent becomes out its credit counts are cleared, and when it is enabled again it is owed two credits.
 

@@ -34,6 +34,7 @@ interface lhn_filter_if;
   logic [WAY_W-1:0] lk_walk_way;
   logic [LINE_W-1:0] lk_walk_line;
   lhn_fword_t lk_walk_word;
+  logic lk_walk_lost;
   lhn_win_entry_t lk_win_entry;
 
   // P6 WRITE (way A installs or updates a line, way B changes a state word only)
@@ -74,6 +75,7 @@ interface lhn_filter_if;
       output lk_walk_way,
       output lk_walk_line,
       output lk_walk_word,
+      output lk_walk_lost,
       output lk_win_entry,
       input wr_valid,
       input wr_set,
@@ -113,6 +115,7 @@ interface lhn_filter_if;
       input lk_walk_way,
       input lk_walk_line,
       input lk_walk_word,
+      input lk_walk_lost,
       input lk_win_entry,
       output wr_valid,
       output wr_set,

@@ -16,7 +16,6 @@ interface lhn_walk_if;
   logic                               res_found;  // a way to back-invalidate was seen
   logic                               res_alloc;  // and a reserved tracker took it
   logic           [        WAY_W-1:0] res_way;
-  logic                               res_ue;  // the set has an uncorrectable word
   lhn_win_entry_t                     res_entry;  // read window
 
   // RESERVED TRACKERS IN USE
@@ -34,7 +33,6 @@ interface lhn_walk_if;
       input res_found,
       input res_alloc,
       input res_way,
-      input res_ue,
       input res_entry,
       input rsvd_alloc
   );
@@ -51,7 +49,6 @@ interface lhn_walk_if;
       output res_found,
       output res_alloc,
       output res_way,
-      output res_ue,
       output res_entry,
       output rsvd_alloc
   );

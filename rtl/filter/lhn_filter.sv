@@ -272,6 +272,7 @@ module lhn_filter
       .walk_way  (flt.lk_walk_way),
       .walk_line (flt.lk_walk_line),
       .walk_word (flt.lk_walk_word),
+      .walk_lost (flt.lk_walk_lost),
       .win_entry (flt.lk_win_entry)
   );
 

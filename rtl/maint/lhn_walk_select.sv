@@ -30,23 +30,25 @@ module lhn_walk_select
     output logic           [ WAY_W-1:0] walk_way,
     output logic           [LINE_W-1:0] walk_line,
     output lhn_fword_t                  walk_word,
+    output logic                        walk_lost,   // the way's state word is uncorrectable
     output lhn_win_entry_t              win_entry
 );
 
   localparam int unsigned TAG_CW_W = TAG_W + secded_chk_w(TAG_W);
 
   // CANDIDATE WAYS
-  // A way is walked when it is readable, holds a line that is not being
-  // evicted, and names an agent of the mask. Evicting ways already have a
-  // back-invalidation that snoops every holder.
+  // A way is walked when its tag is readable and it holds a line that is not
+  // being evicted and names an agent of the mask. Evicting ways already have a
+  // back-invalidation that snoops every holder. A lost state word may name
+  // anyone, so its way is walked whenever the mask is not empty.
   logic [ WAYS-1:0] match;
   logic             any;
   logic [WAY_W-1:0] pick;
 
   always_comb begin
     for (int w = 0; w < int'(WAYS); w++) begin
-      match[w] = !ue_tag[w] && !ue_state[w] && (words[w].fstate != FS_INVALID) &&
-          !words[w].evicting && (|(words[w].presence & mask)) && (WAY_W'(w) >= from);
+      match[w] = !ue_tag[w] && (WAY_W'(w) >= from) && (ue_state[w] ? (|mask) :
+          ((words[w].fstate != FS_INVALID) && !words[w].evicting && (|(words[w].presence & mask))));
     end
     any  = |match;
     pick = '0;
@@ -67,6 +69,7 @@ module lhn_walk_select
     walk_way  <= pick;
     walk_line <= tag_to_line(LINE_W'(tags[pick]), SET_W_MAX'(set), SET_W);
     walk_word <= words[pick];
+    walk_lost <= ue_state[pick];
   end
 
   // READ WINDOW

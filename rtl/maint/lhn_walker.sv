@@ -44,7 +44,6 @@ module lhn_walker
   logic tail_snap_q;  // reserved trackers not sampled yet
   logic round_flush_q;
   agent_vec_t round_mask_q;
-  logic round_ue_q;  // an uncorrectable state word was seen
   logic [SET_W-1:0] set_q;
   logic [WAY_W-1:0] from_q;
   logic [RSVD_TRACKERS-1:0] tail_wait_q;
@@ -164,7 +163,6 @@ module lhn_walker
       tail_wait_q   <= '0;
       round_flush_q <= 1'b0;
       round_mask_q  <= '0;
-      round_ue_q    <= 1'b0;
       set_q         <= '0;
       from_q        <= '0;
     end else begin
@@ -172,11 +170,9 @@ module lhn_walker
         round_q       <= 1'b1;
         round_flush_q <= flush_pending_q;
         round_mask_q  <= flush_pending_q ? AGENT_MASK : drained_q;
-        round_ue_q    <= 1'b0;
         set_q         <= '0;
         from_q        <= '0;
       end else if (res_walk) begin
-        if (walk.res_ue) round_ue_q <= 1'b1;
         if (walk.res_found && !walk.res_alloc) begin
           from_q <= walk.res_way;
         end else if (walk.res_found && walk.res_way != LAST_WAY) begin
@@ -219,13 +215,11 @@ module lhn_walker
   assign maint.removal_busy = |walking_q;
 
   // AGENT STATES
-  // The agent is out after its round when no way is quarantined and the
-  // round saw no lost state word, and otherwise when software confirms the
-  // flush of its cache. A lost state word may hide one of its lines just as
-  // a quarantined way does.
+  // The agent is out after its round when no way is quarantined, and
+  // otherwise when software confirms the flush of its cache.
   logic safe;
 
-  assign safe = !csr.flt_quarantined && !round_ue_q;
+  assign safe = !csr.flt_quarantined;
 
   always_comb begin
     make_out = '0;

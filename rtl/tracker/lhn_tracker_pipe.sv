@@ -34,7 +34,6 @@ module lhn_tracker_pipe
     output logic                            walk_res_found,
     output logic                            walk_res_alloc,
     output logic           [     WAY_W-1:0] walk_res_way,
-    output logic                            walk_res_ue,
     output lhn_win_entry_t                  walk_res_entry,
 
     // HAZARD INSERT
@@ -72,6 +71,7 @@ module lhn_tracker_pipe
     input  logic           [     WAY_W-1:0] lk_walk_way,
     input  logic           [    LINE_W-1:0] lk_walk_line,
     input  lhn_fword_t                      lk_walk_word,
+    input  logic                            lk_walk_lost,
     input  lhn_win_entry_t                  lk_win_entry,
     input  logic           [      WAYS-1:0] lk_ue_tag,
     input  logic                            lk_unknown,
@@ -429,7 +429,6 @@ module lhn_tracker_pipe
   logic walk_take;
   logic walk_found_next;
   logic walk_alloc_next;
-  logic walk_ue_next;
 
   lhn_tracker_walk #(
       .NUM_AGENTS(NUM_AGENTS)
@@ -441,19 +440,18 @@ module lhn_tracker_pipe
       .lk_hit_word   (lk_hit_word),
       .lk_corrected  (lk_corrected),
       .lk_unknown    (lk_unknown),
-      .lk_ue_state   (lk_ue_state),
       .lk_walk_valid (lk_walk_valid),
       .lk_walk_way   (lk_walk_way),
       .lk_walk_line  (lk_walk_line),
       .lk_walk_word  (lk_walk_word),
+      .lk_walk_lost  (lk_walk_lost),
       .unknown_agents(unknown_agents),
       .rsvd_avail    (rsvd_avail),
       .binv          (binv_view),
       .take          (walk_take),
       .act           (act_walk),
       .res_found     (walk_found_next),
-      .res_alloc     (walk_alloc_next),
-      .res_ue        (walk_ue_next)
+      .res_alloc     (walk_alloc_next)
   );
 
   assign act_next = walk_take ? act_walk : (unknown_take ? act_unknown : act_table);
@@ -471,7 +469,6 @@ module lhn_tracker_pipe
     walk_res_found <= walk_found_next;
     walk_res_alloc <= walk_alloc_next;
     walk_res_way   <= p5.walk_window ? p5.walk_from : lk_walk_way;
-    walk_res_ue    <= walk_ue_next;
     walk_res_entry <= lk_win_entry;
   end
 
@@ -533,6 +530,6 @@ module lhn_tracker_pipe
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{ins_rsp_valid, ins_rsp_trk, cand.bank, cand.flit.prio, cand.flit.resend,
-                           alloc[NUM_TRACKERS-1:GEN_TRACKERS]};
+                           alloc[NUM_TRACKERS-1:GEN_TRACKERS], lk_ue_state};
 
 endmodule

@@ -12,11 +12,11 @@ module lhn_tracker_walk
     input lhn_fword_t                         lk_hit_word,
     input logic                               lk_corrected,
     input logic                               lk_unknown,
-    input logic           [         WAYS-1:0] lk_ue_state,
     input logic                               lk_walk_valid,
     input logic           [        WAY_W-1:0] lk_walk_way,
     input logic           [       LINE_W-1:0] lk_walk_line,
     input lhn_fword_t                         lk_walk_word,
+    input logic                               lk_walk_lost,
     input logic           [   MAX_AGENTS-1:0] unknown_agents,
     input logic           [RSVD_TRACKERS-1:0] rsvd_avail,
     input lhn_binv_view_t                     binv,
@@ -24,8 +24,7 @@ module lhn_tracker_walk
     output logic        take,
     output lhn_action_t act,
     output logic        res_found,
-    output logic        res_alloc,
-    output logic        res_ue
+    output logic        res_alloc
 );
 
   localparam logic [MAX_AGENTS-1:0] AGENT_MASK = MAX_AGENTS'((64'd1 << NUM_AGENTS) - 64'd1);
@@ -82,15 +81,15 @@ module lhn_tracker_walk
     take       = 1'b0;
     res_found  = 1'b0;
     res_alloc  = 1'b0;
-    res_ue     = 1'b0;
 
     if (pass.kind == PASS_WALK) begin
       take      = 1'b1;
       res_found = lk_walk_valid && !pass.walk_window;
       res_alloc = res_found && rsvd_any;
-      res_ue    = lk_valid && (|lk_ue_state);
+      // A lost state word is left as it is, so that the line keeps unknown
+      // presence until the back-invalidation snoops every agent that may hold it.
       if (pass.valid && res_alloc) begin
-        act.wr_b_valid         = 1'b1;
+        act.wr_b_valid         = !lk_walk_lost;
         act.wr_b_way           = lk_walk_way;
         act.wr_b_word          = lk_walk_word;
         act.wr_b_word.evicting = 1'b1;

@@ -190,7 +190,6 @@ module tb_walker;
     walk.res_found <= found_way >= 0;
     walk.res_alloc <= alloc;
     walk.res_way   <= (found_way >= 0) ? WAY_W'(found_way) : WAY_W'($urandom());
-    walk.res_ue    <= 1'b0;
     walk.res_entry <= win_answer;
 
     // The back-invalidation removes the mask's agents from the way.
