@@ -624,6 +624,7 @@ task automatic t_removal_modified();
   do_request(8, REQ_READ_SHARED, lines[4]);
   make_dirty(8, lines[5]);
   do_request(victim, REQ_READ_SHARED, lines[5]);
+  make_dirty(other, lines[6]);
 
   // other agents run while the agent is removed
   background_on(quiet, 2000, 64);
@@ -632,7 +633,6 @@ task automatic t_removal_modified();
   first_done = completions - first_start;
 
   // a request pending behind an owner that answers late
-  make_dirty(other, lines[6]);
   agents[other].answer_hold_until = cycle + 400;
   agents[victim].request(REQ_READ_SHARED, lines[6]);
   wait_cycles(30);
@@ -830,7 +830,7 @@ task automatic t_removal_several();
     make_dirty(a, plain_line(781 + a));
     do_request(a, REQ_READ_SHARED, shared_line);
   end
-  do_request(20, REQ_READ_SHARED, shared_line);
+  do_request(10, REQ_READ_SHARED, shared_line);
   background_on(victims, 2100, 48);
   wait_cycles(500);
   remove_agents(victims);
@@ -850,7 +850,7 @@ task automatic t_removal_several();
   expect_reg(REG_AGENT_OUT, 32'h0000_0100, 32'h0, "agent 8 enabled again at once");
   for (int a = 6; a <= 8; a++)
     check(agents[a].resident() == 0, $sformatf("agent %0d still holds lines", a));
-  expect_state(20, shared_line, ST_S, "sharer beside three removed agents");
+  expect_state(10, shared_line, ST_S, "sharer beside three removed agents");
   background_off();
   wait_idle();
   enable_agents(32'h0000_00C0);
@@ -1017,7 +1017,7 @@ task automatic t_flush();
   flush_cycles = cycle - flush_start;
   done_during  = completions - done_during;
   $display(
-      "flush: %0d sets in %0d cycles (%0.3f walker passes a cycle at least), other agents %0.1f requests per 1,000 cycles before and %0.1f during",
+      "flush: %0d sets in %0d cycles (%0.3f sets a cycle), other agents %0.1f requests per 1,000 cycles before and %0.1f during",
       FILTER_SETS, flush_cycles, real'(FILTER_SETS) / real'(flush_cycles),
       real'(done_before) / 2.0, real'(done_during) * 1000.0 / real'(flush_cycles));
   check(flush_cycles <= 16 * FILTER_SETS + 10000, $sformatf(
@@ -1140,7 +1140,7 @@ task automatic t_maint_reset(bit flush);
   u_mesh.in_delay_min = 0;
   u_mesh.in_delay_max = 0;
   reset_all(5);
-  agents[2].request(REQ_READ_UNIQUE, plain_line(960));
+  agents[0].request(REQ_READ_UNIQUE, plain_line(960));
   apb_access(0, REG_AGENT_EN, '0, value, error);
   check(!error && value == 32'hFFFF_FFFF, $sformatf(
         "AGENT_EN %h (PSLVERR %0d) in the first access after reset", value, error));
@@ -1154,7 +1154,7 @@ task automatic t_maint_reset(bit flush);
   check(u_mesh.first_req_after_reset == u_mesh.first_crd_after_reset + 1,
         "the first request after reset was not sent in the first allowed cycle");
   wait_idle();
-  expect_state(2, plain_line(960), ST_E, "request at the first credit after reset");
+  expect_state(0, plain_line(960), ST_E, "request at the first credit after reset");
   for (int a = 0; a < 8; a++) do_request(a, REQ_READ_SHARED, plain_line(950 + a));
 endtask
 
