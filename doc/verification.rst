@@ -221,6 +221,8 @@ Tests
      - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
+   * - buffer_correctable
+     - one flipped data bit in each of four buffered words, two WriteBacks whose WriteData waits in the data buffer while memory holds W not ready: memory gets the corrected lines and ERR_CNT_BUF_CE counts four. Double flips (poisoned words) are not injected at the top level yet, because the reference model would read the poisoned word's value as a stale memory write
    * - victim_state_error, victim_tag_error
      - a full set where a read takes as its victim the way of a line whose ReadUnique waits for a held snoop answer, and the state word (tag word) of that way is broken meanwhile. The back-invalidation snoops U (is dropped, and the line is found again by unknown presence), the dirty data reaches memory and the error is counted. The victim choice is the policy's, so the test steers it in up to four attempts and fails when it cannot
 

@@ -248,9 +248,13 @@ endfunction
 
 // GoWrite flits seen on RSP out
 longint go_writes;
-always @(posedge clk)
-  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE)
+logic [TRK_W-1:0] last_go_write_trk;
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE) begin
     go_writes++;
+    last_go_write_trk <= rsp_out_flit.htrk;
+  end
+end
 
 // REGISTER MAP
 typedef struct {
@@ -1283,6 +1287,62 @@ task automatic t_victim_error(bit tag);
   end_errors_expected = 1;
 endtask
 
+// DATA BUFFER: CORRECTABLE ERRORS
+// A row holds four 73-bit cells {poison, check, data} of one flit. Tracker t keeps
+// flit i in bank 2 * t[0] + i, row t >> 1.
+localparam int BUF_CELL_W = 73;
+
+function automatic logic [4*BUF_CELL_W-1:0] buffer_peek(int bank, int row);
+  case (bank)
+    0: return u_dut.u_databuf.g_bank[0].u_ram.peek(row);
+    1: return u_dut.u_databuf.g_bank[1].u_ram.peek(row);
+    2: return u_dut.u_databuf.g_bank[2].u_ram.peek(row);
+    default: return u_dut.u_databuf.g_bank[3].u_ram.peek(row);
+  endcase
+endfunction
+
+task automatic buffer_poke(int bank, int row, logic [4*BUF_CELL_W-1:0] value);
+  case (bank)
+    0: u_dut.u_databuf.g_bank[0].u_ram.poke(row, value);
+    1: u_dut.u_databuf.g_bank[1].u_ram.poke(row, value);
+    2: u_dut.u_databuf.g_bank[2].u_ram.poke(row, value);
+    default: u_dut.u_databuf.g_bank[3].u_ram.poke(row, value);
+  endcase
+  @(posedge clk);
+endtask
+
+// WriteData of a WriteBack waits in the buffer while memory holds W not ready
+task automatic t_buffer_correctable();
+  line_t lines[2];
+  int count;
+  lines[0] = plain_line(980);
+  lines[1] = plain_line(981);
+  for (int i = 0; i < 2; i++) make_dirty(i + 1, lines[i]);
+  clear_error_log();
+  for (int i = 0; i < 2; i++) begin
+    int trk;
+    u_mem.ready_pct = 0;
+    agents[i+1].evict(lines[i]);
+    wait_agent_idle(i + 1);
+    wait_cycles(20);
+    trk = int'(last_go_write_trk);
+    for (int idx = 0; idx < FLITS_PER_LINE; idx++) begin
+      int bank = 2 * (trk % 2) + idx;
+      logic [4*BUF_CELL_W-1:0] row = buffer_peek(bank, trk >> 1);
+      row[(i+2*idx)*BUF_CELL_W+3+20*i] ^= 1'b1;
+      buffer_poke(bank, trk >> 1, row);
+    end
+    u_mem.ready_pct = 100;
+    wait_idle();
+    expect_memory(lines[i], "WriteBack corrected in the data buffer");
+  end
+  read_count(ERR_BUF_CE, count);
+  check(count == 4, $sformatf("ERR_CNT_BUF_CE %0d after four words with one flip", count));
+  read_count(ERR_BUF_UE, count);
+  check(count == 0, $sformatf("ERR_CNT_BUF_UE %0d after single flips", count));
+  end_errors_expected = 1;
+endtask
+
 // RANDOM: MODE CHANGES UNDER TRAFFIC
 // Link credits come back at once, so that a transaction sends its first snoop soon
 // after its decision and the home model can tell which modes it was decided in.
@@ -1324,6 +1384,7 @@ task automatic run_maint_test(string name);
     "removal_random": t_removal_random();
     "mode_change": t_mode_change();
     "victim_state_error": t_victim_error(0);
+    "buffer_correctable": t_buffer_correctable();
     "victim_tag_error": t_victim_error(1);
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
