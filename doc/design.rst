@@ -224,7 +224,7 @@ B enters P1 through its own pass, like any re-pass, and inserts itself behind th
 * When the way no longer holds the victim line, or holds a tombstone, B writes R's entry into the way (way A), tells R, unlinks itself (or releases the line if it is active) and frees its tracker.
 * When B is active and the victim has holders, B sends SnpUnique to every holder and writes R's entry in the same pass. It keeps the victim line until the answers are in and any dirty data has its memory B response.
 * When B is waiting and the victim has holders, the pass is dropped.
-* When the way is quarantined, B frees itself without snoops and without a write, and R goes on without an entry (see `Unknown presence`_).
+* When the way is quarantined, B frees itself without snoops and without a write, and gives R a pass of its own to pick a way again (see `Unknown presence`_).
 * When the victim's state word is lost, B waits until it is active, then sends SnpUnique to U (below) and writes R's entry, which also repairs the word.
 
 Any pass that leaves an evicting entry without holders writes a tombstone (evicting, Invalid) and wakes the B of that line, found by a 4-way compare against the reserved trackers' victim lines. This covers an Evict or WriteBack of the last holder, a DMA write or an Atomic. A DMA write held for same-ID order therefore never keeps a back-invalidation waiting, and the four reserved trackers are always freed by work that does not depend on other reads.
@@ -260,7 +260,7 @@ U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and th
 
 The final entry is Unique(Q) for a read and empty otherwise. A lost state word is rewritten through way B, and its evicting flag is set when a reserved tracker that has not installed its entry names this set and way. Such an entry left empty is a tombstone and wakes its back-invalidation. In a quarantined set a read writes Unique(Q) into the free way if the lookup found one, and otherwise nothing. No victim is taken, so the read never re-passes and CompData does not wait for an install.
 
-The interface specification lets the read whose victim way turned out to be quarantined pick a way again. We end the back-invalidation without a write instead, and the read keeps no entry. This is safe, because the read's line and the victim line both miss the good ways of a quarantined set, so every later lookup treats them as held by U. It costs a snoop to U on the next request for either line, where a new way would have named the holder.
+A read whose back-invalidation found the victim way quarantined gets one more pass, marked ``install`` and taken by this module whatever the lookup says. The read missed when it was decided, so its entry is Unique(Q), and its set now has a quarantined way, so the pass follows the rule above: the free way if the lookup found one, and otherwise no entry. The pass sets inst_ok in the table, which lets CompData go, and sends nothing else. The victim line needs no snoop, because it now misses the good ways of a quarantined set and every later request on it snoops U.
 
 Snoop unit
 ==========

@@ -163,6 +163,35 @@ module lhn_tracker_unknown
         end
 
         take = pass.valid && pass.active && lk_valid && lk_unknown && row_known;
+
+        // REPICK
+        // A read whose victim way was quarantined comes back for its entry
+        // only. Its line missed when it was decided, so the entry is Unique(Q),
+        // and the set now has a quarantined way, so no victim is taken.
+        if (pass.install) begin
+          act                 = '0;
+          act.valid           = pass.valid;
+          act.trk             = pass.trk;
+          act.kind            = pass.kind;
+          act.lookup          = pass.lookup;
+          act.line            = pass.line;
+          act.set             = pass.set;
+          act.inst_done       = 1'b1;
+          final_word.fstate   = FS_UNIQUE;
+          final_word.owner    = pass.agent;
+          final_word.presence = q_bit;
+          if (lost_word) begin
+            act.wr_b_valid = 1'b1;
+            act.wr_b_way   = lk_hit_way;
+            act.wr_b_word  = final_word;
+          end else if (lk_valid && !lk_hit && lk_free_valid) begin
+            act.wr_a_valid = 1'b1;
+            act.wr_a_way   = lk_free_way;
+            act.wr_a_line  = pass.line;
+            act.wr_a_word  = final_word;
+          end
+          take = pass.valid;
+        end
       end
 
       // The answers cannot be applied to an entry that is not known, so the
@@ -173,12 +202,13 @@ module lhn_tracker_unknown
       end
 
       // A quarantined victim way ends the back-invalidation without snoops or
-      // a write, and the read goes on without an entry, which a later miss in
-      // the set treats as unknown presence. A lost victim word is handled like
-      // a victim with holders: SnpUnique to U once the pass is active.
+      // a write, and the read picks a way again in a pass of its own. A lost
+      // victim word is handled like a victim with holders: SnpUnique to U
+      // once the pass is active.
       PASS_BINV: begin
         if (binv_quarantined) begin
           act.binv_install = 1'b1;
+          act.binv_repick  = 1'b1;
         end else if (pass.active) begin
           act.wr_a_valid   = 1'b1;
           act.wr_a_way     = binv.way;

@@ -23,13 +23,16 @@ module lhn_tracker_unknown_chk
   logic                  decide;
   logic [MAX_AGENTS-1:0] q_bit;
 
-  assign decide = take && pass.kind == PASS_DECIDE;
+  assign decide = take && pass.kind == PASS_DECIDE && !pass.install;
   assign q_bit  = MAX_AGENTS'(1) << pass.agent;
 
   // SELECTION
   a_taken_when_unknown :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> lk_valid && lk_unknown ||
-      pass.kind == PASS_BINV && lk_valid && lk_ue_tag != '0);
+      pass.kind == PASS_BINV && lk_valid && lk_ue_tag != '0 || pass.install);
+  a_repick_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass.valid && pass.install |-> take && pass.kind == PASS_DECIDE);
   a_unknown_request_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass.valid && pass.active && pass.kind == PASS_DECIDE && lk_valid && lk_unknown &&
@@ -65,6 +68,13 @@ module lhn_tracker_unknown_chk
   a_rewritten_for_requester :
   assert property (@(posedge clk) disable iff (!rst_n) decide && act_unknown.wr_b_valid |->
       act_unknown.wr_b_word.presence == (act_unknown.cd_todo ? q_bit : '0));
+  a_repick_entry_only :
+  assert property (@(posedge clk) disable iff (!rst_n) take && pass.install |->
+      act_unknown.inst_done && !act_unknown.decided && !act_unknown.snp_valid &&
+      !act_unknown.rsp_todo && !act_unknown.cd_todo && !act_unknown.mrd_todo);
+  a_repick_unique_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && pass.install && act_unknown.wr_a_valid |-> act_unknown.wr_a_word.presence == q_bit);
   a_quarantined_miss_free_way_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide && !lk_hit |-> !act_unknown.wr_b_valid);
