@@ -1152,6 +1152,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   trk_t *t;
   if (r && (op == LHN_RSP_COMP_ERR || (op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE))) {
     home_line_t *record = get_line(r->line);
+    if (record->active >= 0 && walk_complete(&home.trk[record->active])) release(&home.trk[record->active], 0, NULL);
     if (record->active >= 0) {
       trk_t *old = &home.trk[record->active];
       char text[128];
@@ -1452,10 +1453,12 @@ int lhn_home_errors(void) { return home.errors; }
 
 /* FOR THE MAINTENANCE PART */
 int home_agent_busy(int agent) {
-  for (int x = 0; x < TXNS; x++)
-    if (home.req[agent][x].open) return 1;
-  for (int h = 0; h < TRACKERS; h++)
-    if (home.trk[h].active && home.trk[h].bound && home.trk[h].agent == agent) return 1;
+  for (int x = 0; x < TXNS; x++) {
+    if (!home.req[agent][x].open) continue;
+    fail(NULL, "agent %d txn %d %s line 0x%011llx still open", agent, x, op_name[home.req[agent][x].op & 7],
+         (unsigned long long)home.req[agent][x].line);
+    return 1;
+  }
   return 0;
 }
 

@@ -1019,14 +1019,14 @@ package lhn_agent_pkg;
         end
         RSP_COMP_ERR: begin
           last_comp_err = flit;
-          if (req.op == REQ_ATOMIC) begin
-            lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
-            atomic_errors++;
-          end else if (lhn_home_agent_status(
+          if (lhn_home_agent_status(
                   id
               ) != 0 && req.op != REQ_WRITE_BACK && req.op != REQ_EVICT) begin
-            lhn_model_agent_comp_err(id, req.line);
+            if (req.op != REQ_ATOMIC) lhn_model_agent_comp_err(id, req.line);
             removal_errors++;
+          end else if (req.op == REQ_ATOMIC) begin
+            lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
+            atomic_errors++;
           end else if (!expect_comp_err)
             tb_error($sformatf("agent %0d CompErr for %s of line %h", id, op_name(req.op), req.line
                      ));
