@@ -27,7 +27,7 @@ Louiseville-HN is one home-node slice of a 32-cluster server processor. It is th
 
 Built and tested today:
 
-- Inclusive snoop filter of FILTER_SETS sets by 16 ways (4,096 sets and 65,536 entries at full size) in four one-port banks, with a precise 32-agent presence vector, SECDED on the tag and state words, single-error correction with write-back, a reset sweep, and two victim policies.
+- Inclusive snoop filter of FILTER_SETS sets by 16 ways (4,096 sets and 65,536 entries at full size) in four one-port banks, with a precise 32-agent presence vector, SECDED on the tag and state words, single-error correction with write-back, a reset sweep, and two victim policies. An uncorrectable tag word quarantines its way until reset, an uncorrectable state word is rewritten by the next transaction on its line, and both give unknown presence: every request type snoops every agent that is enabled or in removal, the requester included.
 - 128 trackers, four of them reserved for back-invalidations, with one active transaction per line, per-line wait lists in arrival order kept by a three-stage hazard pipeline, and the six-stage coherence pipeline that picks a candidate whose bank and set are free.
 - ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict, corrective passes, and victims with back-invalidation and way hand-over.
 - Retry and CreditGrant: a 64-cycle head wait in ingress, one retry queue of (agent, class) pairs in first-retry order, grants every cycle while trackers are free, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit.
@@ -38,8 +38,7 @@ Built and tested today:
 Not built yet (the ports exist and are held idle):
 
 - the AXI4 I/O-coherent slave, which is never ready and never responds;
-- agent removal, filter flush and scrub, and the filter entry read window;
-- the uncorrectable filter error policies (quarantine, unknown presence held by every agent).
+- agent removal, filter flush and scrub, and the filter entry read window.
 
 ## Documents
 
