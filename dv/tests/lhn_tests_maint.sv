@@ -1328,8 +1328,18 @@ task automatic t_buffer_correctable();
     trk = int'(last_go_write_trk);
     for (int idx = 0; idx < FLITS_PER_LINE; idx++) begin
       int bank = 2 * (trk % 2) + idx;
+      int slot = i + 2 * idx;
       logic [4*BUF_CELL_W-1:0] row = buffer_peek(bank, trk >> 1);
-      row[(i+2*idx)*BUF_CELL_W+3+20*i] ^= 1'b1;
+      logic [63:0] word = expected_value(lines[i]) >> (64 * (4 * idx + slot));
+      check(row[slot*BUF_CELL_W+:64] == word, $sformatf(
+            "data buffer bank %0d row %0d word %0d holds %h, the WriteData word is %h",
+            bank,
+            trk >> 1,
+            slot,
+            row[slot*BUF_CELL_W+:64],
+            word
+            ));
+      row[slot*BUF_CELL_W+3+20*i] ^= 1'b1;
       buffer_poke(bank, trk >> 1, row);
     end
     u_mem.ready_pct = 100;
