@@ -364,6 +364,7 @@ module lhn_tracker_pipe
   lhn_action_t act_unknown;
   lhn_action_t act_next;
   logic unknown_take;
+  logic unknown_take_raw;
   logic [MAX_AGENTS-1:0] unknown_agents;
 
   assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
@@ -420,7 +421,7 @@ module lhn_tracker_pipe
       .rsvd_set      (rsvd_set),
       .rsvd_way      (rsvd_way),
       .binv          (binv_view),
-      .take          (unknown_take),
+      .take          (unknown_take_raw),
       .act           (act_unknown)
   );
 
@@ -454,6 +455,8 @@ module lhn_tracker_pipe
       .res_alloc     (walk_alloc_next)
   );
 
+  // Walker passes and the back-invalidations they start decide on their own.
+  assign unknown_take = unknown_take_raw && !walk_take;
   assign act_next = walk_take ? act_walk : (unknown_take ? act_unknown : act_table);
 
   // WALKER RESULT AT P6
