@@ -204,7 +204,8 @@ module lhn_tracker_unknown
       // A quarantined victim way ends the back-invalidation without snoops or
       // a write, and the read picks a way again in a pass of its own. A lost
       // victim word is handled like a victim with holders: SnpUnique to U
-      // once the pass is active.
+      // once the pass is active. The walker's own back-invalidations are left
+      // to the walker decision, which handles lost words itself.
       PASS_BINV: begin
         if (binv_quarantined) begin
           act.binv_install = 1'b1;
@@ -219,7 +220,7 @@ module lhn_tracker_unknown
           act.snp_op       = SNP_UNIQUE;
           act.snp_targets  = unknown_agents & AGENT_MASK;
         end
-        take = pass.valid && !binv.installed && (binv_quarantined || binv_lost_word);
+        take = pass.valid && !binv.installed && !binv.walk && (binv_quarantined || binv_lost_word);
       end
 
       default: ;
