@@ -20,6 +20,7 @@ interface lhn_walk_if;
 
   // RESERVED TRACKERS IN USE
   logic           [RSVD_TRACKERS-1:0] rsvd_alloc;
+  logic           [RSVD_TRACKERS-1:0] rsvd_free;  // freed this cycle
 
   modport walker(
       output cand_valid,
@@ -34,7 +35,8 @@ interface lhn_walk_if;
       input res_alloc,
       input res_way,
       input res_entry,
-      input rsvd_alloc
+      input rsvd_alloc,
+      input rsvd_free
   );
 
   modport tracker(
@@ -50,6 +52,7 @@ interface lhn_walk_if;
       output res_alloc,
       output res_way,
       output res_entry,
-      output rsvd_alloc
+      output rsvd_alloc,
+      output rsvd_free
   );
 endinterface

@@ -185,7 +185,9 @@ module lhn_walker
       end
 
       // The last pass may have taken a reserved tracker at P6, which the
-      // table shows a cycle later, so the snapshot waits one cycle.
+      // table shows a cycle later, so the snapshot waits one cycle. A tracker
+      // counts as done at its free event, because it may be taken again in the
+      // same cycle and then never shows free.
       if (round_end) begin
         tail_q      <= 1'b1;
         tail_snap_q <= 1'b1;
@@ -193,7 +195,7 @@ module lhn_walker
         tail_snap_q <= 1'b0;
         tail_wait_q <= walk.rsvd_alloc;
       end else if (tail_q) begin
-        tail_wait_q <= tail_wait_q & walk.rsvd_alloc;
+        tail_wait_q <= tail_wait_q & walk.rsvd_alloc & ~walk.rsvd_free;
         if (tail_done) tail_q <= 1'b0;
       end
     end

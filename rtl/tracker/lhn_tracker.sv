@@ -63,6 +63,7 @@ module lhn_tracker
   logic            [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_new_line;
   lhn_fword_t      [RSVD_TRACKERS-1:0]                 rsvd_new_word;
   logic            [RSVD_TRACKERS-1:0]                 rsvd_walk;
+  logic            [RSVD_TRACKERS-1:0]                 rsvd_free;
   logic            [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask;
   logic            [ NUM_TRACKERS-1:0]                 mrd_go;
   logic            [ NUM_TRACKERS-1:0]                 mwr_go;
@@ -199,6 +200,7 @@ module lhn_tracker
 
   // RESERVED TRACKERS AND AGENTS WITH A TRACKER
   assign walk.rsvd_alloc = rsvd_alloc;
+  assign walk.rsvd_free  = rsvd_free;
 
   logic [MAX_AGENTS-1:0] agent_held;
 
@@ -302,6 +304,7 @@ module lhn_tracker
       .rsvd_new_line    (rsvd_new_line),
       .rsvd_new_word    (rsvd_new_word),
       .rsvd_walk        (rsvd_walk),
+      .rsvd_free        (rsvd_free),
       .rsvd_mask        (rsvd_mask),
       .mrd_go           (mrd_go),
       .mwr_go           (mwr_go),

@@ -80,6 +80,7 @@ module lhn_tracker_table
     output logic       [RSVD_TRACKERS-1:0][    LINE_W-1:0] rsvd_new_line,
     output lhn_fword_t [RSVD_TRACKERS-1:0]                 rsvd_new_word,
     output logic       [RSVD_TRACKERS-1:0]                 rsvd_walk,
+    output logic       [RSVD_TRACKERS-1:0]                 rsvd_free,
     output logic       [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask,
 
     // STATE FOR THE JOBS
@@ -335,6 +336,8 @@ module lhn_tracker_table
 
   // A tracker frees in the cycle its release or unlink is presented.
   assign free_v = onehot(rel_q_valid, rel_q_trk) | onehot(unl_q_valid, unl_q_trk) | free_now;
+
+  assign rsvd_free = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
 
   // ENTRY FLAG UPDATE
   always_ff @(posedge clk) begin

@@ -110,6 +110,7 @@ module tb_walker;
       inflight.delete();
       walk.res_valid  <= 1'b0;
       walk.rsvd_alloc <= '0;
+      walk.rsvd_free  <= '0;
       foreach (rsvd_left[i]) rsvd_left[i] = 0;
       last_take = cycle;
     end else begin
@@ -138,6 +139,7 @@ module tb_walker;
       end
 
       for (int i = 0; i < int'(RSVD_TRACKERS); i++) begin
+        walk.rsvd_free[i] <= rsvd_left[i] == 1;
         if (rsvd_left[i] != 0) rsvd_left[i]--;
       end
       for (int i = 0; i < int'(RSVD_TRACKERS); i++) walk.rsvd_alloc[i] <= rsvd_left[i] != 0;
