@@ -66,10 +66,9 @@ Units
      - lhn_atomic
      - ALU over one data flit
    * - Maintenance and registers
-     - lhn_regs
-     - APB registers, modes, error log, walker
+     - lhn_regs, lhn_walker
+     - APB registers, modes, error log and counters, agent removal, filter flush, scrub, filter read window
 
-The present top level has no walker. The section on it below describes the design that the interface specification asks for.
 
 Each boundary is a SystemVerilog interface with one modport a side, and lhn_top has flat ports. RSP in goes to the snoop unit (SnpResp, SnpRespFwded) and to the tracker (CompAck). DAT in goes to the data buffer (payload and line events) and to the snoop unit (the SnpRespData header counts as an answer).
 
@@ -105,8 +104,14 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - ioport, tracker, databuf
      - DMA candidates and their trackers, write release and read completion, W beats into and R beats out of the buffer.
    * - lhn_csr_if
-     - regs, all
-     - Modes, init_done, tracker occupancy, one error-event port a unit.
+     - regs, walker, all
+     - Modes, init_done, tracker occupancy, one error-event port a unit, the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker.
+   * - lhn_maint_if
+     - regs, walker
+     - Maintenance controls written by software (AGENT_EN, flush, scrub, read window) and the walker's status.
+   * - lhn_walk_if
+     - walker, tracker
+     - One walker candidate for P1, its result at P6, and the reserved trackers in use.
 
 Coherence pipeline
 ==================
@@ -132,12 +137,12 @@ Coherence pipeline
      - SECDED decode of 16 tag words and 16 state words, tag compare, free way, victim candidate. The lk_* results are registered. The hazard insert result (active or waiting, predecessor) reaches the tracker and travels on with the pass.
    * - P5
      - tracker
-     - Decision from the request, the lookup, the modes and the hazard result carried with the pass: snoop targets, memory jobs, responses, new entry, victim. A pass whose tracker waits on the line is dropped here.
+     - Decision from the request, the lookup, the modes and the hazard result carried with the pass: snoop targets, memory jobs, responses, new entry, victim. A lookup with unknown presence takes the decision of lhn_tracker_unknown instead of the table (see `Unknown presence`_). A pass whose tracker waits on the line is dropped here.
    * - P6
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
 
-P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress and DMA candidates (and later the walker). Ingress and the I/O port take turns when both could enter. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
+P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress and DMA candidates, which take turns when both could enter, then the walker. A walker candidate that has waited 9 cycles goes ahead of all of them. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
 
 Every pass reads the filter. A pass writes its row at P6 only when it changes an entry or when a single-bit error was corrected.
 
@@ -148,7 +153,13 @@ The filter has four banks, selected by set[1:0]. Each bank is a one-port RAM wit
 
 After reset the filter writes zero to one row of every bank a cycle, and it raises init_done when the sweep ends. A zero row is a valid code word of Invalid entries.
 
-A tag word that fails SECDED quarantines its way until reset. The filter keeps the quarantine in the RAM itself: when a pass writes the row back, it encodes every uncorrectable tag word (and every uncorrectable state word that the pass does not rewrite) afresh and inverts its two lowest check bits, so the word decodes as uncorrectable again at every later lookup until the reset sweep clears it. This needs no table of quarantined ways. Every lookup of the set reports the error again. The removal feature needs to know whether any way is quarantined, so it adds a sticky flag in the filter that reset clears.
+A tag word that fails SECDED quarantines its way until reset. The filter keeps the quarantine in the RAM itself: when a pass writes the row back, it encodes every uncorrectable tag word (and every uncorrectable state word that the pass does not rewrite) afresh and inverts its two lowest check bits, so the word decodes as uncorrectable again at every later lookup until the reset sweep clears it. This needs no table of quarantined ways. A way A write is the only write that encodes a new tag, and the filter checker asserts that it never lands on a way whose tag word was uncorrectable at P4.
+
+P4 classifies every way once: a way with a lost tag word is never matched, free or a victim, and a way with a good tag and a lost state word matches its line but is never free or a victim. The lookup result then carries ``lk_unknown``, set when the line's own way has a lost state word, or when no good way holds the line and some way of the set is quarantined. A good entry for the line wins over a way with a lost state word, so a stale tag left in a broken way does not hide it.
+
+Every pass that reads a lost or corrected word reports one event on ``csr.err_filter``, registered with the lookup result at the end of P4: an uncorrectable tag first (with the line looked up), then an uncorrectable state word, then a correction (both with the line of the lowest way in that class). The tracker sends the requester and the tracker number with the P1 read (``rd_agent``, ``rd_trk``), and the filter carries them to P4 for the event. Back-invalidations send agent 0.
+
+The removal logic needs to know whether any way is quarantined, so the filter keeps a sticky flag, ``csr.flt_quarantined``. The first lookup that sees an uncorrectable tag word sets it, and only reset clears it, together with the sweep that removes the quarantine from the RAM. The flag only knows words that some pass has read, so it is complete for the sets that a walk has visited.
 
 Victim choice runs in P4 over the non-evicting, non-quarantined ways with a good state word. Policy 0 prefers an entry with one sharer, then any entry, with ties broken by a rotating pointer. Policy 1 takes a way from an LFSR. Values 2 and 3 act as 0. A free way is always used before a victim.
 
@@ -230,7 +241,8 @@ B enters P1 through its own pass, like any re-pass, and inserts itself behind th
 * When the way no longer holds the victim line, or holds a tombstone, B writes R's entry into the way (way A), tells R, unlinks itself (or releases the line if it is active) and frees its tracker.
 * When B is active and the victim has holders, B sends SnpUnique to every holder and writes R's entry in the same pass. It keeps the victim line until the answers are in and any dirty data has its memory B response.
 * When B is waiting and the victim has holders, the pass is dropped.
-* When the way is quarantined, B frees itself without snoops and tells R to pick a way again.
+* When the way is quarantined, B frees itself without snoops and without a write, and gives R a pass of its own to pick a way again (see `Unknown presence`_).
+* When the victim's state word is lost, B waits until it is active, then sends SnpUnique to U (below) and writes R's entry, which also repairs the word.
 
 Any pass that leaves an evicting entry without holders writes a tombstone (evicting, Invalid) and wakes the B of that line, found by a 4-way compare against the reserved trackers' victim lines. This covers an Evict or WriteBack of the last holder, a DMA write or an Atomic. A DMA write held for same-ID order therefore never keeps a back-invalidation waiting, and the four reserved trackers are always freed by work that does not depend on other reads.
 
@@ -238,6 +250,34 @@ Corrective passes
 -----------------
 
 P5 writes the entry that the expected answers give. When the snoop unit's summary differs from the expectation (an agent answered I, or a clean E owner answered S under KeepDirty), the tracker queues one more pass after the last answer. That pass rewrites the entry from done_keep and done_owner, keeps the evicting flag, writes a tombstone if the entry became empty while evicting, and only then releases the line. Dirty data at the home that no agent keeps or takes produces a memory write from the same tracker.
+
+A corrective pass that finds the entry's state word lost, or the line missing in a quarantined set, writes nothing. The answers only say which snooped agents dropped their copies, which cannot be applied to an entry that is not known, and the next transaction on the line gets unknown presence and rewrites the word.
+
+Unknown presence
+----------------
+
+lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. New rows (the DMA requests) are added as cases of the same opcode decode.
+
+U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and the requester is always added, because an agent in removal still sends WriteBack and Evict. Every row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Request
+     - Tracker flags
+   * - ReadShared
+     - CompData(E) after the answers, memory read only without snoop data (mrd_if_nodata), CompAck. The requester does not take dirty ownership, so dirty data also goes to memory.
+   * - ReadUnique, Upgrade
+     - As ReadShared, but takes_dirty, so dirty data turns the grant into M and no memory write follows.
+   * - WriteBack, Evict
+     - Comp(I) after the last answer, no GoWrite. A snooped WriteBack, the requester's own included, hands its data as SnpRespData, which goes to memory.
+   * - Atomic
+     - GoWrite once the line is in the buffer, as for an Atomic with holders.
+
+The final entry is Unique(Q) for a read and empty otherwise. A lost state word is rewritten through way B, and its evicting flag is set when a reserved tracker that has not installed its entry names this set and way. Such an entry left empty is a tombstone and wakes its back-invalidation. In a quarantined set a read writes Unique(Q) into the free way if the lookup found one, and otherwise nothing. No victim is taken, so the read never re-passes and CompData does not wait for an install.
+
+A read whose back-invalidation found the victim way quarantined gets one more pass, marked ``install`` and taken by this module whatever the lookup says. The read missed when it was decided, so its entry is Unique(Q), and its set now has a quarantined way, so the pass follows the rule above: the free way if the lookup found one, and otherwise no entry. The pass sets inst_ok in the table, which lets CompData go, and sends nothing else. The victim line needs no snoop, because it now misses the good ways of a quarantined set and every later request on it snoops U.
 
 Snoop unit
 ==========
@@ -327,9 +367,31 @@ A DMA candidate needs a general tracker that is free and not promised, like a fr
 Registers and maintenance
 =========================
 
-The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
+The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port (lhn_err_evt_t: valid, code, agent, tracker, line), with at most one event a cycle. The filter's port carries one event a pass, as `Filter banks`_ describes. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
 
-The walker (not built yet) will visit one set a pass, with at least one P1 slot in sixteen while it has work, and ask for back-invalidations through the reserved trackers. It serves agent removal, filter flush and scrub. The removal logic also holds the confirmation handshake that is needed while a way is quarantined.
+The register block drives pulses to the walker in the access cycle of a write (flush start, AGENT_FLUSH_DONE, read-window start), so the walker acts at the same edge at which a register would change. It counts events per error code with one saturating 16-bit counter a code beside the total, and ERR_CLEAR zeroes them all.
+
+Walker
+------
+
+The walker (lhn_walker) serves agent removal, the filter flush, scrub and the filter read window. It sends one pass at a time to P1 and waits for its result at P6 before it sends the next. Its candidate goes last at P1, and first once it has waited 9 cycles. With the 6 cycles from P1 to the result, the walker gets a pass in every 16 cycles while it has work and its set is not held by the interlock.
+
+A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads its set at P1 like any pass. At P4 a selector beside the filter lookup (lhn_walk_select) picks the lowest way, at or above the way named by the pass, whose tag word is good and whose entry is valid, not evicting, and has a bit of the pass's agent mask in its presence. A way with an uncorrectable state word qualifies for any mask that is not empty, because it may name any agent. At P5 the pass takes a free reserved tracker for that way and marks the entry evicting with a way B write, just as a read marks its victim. A lost state word is not written, so the line keeps unknown presence. The reserved tracker then works as a back-invalidation without a waiting read:
+
+* It inserts itself behind the active tracker of the line and checks its way in every pass.
+* When it is active and the way still holds the line, it sends SnpUnique to the holders in its mask, writes the entry without them and without the evicting mark, and keeps the line until the answers are in and any dirty data has its memory B response.
+* When the way no longer holds the line, or holds a tombstone, it clears the tombstone and frees itself.
+* When the entry's state word is uncorrectable, it snoops every agent in U and writes the entry empty.
+
+The walker steps through a set way by way: after a way was taken the next pass starts one way higher, and a way that found no free reserved tracker is tried again. When no way is left the walker moves to the next set. A walk round visits every set once. It starts when the walker is idle and a flush is requested or some agent in removal has drained, and it covers every agent when it is a flush and the drained agents otherwise. Agents that drain during a round wait for the next one. At the end of the round the walker waits until every reserved tracker that was in use has been freed once, because victim back-invalidations of ways that the walk skipped as evicting may still hold one of the agents' lines.
+
+Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
+
+Removal keeps five bits an agent: removing, drained, walking, flush wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the agent is out when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set.
+
+Ingress refuses the ReadShared, ReadUnique, Upgrade and Atomic requests of a removing agent at the head of its buffer or resend slots, one a cycle. The refused request leaves with CompErr through a four-entry FIFO that takes turns with the retry messages on the way to RSP out. A refused buffer head returns its credit, and a refused resend returns its promised tracker. A head that has already waited 64 cycles gets its Retry instead, and its resend is refused later. A REQ flit from an agent that is out is dropped and logged as ERR_AGENT_OFF. When the agent becomes out its credit counts are cleared, and when it is enabled again it is owed two credits.
+
+Scrub passes are walker passes with an empty mask. Their lookup corrects and writes back the row like any pass, and the filter logs and keeps the uncorrectable words. A read-window pass reads the named way: the selector registers the raw entry from the P3 row and the decode flags of that way at P4, and the result goes to the register block with the pass result.
 
 Atomic unit
 ===========

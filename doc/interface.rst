@@ -8,11 +8,6 @@ The slice keeps an inclusive snoop filter of 4,096 sets by 16 ways with a precis
 
 This document gives what is seen at the ports and registers. It is written so that the reference model and the tests can be built from it alone. The microarchitecture is in the design description.
 
-The following features are specified here but are not built yet:
-
-* the I/O-coherent AXI slave (the present top level holds it not ready and never responds)
-* agent removal, filter flush and scrub (AGENT_EN reads all ones)
-
 Clock, reset and parameters
 ===========================
 
@@ -963,7 +958,7 @@ Same filter set
 Same tracker pool
 -----------------
 
-* Trackers 0 to 123 serve agent requests and DMA requests. Trackers 124 to 127 serve only back-invalidations (and later the walker). htrk values are opaque to agents.
+* Trackers 0 to 123 serve agent requests and DMA requests. Trackers 124 to 127 serve only back-invalidations, the walker's included. htrk values are opaque to agents.
 * DMA requests hold at most 32 trackers. When that quota is used, the I/O port holds its address channels not ready.
 * A request without a grant is admitted under the rules of `Retry and fairness`_. A resend always allocates its promised tracker.
 * When a general tracker frees while both DMA requests and the retry queue wait, they take free trackers in turn.
@@ -1048,10 +1043,17 @@ The port accepts bursts that stay within one 64-byte line, of any size up to 32 
 * An R beat that covers a poisoned word gets SLVERR (the data is still returned). A write whose memory write got an error response gets B SLVERR. Bytes written by the DMA clear the poison of a 64-bit word only when all eight bytes of the word are written.
 * A read returns the line as it is when the read's turn comes on the line. B is sent after the write is visible, that is, after its memory B response and its same-ID predecessor.
 
+Mode changes
+============
+
+Each pass reads MODE at the stage that uses it: moesi and direct_transfer at P5, victim_policy at P4. A write to MODE applies to every pass that reaches that stage in the cycle after the access cycle of the write or later, and the slice need not be idle.
+
+A transaction decided before the write completes under the modes of its decision. Its snoops keep their opcode and KeepDirty, a forwarded CompData stays forwarded, and its corrective pass rewrites the entry from the answers as in `Corrective passes`_, whatever the mode is then. Entries keep the state they were written with. After a change to MESI, an Owned entry is served by the Owned rows of the tables until a transaction on the line replaces it, and dirty data that no agent keeps or takes goes to memory. The invariants of `Targets and invariants`_ hold across a mode change.
+
 Agent removal and maintenance
 =============================
 
-These rules specify the removal feature. Its registers are added to the register map together with the feature.
+These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOVING, AGENT_FLUSH_WAIT, AGENT_FLUSH_DONE and AGENT_OUT (see `Register map`_).
 
 #. Software clears the agent's bit in AGENT_EN. From then on, new ReadShared, ReadUnique, Upgrade and Atomic requests from the agent, resends included, get CompErr without allocating. A resend's promised tracker goes back to the pool. WriteBack and Evict are still served, request credits are still returned, and the agent is still snooped.
 #. The agent is drained when its ingress buffer is empty and it has no tracker, no queued retry and no grant awaiting a resend. The agent's queued retries still get their grants.
@@ -1081,7 +1083,7 @@ STATUS.init_done reads 1 from cycle S. In cycles S+2 to S+2N+1 (N enabled agents
 Errors
 ======
 
-Every error event is counted, and the first one since ERR_STATUS was cleared is captured with its code, agent, tracker and line (the register map gives the log). Correctable errors are logged like the others. A filter error is reported by every pass that reads the word, so a quarantined way or an unrepaired state word is logged again at each lookup of its set. A pass reports one filter event: an uncorrectable tag word first, then an uncorrectable state word, then a correction.
+Every error event is counted, and the first one since ERR_STATUS was cleared is captured with its code, agent, tracker and line (the register map gives the log). Correctable errors are logged like the others. A filter error is reported by every pass that reads the word, so a quarantined way or an unrepaired state word is logged again at each lookup of its set. A pass reports one filter event: an uncorrectable tag word first, then an uncorrectable state word, then a correction. The event names the requester and the tracker of the pass (agent 0 for a back-invalidation, agent and tracker 0 for a walker pass). Its line is the line looked up for an uncorrectable tag word, and otherwise the line that the lowest way with that error holds. A walker pass looks up the line with tag zero in its set, so a logged line always gives the set.
 
 .. list-table::
    :header-rows: 1
@@ -1170,7 +1172,9 @@ The testbench reads and writes the filter through the RAM models: ``u_filter.g_b
      - 1,344
      - 1,408
 
-Within an entry, bits [TAG_CW-1:0] are the tag code word (tag in the low TAG_W bits), and the bits above are the state code word (state word in its low 40 bits). The check width is that of the SECDED code of the common blocks (Hamming bits and overall parity). An all-zero code word is valid and decodes to an Invalid entry. The testbench injects errors by flipping bits of a peeked row and poking it back: one flipped bit in a word is correctable, and two in one word are uncorrectable. It needs no knowledge of the check bits for this. When a pass writes a row back, it writes every uncorrectable tag word, and every uncorrectable state word that it does not rewrite, as a fresh code word with its two lowest check bits inverted, so these words stay uncorrectable in the RAM until the reset sweep.
+Within an entry, bits [TAG_CW-1:0] are the tag code word (tag in the low TAG_W bits), and the bits above are the state code word (state word in its low 40 bits). The check width is that of the SECDED code of the common blocks (Hamming bits and overall parity). An all-zero code word is valid and decodes to an Invalid entry. The testbench injects errors by flipping bits of a peeked row and poking it back: one flipped bit in a word is correctable, and two in one word are uncorrectable. It needs no knowledge of the check bits for this. A pass that is between its read and its row write (P1 to P6) writes back the row it read, so a flip must be poked into a set that no pass holds, for example while the slice is idle. When a pass writes a row back, it writes every uncorrectable tag word, and every uncorrectable state word that it does not rewrite, as a fresh code word with its two lowest check bits inverted, so these words stay uncorrectable in the RAM until the reset sweep.
+
+The data buffer is reached the same way. ``u_databuf.g_bank[b].u_ram`` under the lhn_top instance holds bank b, and tracker t's flit idx i sits in bank 2*t[0] + i at row t >> 1. A row is 292 bits wide and holds the four 64-bit words of the flit, word w in cell [w*73 +: 73]: data in the low 64 bits, 8 check bits above them, and the poison bit on top. One flipped bit in the 72 data and check bits of a word is corrected on read (ERR_BUF_CE), and two are uncorrectable, which poisons the word (ERR_BUF_UE). A flit is written when its data arrives and read when it leaves, so a flip must be poked while the line sits in the buffer, for example while the agent holds its CompAck or a snoop answer is held back.
 
 The memory model of the testbench and the reference model start from the same content: 64-bit word w (0 to 7) of line L is ({L, w[2:0]} zero-extended to 64 bits) times 64'h9E37_79B9_7F4A_7C15, modulo 2^64.
 

@@ -10,6 +10,8 @@ rtl/common/lhn_buf_wr_if.sv
 rtl/common/lhn_buf_rd_if.sv
 rtl/common/lhn_csr_if.sv
 rtl/common/lhn_dma_if.sv
+rtl/common/lhn_maint_if.sv
+rtl/common/lhn_walk_if.sv
 rtl/common/lhn_fifo.sv
 rtl/common/lhn_rr_arb.sv
 rtl/common/lhn_secded_enc.sv
@@ -20,9 +22,12 @@ rtl/ingress/lhn_ingress_retry.sv
 rtl/ingress/lhn_ingress.sv
 rtl/hazard/lhn_hazard.sv
 rtl/filter/lhn_filter_lookup.sv
+rtl/maint/lhn_walk_select.sv
 rtl/filter/lhn_filter.sv
 rtl/tracker/lhn_tracker_decide.sv
 rtl/tracker/lhn_tracker_dma.sv
+rtl/tracker/lhn_tracker_walk.sv
+rtl/tracker/lhn_tracker_unknown.sv
 rtl/tracker/lhn_tracker_jobs.sv
 rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv
@@ -42,4 +47,5 @@ rtl/regs/lhn_regs.sv
 rtl/ioport/lhn_ioport_pkg.sv
 rtl/ioport/lhn_ioport_order.sv
 rtl/ioport/lhn_ioport.sv
+rtl/maint/lhn_walker.sv
 rtl/top/lhn_top.sv

@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "lhn_atomic_ref.h"
+#include "lhn_maint.h"
 #include "lhn_model.h"
 
 #define AGENTS LHN_MODEL_AGENTS
@@ -14,6 +15,8 @@
 #define FILTER_RECHECK_DELAY 400 /* a differing view is read again while the line stays idle */
 #define CHECK_QUEUE 8192
 #define NO_AGENT (-1)
+#define MODE_WINDOW 64 /* cycles after a MODE write in which a transaction may still be decided in the old modes */
+#define WALK_QUIET 400 /* cycles after the last answer of a removal back-invalidation before it counts as done */
 
 /* TYPES */
 typedef struct {
@@ -33,6 +36,7 @@ typedef struct {
   entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
   int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
+  int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
 } home_line_t;
 
 typedef struct {
@@ -113,6 +117,12 @@ typedef struct {
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
+  int unknown;         /* the entry was unknown presence at the start */
+  uint32_t walk_agents; /* holders being removed, which a removal back-invalidation snoops alone */
+  long long last_answer;
+  int mode_alt;        /* 1: the modes before the last MODE write may apply, 2: they do */
+  int entry_optional;
+  int line_lost;       /* the tag word of the line's way was broken while the transaction ran */
 } trk_t;
 
 typedef struct {
@@ -168,6 +178,12 @@ enum {
   COV_DMA_PARTIAL_HOLDERS,
   COV_DMA_PARTIAL_DIRTY,
   COV_DMA_WRITE_EVICTING,
+  COV_REMOVAL_COMP_ERR,
+  COV_REMOVAL_BACK_INVAL,
+  COV_UNKNOWN_READ,
+  COV_UNKNOWN_UPGRADE,
+  COV_UNKNOWN_EVICTION,
+  COV_UNKNOWN_ATOMIC,
   COV_COUNT
 };
 
@@ -218,6 +234,12 @@ static const char *cover_name[COV_COUNT] = {
     "DMA partial write on holders",
     "DMA partial write over dirty data",
     "DMA write on an evicting entry",
+    "CompErr during removal",
+    "removal back-invalidation",
+    "unknown presence, read",
+    "unknown presence, Upgrade",
+    "unknown presence, WriteBack or Evict",
+    "unknown presence, Atomic",
 };
 static const char *dma_name[] = {"?", "DMA read", "DMA full-line write", "DMA partial write"};
 
@@ -243,6 +265,9 @@ typedef struct {
   long long filter_skips;
   long long views_ahead; /* differing views taken after the next transaction's pass */
   int draining;
+  int prev_moesi;
+  int prev_direct;
+  long long mode_cycle;
 } home_t;
 
 static home_t home = {.num_agents = AGENTS, .filter_sets = 4096};
@@ -379,6 +404,80 @@ static entry_t make_entry(uint32_t presence, int owner, int unique, int evicting
 
 static void cover(int point) { home.cover[point]++; }
 
+/* UNKNOWN PRESENCE */
+/* Every request snoops U with SnpUnique and reads memory only when no data came. */
+static void predict_unknown(trk_t *t) {
+  t->targets = maint_everyone();
+  t->snoop_op = LHN_SNP_UNIQUE;
+  t->keep_dirty = 0;
+  t->grant_shared = 0;
+  t->read_rule = READ_IF_NO_DATA;
+  switch (t->op) {
+    case LHN_REQ_READ_SHARED:
+    case LHN_REQ_READ_UNIQUE:
+      t->response = EXPECT_DATA;
+      t->row = COV_UNKNOWN_READ;
+      break;
+    case LHN_REQ_UPGRADE:
+      t->response = EXPECT_DATA;
+      t->row = COV_UNKNOWN_UPGRADE;
+      break;
+    case LHN_REQ_WRITE_BACK:
+    case LHN_REQ_EVICT:
+      t->response = EXPECT_COMP_I;
+      t->read_rule = READ_NONE;
+      t->row = COV_UNKNOWN_EVICTION;
+      break;
+    default:
+      t->response = EXPECT_ATOMIC;
+      t->row = COV_UNKNOWN_ATOMIC;
+      if (!t->atomic_legal) {
+        t->response = EXPECT_COMP_ERR;
+        t->targets = 0;
+        t->read_rule = READ_NONE;
+        t->row = COV_AT_COMP_ERR;
+      }
+  }
+}
+
+static int set_has_room(uint64_t line) {
+  int set = maint_set_of(line);
+  int used = maint_quarantined_ways(set);
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (r->line != line && maint_set_of(r->line) == set && (r->entry.fstate != LHN_FS_INVALID || r->entry.evicting))
+      used++;
+  }
+  return used < 16;
+}
+
+/* Reads end Unique(Q), the others Invalid. A quarantined set without a free way keeps no entry. */
+static entry_t unknown_entry(const trk_t *t) {
+  int evicting = maint_quarantined_ways(maint_set_of(t->line)) ? 0 : t->start.evicting;
+  int keeps = t->op == LHN_REQ_READ_SHARED || t->op == LHN_REQ_READ_UNIQUE || t->op == LHN_REQ_UPGRADE;
+  if (t->response == EXPECT_COMP_ERR) return t->start;
+  if (!keeps || (maint_quarantined_ways(maint_set_of(t->line)) && !maint_state_error(t->line) && !set_has_room(t->line)))
+    return make_entry(0, NO_AGENT, 0, evicting);
+  return make_entry(1u << t->agent, t->agent, 1, evicting);
+}
+
+/* A back-invalidation of the walker for removed agents snoops only them and leaves the others. */
+static int walk_complete(const trk_t *t) {
+  if (!t->active || !t->back_inval || !t->walk_agents) return 0;
+  if (!t->snooped || t->answered != t->snooped || (t->snooped & ~t->walk_agents)) return 0;
+  if (t->snooped == holders_of(&t->start)) return 0;
+  if (t->dirty_answers && t->write_acks < 1) return 0;
+  return t->writes == t->write_acks;
+}
+
+static entry_t walk_entry(const trk_t *t) {
+  const entry_t *e = &t->start;
+  uint32_t left = holders_of(e) & ~t->snooped;
+  int owner = e->fstate == LHN_FS_OWNED && (left >> e->owner & 1) ? e->owner : NO_AGENT;
+  int unique = e->fstate == LHN_FS_UNIQUE && (left >> e->owner & 1);
+  return make_entry(left, unique ? e->owner : owner, unique, e->evicting);
+}
+
 /* DECISION TABLE */
 static void predict(trk_t *t) {
   const entry_t *e = &t->start;
@@ -392,6 +491,16 @@ static void predict(trk_t *t) {
   t->keep_dirty = 0;
   t->read_rule = READ_NONE;
   t->grant_shared = others != 0;
+
+  if (maint_refusal(t->agent, t->txn, t->op) == MAINT_REFUSE) {
+    t->response = EXPECT_COMP_ERR;
+    t->row = COV_REMOVAL_COMP_ERR;
+    return;
+  }
+  if (t->unknown) {
+    predict_unknown(t);
+    return;
+  }
 
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
@@ -496,6 +605,9 @@ static entry_t table_entry(const trk_t *t) {
   uint32_t q = 1u << t->agent;
   uint32_t holders = holders_of(e);
 
+  if (t->unknown) return unknown_entry(t);
+  if (t->response == EXPECT_COMP_ERR) return *e;
+
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
       if (!(holders & ~q)) return make_entry(q, t->agent, 1, e->evicting);
@@ -535,10 +647,12 @@ static entry_t dma_read_entry(const trk_t *t) {
 /* Entry after the answers, as the corrective pass rewrites it. */
 static entry_t final_entry(const trk_t *t) {
   const entry_t *e = &t->start;
+  if (walk_complete(t)) return walk_entry(t);
   if (t->back_inval) {
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     return gone;
   }
+  if (t->unknown) return unknown_entry(t);
   if (!t->targets || t->op == LHN_REQ_ATOMIC || t->dma != DMA_NONE) return t->dma == DMA_READ ? dma_read_entry(t) : table_entry(t);
 
   uint32_t q = 1u << t->agent;
@@ -563,6 +677,13 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
          text, t->targets);
     return;
   }
+  /* A transaction decided just before a MODE write shows the old modes in its first snoop. */
+  if ((s->op != t->snoop_op || s->keep_dirty != t->keep_dirty) && t->mode_alt == 1 && t->bound && !t->back_inval) {
+    t->mode_alt = 2;
+    t->moesi = home.prev_moesi;
+    t->direct = home.prev_direct;
+    predict(t);
+  }
   if (s->op != t->snoop_op)
     fail(t, "%s to agent %d, %s due", snoop_name[s->op & 7], s->tgt, snoop_name[t->snoop_op & 7]);
   if (s->keep_dirty != t->keep_dirty)
@@ -579,6 +700,8 @@ static void check_snoop(trk_t *t, const snoop_seen_t *s) {
 static int write_allowed(const trk_t *t) {
   if (t->back_inval) return t->dirty_answers > 0;
   if (t->dma) return t->dma == DMA_READ ? t->dirty_answers > 0 : 1;
+  if (t->unknown && t->op != LHN_REQ_ATOMIC)
+    return t->op != LHN_REQ_READ_UNIQUE && t->op != LHN_REQ_UPGRADE && t->dirty_answers > 0;
   switch (t->op) {
     case LHN_REQ_READ_SHARED:
       return t->dirty_answers > 0;
@@ -652,6 +775,10 @@ static void schedule_filter_check(home_line_t *record) {
 static void release(trk_t *t, int forced, const char *when) {
   home_line_t *record = get_line(t->line);
   entry_t expected = final_entry(t);
+  if (t->line_lost) {
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    expected = gone;
+  }
 
   if (forced) {
     char what[256] = "";
@@ -689,6 +816,8 @@ static void release(trk_t *t, int forced, const char *when) {
   if (t->dma == DMA_READ && t->dirty_answers) cover(COV_DMA_READ_DIRTY);
   if (t->dma == DMA_PARTIAL && t->dirty_answers) cover(COV_DMA_PARTIAL_DIRTY);
 
+  if (t->unknown) maint_resolved(t->line);
+  if (t->back_inval && t->walk_agents && !forced && expected.fstate != LHN_FS_INVALID) cover(COV_REMOVAL_BACK_INVAL);
   record->first_pass = expected;
   if (t->bound && !t->back_inval) {
     entry_t planned = table_entry(t);
@@ -696,6 +825,7 @@ static void release(trk_t *t, int forced, const char *when) {
     record->first_pass = planned;
   }
   record->entry = expected;
+  record->entry_optional = t->entry_optional && expected.fstate != LHN_FS_INVALID;
   record->active = -1;
   schedule_filter_check(record);
   t->active = 0;
@@ -781,6 +911,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   line &= (1ULL << 42) - 1;
   if (t->active && t->line == line) return t;
   if (t->active) dma_resolve(t);
+  if (t->active && walk_complete(t)) release(t, 0, NULL);
   if (t->active) {
     fail(t, "tracker sends %s for line 0x%011llx before it released", what, (unsigned long long)line);
     release(t, 1, "when its tracker was reused");
@@ -788,6 +919,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
 
   home_line_t *record = get_line(line);
   if (record->active >= 0) dma_resolve(&home.trk[record->active]);
+  if (record->active >= 0 && walk_complete(&home.trk[record->active])) release(&home.trk[record->active], 0, NULL);
   if (record->active >= 0) {
     trk_t *old = &home.trk[record->active];
     char text[128];
@@ -805,6 +937,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   t->answer_owner = NO_AGENT;
   t->moesi = home.moesi;
   t->direct = home.direct;
+  t->mode_alt = home.cycle - home.mode_cycle <= MODE_WINDOW && home.mode_cycle > 0;
   t->start_cycle = home.cycle;
   t->start = record->entry;
   t->back_inval = htrk >= BACK_INVAL_FIRST;
@@ -813,9 +946,17 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   take_view(t, record);
   if (record->entry.fstate == LHN_FS_INVALID && record->entry.evicting) record->evicting_open = 1;
 
+  if (!t->back_inval) t->unknown = maint_unknown(line, t->start.fstate != LHN_FS_INVALID || t->start.evicting);
   if (t->back_inval) {
+    t->walk_agents = holders_of(&t->start) & maint_removing();
     t->targets = holders_of(&t->start);
     t->snoop_op = LHN_SNP_UNIQUE;
+    /* A back-invalidation of a line whose state word is bad can only snoop U. */
+    if (maint_state_error(line)) {
+      t->unknown = 1;
+      t->walk_agents = 0;
+      t->targets = maint_everyone();
+    }
     t->response = EXPECT_NONE;
     cover(COV_BACK_INVAL_SNOOP);
     if (!t->start.evicting) cover(COV_VICTIM_MARKED);
@@ -1019,6 +1160,7 @@ static trk_t *start_request(int htrk, int agent, int txn, const char *what) {
 void lhn_home_configure(int num_agents, int filter_sets) {
   home.num_agents = num_agents;
   home.filter_sets = filter_sets;
+  maint_configure(num_agents, filter_sets);
 }
 
 void lhn_home_reset(void) {
@@ -1034,11 +1176,30 @@ void lhn_home_reset(void) {
   memset(home.req, 0, sizeof(home.req));
   home.moesi = 0;
   home.direct = 0;
+  home.prev_moesi = 0;
+  home.prev_direct = 0;
+  home.mode_cycle = 0;
+  maint_reset();
 }
 
-void lhn_home_cycle(long long cycle) { home.cycle = cycle; }
+void lhn_home_cycle(long long cycle) {
+  home.cycle = cycle;
+  maint_cycle(cycle);
+  for (int h = BACK_INVAL_FIRST; h < TRACKERS; h++)
+    if (walk_complete(&home.trk[h]) && cycle - home.trk[h].last_answer > WALK_QUIET) release(&home.trk[h], 0, NULL);
+}
 
 void lhn_home_mode(int moesi, int direct_transfer) {
+  int pending = 0;
+  for (int a = 0; a < AGENTS && !pending; a++)
+    for (int x = 0; x < TXNS && !pending; x++) pending = home.req[a][x].open;
+
+  /* Requests open at the write may have been decided in the old modes. */
+  if (pending && ((moesi != 0) != home.moesi || (direct_transfer != 0) != home.direct)) {
+    home.prev_moesi = home.moesi;
+    home.prev_direct = home.direct;
+    home.mode_cycle = home.cycle;
+  }
   home.moesi = moesi != 0;
   home.direct = direct_transfer != 0;
 }
@@ -1053,6 +1214,7 @@ void lhn_home_request(int agent, int txn, int op, long long line) {
   r->atomic_op = 0;
   r->atomic_size = 0;
   r->offset = 0;
+  maint_request(agent, txn, op);
 }
 
 void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offset) {
@@ -1079,6 +1241,7 @@ void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, i
   uint32_t bit = 1u << (tgt & 31);
 
   if (t->snooped & bit) fail(t, "second snoop to agent %d", tgt);
+  if (maint_is_out(tgt)) fail(t, "%s to agent %d, which is out", snoop_name[op & 7], tgt);
   t->snooped |= bit;
   dma_first(t, op);
 
@@ -1109,6 +1272,7 @@ void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwde
     return;
   }
   t->answered |= bit;
+  t->last_answer = home.cycle;
   t->answer_state[src & 31] = (uint8_t)state;
   if (state == LHN_ST_O) t->answer_owner = src;
   if (kind == LHN_ANSWER_DATA) {
@@ -1154,12 +1318,36 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     return;
   }
 
+  /* A request refused during a removal takes no tracker and may pass an active transaction on its line. */
+  if (r && op == LHN_RSP_COMP_ERR && maint_refusal(tgt, txn, r->op) != MAINT_SERVE) {
+    if (htrk != 0) fail(NULL, "CompErr to agent %d txn %d names tracker %d, zero due", tgt, txn, htrk);
+    if (state != LHN_ST_I) fail(NULL, "CompErr to agent %d txn %d carries state %s", tgt, txn, state_name[state & 7]);
+    cover(COV_REMOVAL_COMP_ERR);
+    r->open = 0;
+    return;
+  }
+  if (r && op == LHN_RSP_COMP_ERR && (r->op == LHN_REQ_WRITE_BACK || r->op == LHN_REQ_EVICT)) {
+    fail(NULL, "CompErr to agent %d txn %d %s line 0x%011llx, which is served during a removal too", tgt, txn,
+         op_name[r->op & 7], (unsigned long long)r->line);
+    r->open = 0;
+    return;
+  }
+
+  /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction. */
+  if (r && r->open && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
+    home_line_t *record = find_line(r->line);
+    if (record && record->active >= 0 && !home.trk[record->active].bound && !home.trk[record->active].back_inval)
+      htrk = record->active;
+    if (record && record->active == htrk) r = NULL;
+  }
+
   /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */
   trk_t instant;
   trk_t *t;
   if (r && (op == LHN_RSP_COMP_ERR || (op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE))) {
     home_line_t *record = get_line(r->line);
     if (record->active >= 0) dma_resolve(&home.trk[record->active]);
+    if (record->active >= 0 && walk_complete(&home.trk[record->active])) release(&home.trk[record->active], 0, NULL);
     if (record->active >= 0) {
       trk_t *old = &home.trk[record->active];
       char text[128];
@@ -1183,6 +1371,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     t->op = r->op;
     t->atomic_legal = lhn_atomic_legal(r->atomic_op, r->atomic_size, r->offset);
     t->active = 1;
+    t->unknown = maint_unknown(t->line, t->start.fstate != LHN_FS_INVALID || t->start.evicting);
     take_view(t, record);
     predict(t);
     cover(t->row);
@@ -1197,7 +1386,8 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
       fail(t, "CompErr, %s due", t->response == EXPECT_ATOMIC ? "GoWrite for a legal Atomic" : "another response");
     if (htrk != 0) fail(t, "CompErr names tracker %d, zero due", htrk);
   } else if (t->response == EXPECT_COMP_ERR) {
-    fail(t, "%s, CompErr due for an illegal Atomic", response_name[op]);
+    fail(t, "%s, CompErr due%s", response_name[op],
+         t->row == COV_REMOVAL_COMP_ERR ? " because the agent is being removed" : " for an illegal Atomic");
   } else if (op == LHN_RSP_GO_WRITE && t->response == EXPECT_ATOMIC) {
     check_answers_in(t, "GoWrite");
     if (!t->data_answers && !t->reads) fail(t, "GoWrite before the line came from a snoop or a memory read");
@@ -1379,7 +1569,7 @@ int lhn_home_check_due(long long *line, int all) {
 void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence) {
   home_line_t *record = get_line((uint64_t)line);
   entry_t seen = {LHN_FS_INVALID, 0, 0, 0};
-  if (record->active >= 0) {
+  if (record->active >= 0 || maint_state_error(record->line)) {
     home.filter_skips++;
     return;
   }
@@ -1410,6 +1600,14 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
   }
   if (entries_equal(&seen, &record->entry)) {
     record->recheck = 0;
+    record->entry_optional = 0;
+    return;
+  }
+  if (!found && record->entry_optional) {
+    entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+    record->entry = gone;
+    record->entry_optional = 0;
+    record->recheck = 0;
     return;
   }
 
@@ -1438,6 +1636,7 @@ int lhn_home_final_check(void) {
   for (int h = 0; h < TRACKERS; h++) dma_resolve(&home.trk[h]);
   for (int h = 0; h < TRACKERS; h++) {
     trk_t *t = &home.trk[h];
+    if (walk_complete(t)) release(t, 0, NULL);
     if (t->active) release(t, 1, "at the end of the test");
   }
   for (int i = 0; i < home.line_count; i++)
@@ -1467,3 +1666,41 @@ void lhn_home_cover_report(void) {
 }
 
 int lhn_home_errors(void) { return home.errors; }
+
+/* FOR THE MAINTENANCE PART */
+int home_agent_busy(int agent) {
+  for (int x = 0; x < TXNS; x++) {
+    if (!home.req[agent][x].open) continue;
+    fail(NULL, "agent %d txn %d %s line 0x%011llx still open", agent, x, op_name[home.req[agent][x].op & 7],
+         (unsigned long long)home.req[agent][x].line);
+    return 1;
+  }
+  return 0;
+}
+
+void home_forget_entry(uint64_t line) {
+  entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
+  home_line_t *record = get_line(line);
+  if (record->active >= 0) home.trk[record->active].line_lost = 1;
+  record->entry = gone;
+  record->first_pass = gone;
+  record->recheck = 0;
+}
+
+void home_error(const char *format, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  fail(NULL, "%s", text);
+}
+
+/* A read in flight when its set gets a quarantined way may end without an entry, because its new pass for a
+ * way follows unknown presence. */
+void home_quarantine_in_flight(int set) {
+  for (int h = 0; h < TRACKERS; h++) {
+    trk_t *t = &home.trk[h];
+    if (t->active && !t->back_inval && maint_set_of(t->line) == set) t->entry_optional = 1;
+  }
+}

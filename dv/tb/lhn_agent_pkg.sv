@@ -174,6 +174,7 @@ package lhn_agent_pkg;
     longint answered_snoops;
     longint atomics_done;
     longint atomic_errors;  // CompErr
+    longint removal_errors;  // CompErr while the agent is being removed
     longint counter_added;
     logic [FLIT_DATA_W-1:0] last_atomic_old;
     logic [WORDS_PER_FLIT-1:0] last_atomic_poison;
@@ -1031,7 +1032,12 @@ package lhn_agent_pkg;
         end
         RSP_COMP_ERR: begin
           last_comp_err = flit;
-          if (req.op == REQ_ATOMIC) begin
+          if (lhn_home_agent_status(
+                  id
+              ) != 0 && req.op != REQ_WRITE_BACK && req.op != REQ_EVICT) begin
+            if (req.op != REQ_ATOMIC) lhn_model_agent_comp_err(id, req.line);
+            removal_errors++;
+          end else if (req.op == REQ_ATOMIC) begin
             lhn_ref::atomic_comp_err(id, req.line, req.atomic_op, req.atomic_size, req.offset);
             atomic_errors++;
           end else if (!expect_comp_err)

@@ -44,3 +44,13 @@ always @(posedge clk) begin
       hr1_comps++;
   end
 end
+
+// GoWrite flits seen on RSP out
+longint go_writes;
+logic [TRK_W-1:0] last_go_write_trk;
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE) begin
+    go_writes++;
+    last_go_write_trk <= rsp_out_flit.htrk;
+  end
+end

@@ -761,6 +761,7 @@ endtask
 
 `include "lhn_tests_atomic.sv"
 `include "lhn_tests_dma.sv"
+`include "lhn_tests_maint.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -823,7 +824,7 @@ task automatic run_test(string name);
     "atomic_comp_err_fields": t_atomic_comp_err_fields();
     default:
     if (is_dma_test(name)) run_dma_test(name);
-    else report(0, $sformatf("unknown test '%s'", name));
+    else run_maint_test(name);
   endcase
   finish_test(1, end_errors_expected);
 endtask

@@ -142,6 +142,8 @@ module lhn_top
   lhn_buf_rd_if mem_wdata ();
   lhn_csr_if csr ();
   lhn_dma_if dma ();
+  lhn_maint_if maint ();
+  lhn_walk_if walk ();
 
   // REQUEST INGRESS
   lhn_ingress #(
@@ -192,6 +194,7 @@ module lhn_top
       .mem          (mem.tracker),
       .dout         (dataout.tracker),
       .csr          (csr.tracker),
+      .walk         (walk.tracker),
       .dma          (dma.tracker),
       .rsp_in_valid (rsp_in_valid),
       .rsp_in_flit  (rsp_in_flit),
@@ -283,10 +286,14 @@ module lhn_top
   );
 
   // REGISTERS
-  lhn_regs u_regs (
+  lhn_regs #(
+      .NUM_AGENTS (NUM_AGENTS),
+      .FILTER_SETS(FILTER_SETS)
+  ) u_regs (
       .clk    (clk),
       .rst_n  (rst_n),
       .csr    (csr.regs),
+      .maint  (maint.regs),
       .paddr  (paddr),
       .psel   (psel),
       .penable(penable),
@@ -298,6 +305,18 @@ module lhn_top
       .pready (pready),
       .pslverr(pslverr),
       .irq    (irq)
+  );
+
+  // FILTER WALKER
+  lhn_walker #(
+      .NUM_AGENTS (NUM_AGENTS),
+      .FILTER_SETS(FILTER_SETS)
+  ) u_walker (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .maint(maint.walker),
+      .csr  (csr.walker),
+      .walk (walk.walker)
   );
 
   // I/O-COHERENT SLAVE
