@@ -95,6 +95,7 @@ module lhn_tracker_dma
   // UNUSED PASS FIELDS
   logic unused_fields;
   assign unused_fields = ^{pass.inserted, pass.agent, pass.txn, pass.opcode, pass.atomic,
-                           pass.corr_drop, pass.corr_shared, pass.snp_agent};
+                           pass.corr_drop, pass.corr_shared, pass.snp_agent, pass.walk_mask, pass.walk_from,
+                           pass.walk_window, pass.install};
 
 endmodule

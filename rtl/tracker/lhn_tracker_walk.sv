@@ -137,7 +137,7 @@ module lhn_tracker_walk
   // UNUSED FIELDS
   logic unused_fields;
   assign unused_fields = ^{pass.inserted, pass.agent, pass.txn, pass.opcode, pass.atomic,
-                           pass.corr_drop, pass.corr_shared, pass.snp_agent, pass.walk_from, pass.install, binv.new_line,
+                           pass.corr_drop, pass.corr_shared, pass.snp_agent, pass.dma, pass.walk_from, pass.install, binv.new_line,
                            binv.new_word};
 
 endmodule
