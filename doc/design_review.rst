@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work started, by reviewers who worked concrete cases through it, and the plan was changed for every finding. Later changes to the architecture got a second review of the same kind. Each finding names the test or run that covers it. A test marked planned belongs to a feature that is not built yet.
+The architecture plan was reviewed before design work started, by reviewers who worked concrete cases through it, and the plan was changed for every finding. Later changes to the architecture got a second review of the same kind. Each finding names the test or run that covers it.
 
 First review
 ============
@@ -25,7 +25,7 @@ First review
      - X holds L in M with a WriteBack queued behind a DMA read (SnpData) or a MOESI ReadShared (SnpShared with KeepDirty). X answers dirty from its writeback buffer and drops the line. The reader writes no memory, the WriteBack turns stale, and memory keeps the old data.
      - data corruption
      - Dirty data that reaches the home while no agent keeps or takes dirty ownership is written to memory by the transaction that received it, whatever its type.
-     - dr2_dmaread (planned), dr2_moesi_readshared
+     - dr2_dmaread, dr2_moesi_readshared
    * - DR3
      - A back-invalidation allocated at P6 and a request for the victim line allocated at P1 in the same cycle miss each other in the CAM. Both become active, and the requester ends with a copy and no filter entry.
      - data corruption
@@ -35,17 +35,17 @@ First review
      - Full set. Read T on line A picks victim V, whose back-invalidation waits behind DMA write W2 on V. W2 waits for its same-ID predecessor W1 on A, which waits behind T: the slice hangs. In a variant all four reserved trackers are held this way.
      - hang
      - An evicting entry stays the victim's until the way changes hands, and the back-invalidation is placed right behind the active transaction on the victim line. The first pass that leaves the victim without holders hands the way over (refined by SR1).
-     - dr4_dma_cycle (planned), dr4_handover_writeback
+     - dr4_dma_cycle, dr4_handover_writeback
    * - DR5
      - Agent A has a retried request when its removal starts. A holds no tracker, so the walker runs and A is shown as out. Then A's grant arrives, and its resend either allocates, gets CompErr and leaks the promised tracker, or never gets a grant.
      - data corruption or hang
      - Resends from an agent in removal get CompErr without allocating, and the promised tracker returns to the pool. Queued retries still get grants. Drained means no tracker, no queued retry and no grant awaiting a resend.
-     - dr5_removal_retry (planned)
+     - dr5_removal_retry
    * - DR6
      - A holds V in M while it is being removed. B's lookup finds V's state word uncorrectable and snoops every enabled agent, which skips A. B gets E from memory while A holds M.
      - data corruption
      - Uncorrectable entries and quarantined ways count as held by every agent that is enabled or still being removed.
-     - dr6_ue_removal (planned)
+     - dr6_ue_removal
    * - DR7
      - Fairness. A grant is in flight to A when B1 finishes on the line. The freed tracker is not promised, and B1's next request allocates ahead of A's resend, which makes 32 transfers. With a weighted class arbiter, younger high-class retries also overtake an older low-class one.
      - target missed
@@ -60,7 +60,7 @@ First review
      - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
      - area
      - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros, and the layout configuration is chosen when layout starts.
-     - make synth cell count at full size and at the layout configuration, not yet obtained because make synth has not finished. Before mapping at 4,096 sets, the hazard unit is 42,180 generic gates, and the rest of the slice, measured with the unit left out just before the pipelined hazard unit landed, is 221,685, so the layout will have to go unit by unit or at reduced sizes, and the choice waits for the cell counts.
+     - make synth, with the area script of ABC, on the design before the I/O port and the walker were added. At 4,096 sets the slice is 547,117 cells (109 macros), and at 256 sets 488,967 cells (37 macros), so the estimate of 70,000 was low by a factor of seven. Six units are above 40,000 cells each at 32 agents and 128 trackers: ingress 124,790 (18,506 flops in the request and resend slots), data buffer 92,654 (12,688 flops around its four RAM banks), filter 90,315 at 4,096 sets and 39,552 at 256, snoop 86,860 (10,845 flops of per-tracker answer state), hazard 61,988 and tracker table 43,786. The layout therefore goes unit by unit at 256 sets, and the ingress, data buffer, snoop and hazard units need NUM_AGENTS and NUM_TRACKERS reduced before they fit the guide. That reduced configuration has not been synthesized yet.
    * - DR10
      - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
      - minor
@@ -83,12 +83,12 @@ Second review
      - Back-invalidations behind ordered DMA writes. A DMA write can empty a victim entry before the back-invalidation has linked behind it, so the write has nothing to unlink and the back-invalidation later waits on a line that the same-ID chain keeps busy. With several such chains the four reserved trackers are held and reads that need ways stop.
      - hang
      - A back-invalidation checks the filter in every pass, active or not, and frees itself when its entry is gone or is a tombstone. A pass that empties an evicting entry writes a tombstone and wakes the back-invalidation.
-     - sr1_dma_backinval (planned)
+     - sr1_dma_backinval
    * - SR2
      - After a tag error, presence is unknown for the lines of the set. A WriteBack whose data an earlier snoop already took could be accepted and overwrite newer data, and an Upgrade from an agent whose copy was invalidated could get Comp and write on a stale copy.
      - data corruption
      - A snooped pending WriteBack is cancelled, and its WriteData carries cancel. Under unknown presence an Upgrade is served as ReadUnique that also snoops the requester, and a WriteBack or Evict snoops every agent, its requester included, and gets Comp.
-     - sr2_tag_error_stale (planned)
+     - sr2_tag_error_stale
    * - SR3
      - Retry lock-in. Once one request is retried, every later request without a grant is retried too until the queue drains, and each resend competes for the agent's request credits. Under streaming load the slice settles near half the read bandwidth.
      - target missed
@@ -103,7 +103,7 @@ Second review
      - An agent being removed holds a dirty line whose entry is in a quarantined way. The walker cannot find the line, the agent is shown as out and is no longer snooped, and a later reader gets the old data from memory.
      - data corruption
      - While any quarantined way may hold one of its lines, the agent keeps being snooped and is not shown as out until it has written back its whole cache and software has confirmed this through the AGENT_FLUSH_DONE handshake of the removal rules.
-     - sr5_removal_quarantine (planned)
+     - sr5_removal_quarantine
 
 Hazard pipeline review
 ======================
@@ -128,4 +128,4 @@ The hazard unit was split into three stages (insert register, line compare, list
      - DMA writes W1 and W2 with one AXI ID go to different sets and enter P1 in consecutive cycles, which the set interlock allows. If same-ID order were kept by linking W2 behind W1 in the hazard unit, W2's compare would not see W1's link, which lands a cycle later.
      - data corruption
      - Same-ID order is kept by the I/O port, with a tail register per AXI ID and no search. The hazard unit has no bypass between inserts, and that holds for the line lists only, where the set interlock spaces inserts on one line.
-     - hr2_dma_same_id (planned with the I/O port)
+     - hr2_dma_same_id

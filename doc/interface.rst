@@ -177,7 +177,7 @@ All ports are flat. The flit types are packed structures of the package, and the
    * - ``pstrb``
      - in
      - 4
-     - Write strobes. Bytes whose strobe is low are left unchanged.
+     - Write strobes. A write takes effect only when ``pstrb[0]`` is high, and it then writes the whole register. ``pstrb[3:1]`` are ignored.
    * - ``pprot``
      - in
      - 3
@@ -1061,7 +1061,9 @@ These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOV
 #. When no way of the filter is quarantined, the agent is out. Otherwise a quarantined way may hold one of its lines, and the walker cannot find such a line. The agent then stays in removal (AGENT_FLUSH_WAIT bit set). It is still snooped under unknown presence, and its WriteBack and Evict are still served. Software makes the agent write back its whole cache (each line by WriteBack or Evict at its home) and then writes 1 to the agent's bit in AGENT_FLUSH_DONE. Only then is the agent out.
 #. When the agent is out, AGENT_OUT shows it. It is never snooped, its REQ flits are dropped and logged (ERR_AGENT_OFF), and it holds no request credits. Setting the AGENT_EN bit again returns two credits. A bit set again before the agent is out takes effect when it is out.
 
-The walker visits one set a pass and has at least one pass in sixteen while it has work. A filter flush back-invalidates every valid entry, and lines allocated behind the walker stay. A scrub reads each set at a programmed interval, writes back corrected rows, and handles uncorrectable words as in `Errors`_.
+A removal back-invalidation clears the bits of the agents it snoops and leaves the other holders in the entry. Unique of a removed agent becomes Invalid, and Owned by a removed agent becomes Shared by the remaining sharers once its dirty data is in memory. When several agents are in removal, one back-invalidation may snoop every one of them that the entry holds.
+
+The walker visits one set a pass and has at least one pass in sixteen while it has work. The order in which it visits the sets is free. A filter flush back-invalidates every valid entry, and lines allocated behind the walker stay. A scrub reads each set at a programmed interval, writes back corrected rows, and handles uncorrectable words as in `Errors`_.
 
 Reset
 =====

@@ -9,7 +9,7 @@ A write takes effect at the end of its access cycle, so a read that follows it b
 
 PSLVERR is asserted in the access cycle of a transfer to an unmapped address (any address not in the table below, including one that is not a multiple of four) and of a write to a read-only register.
 Such a write changes nothing, and an erroring read returns zero.
-Writes use byte lane 0 only, so a write with PSTRB[0] low changes nothing.
+A write with PSTRB[0] low changes nothing. Otherwise it writes the whole register, whatever PSTRB[3:1] say.
 PPROT is ignored.
 
 Register map

@@ -1085,6 +1085,8 @@ static void home_dma_write(int snoop_op, int write_early, int write) {
     expect("home: DMA write without its memory write", 1);
   else
     expect("home: DMA full-line write on a Unique line", 0);
+}
+
 /* AGENT REMOVAL AND UNKNOWN PRESENCE */
 static void maint_start(int moesi) {
   lhn_home_configure(4, 4096);
