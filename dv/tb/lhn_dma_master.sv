@@ -529,8 +529,15 @@ module lhn_dma_master
           drive_w(w_current);
         end
       end
-      bready <= $urandom_range(99) < bready_pct;
-      rready <= $urandom_range(99) < rready_pct;
+      // No random number is drawn without DMA traffic, so that tests without DMA keep
+      // the random streams they had before the DMA masters were added.
+      if (open_count() == 0) begin
+        bready <= 1'b1;
+        rready <= 1'b1;
+      end else begin
+        bready <= $urandom_range(99) < bready_pct;
+        rready <= $urandom_range(99) < rready_pct;
+      end
     end
   end
 
