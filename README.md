@@ -3,24 +3,32 @@
 Louiseville-HN is one home-node slice of a 32-cluster server processor. It is the point of coherence and serialization for a hashed sixteenth of physical memory. Agents (the cluster L2 caches) reach it over a credited four-channel protocol of our own, memory sits behind a 256-bit AXI4 master, and software configures it over APB. The RTL is hand-written SystemVerilog.
 
 ```
-            REQ in                 SNP out   RSP out          RSP in  DAT in      DAT out
-              |                       ^         ^                |       |           ^
-              v                       |         |                |       v           |
-        +-----------+  candidate  +---------------------+  jobs  +--------+   +-------------+
-        |  ingress  |------------>|  tracker (P1..P6)   |------->| snoop  |   | data buffer |
-        | credits,  |<------------|  128 trackers,      |<-------|        |   | 128 lines,  |
-        | retry     | free count  |  decision table,    |  done  +--------+   | SECDED,     |
-        | queue     |             |  victims, RSP out   |---------------------| poison,     |
-        +-----------+             +---------------------+   CompData, events  | atomic ALU  |
-                                   |        |        |                        +-------------+
-                           insert, |  read, |        | read/write jobs              ^  |
-                           release |  write |        v                              |  v
-                          +--------+  +-----------+  +-----------------------------------+
-                          | hazard |  |  filter   |  |        memory port (AXI4)         |
-                          | CAM,   |  | 4 banks,  |  +-----------------------------------+
-                          | lists  |  | 16 ways   |                   |
-                          +--------+  +-----------+                 memory
-        APB <-> registers (modes, status, error log, irq)
+   REQ in                                        SNP out   RSP out   RSP in
+     |                                              ^         ^        |
+     v                                              |         |        v
++-----------+  candidates  +----------------------+   jobs   +-----------+
+|  ingress  |------------->|  tracker, P1 to P6   |--------->|   snoop   |
+|  credits, |<-------------|  128 trackers,       |<---------|           |
+|  retry,   |  free count  |  decision tables,    |   done   +-----------+
+|  removal  |              |  victims, RSP out    |
++-----------+              +----------------------+
+                            ^    ^    |    |    |
+                DMA bursts  |    |    |    |    | CompData, atomic and DMA jobs, line events
++-----------+---------------+    |    |    |    v
+| I/O port  |                    |    |    |  +--------------------------+  DAT in, DAT out
+| AXI4      |<--------------------------------->|  data buffer             |<===>
+| slave     |   W and R data     |    |    |  |  128 lines, SECDED,      |
++-----------+                    |    |    |  |  poison, DMA merge, ALU  |
+                   walker passes |    |    |  +--------------------------+
++-----------+                    |    |    |               ^  |
+| registers,|--------------------+    |    |  read, write  |  v
+| walker,   |                         |    +--------->+-------------+
+| error log |<=== APB                 |               | memory port |<===> AXI4 master
++-----------+               +---------+-----+         +-------------+
+                            v               v
+                      +----------+    +----------+
+                      |  hazard  |    |  filter  |
+                      +----------+    +----------+
 ```
 
 ## Features
@@ -33,12 +41,9 @@ Built and tested today:
 - Retry and CreditGrant: a 64-cycle head wait in ingress, one retry queue of (agent, class) pairs in first-retry order, grants every cycle while trackers are free, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) executed at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings.
 - Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding.
-- APB registers: mode, status, error log and interrupt.
-
-Not built yet (the ports exist and are held idle):
-
-- the AXI4 I/O-coherent slave, which is never ready and never responds;
-- agent removal, filter flush and scrub, and the filter entry read window.
+- An AXI4 I/O-coherent slave for DMA: bursts within one line of any size up to 32 bytes a beat, INCR and WRAP, narrow and unaligned, up to 32 bursts in flight on their own trackers. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, and partial writes merge the DMA bytes over the owner's dirty data in the data buffer. Writes with one AXI ID snoop in parallel and become visible, and get B, in issue order. Unsupported bursts get SLVERR in their ID's order.
+- Agent removal (CompErr for new requests, drain, back-invalidation of the agent's lines with SnpUnique to that agent only, the AGENT_FLUSH_WAIT handshake while a way is quarantined), filter flush, ECC scrub at a programmed interval, and a filter entry read window, all through one walker that takes at least one pipeline pass in sixteen.
+- APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, and the filter read window (doc/registers.rst, sw/lhn_regs.h).
 
 ## Documents
 
