@@ -86,8 +86,11 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.4% (0.437 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes). fairness_retry: 31 counted by the agents, 32 by the port monitor (known issue) | make test (dr7_fairness_classes, fairness_retry) |
-| Clock | 333 MHz on ASAP7 | not measured, make synth has not finished (see the known issues) | make synth |
+| Clock | 333 MHz on ASAP7 | worst setup slack +592.5 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (+950.0 ps at 256 sets). Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design before the I/O port and the walker were added, and not yet after placement | make synth |
+| Size | none given (40,000-cell layout guide) | 547,117 cells, 109 RAM macros and 348,059 um2 at 4,096 sets; 488,967 cells, 37 macros and 114,816 um2 at 256 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9) | make synth |
 | CI time | ten minutes on 8 cores | 14.2 minutes with the testbench at -O0, for lint, test, elab and make mutants from a clean clone with a cold compiler cache, on an 8-core machine with nothing else building (an earlier run of the same code took 18.5). Not yet measured with the testbench at -O1 (see the known issues) | .ci/run |
+| DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
+| Filter flush under traffic | at least one pipeline pass in sixteen | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Planted faults | every fault killed, at most two waived | 31 of the first 33 rows killed, M23 and M25 waived (make mutants). M36 to M39 killed in runs by hand, not yet under make mutants (see the known issues) | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only, and CI on a quiet machine will give the real figures.
