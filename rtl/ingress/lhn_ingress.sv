@@ -501,7 +501,8 @@ module lhn_ingress
   // CREDITS
   // Credits go back one a cycle, round-robin over the agents owed one. The
   // agent's count moves at the same edge, so a flit sent on the returned
-  // credit always finds it.
+  // credit always finds it. An agent in its first cycle out is still owed
+  // credits but gets none, so the pulse follows the grant, not the debts.
   agent_vec_t owed_any;
   agent_vec_t crd_grant;
   logic       init_rise;
@@ -556,9 +557,9 @@ module lhn_ingress
       req_crd_agent   <= '0;
     end else begin
       credits_given_q <= credits_given_q || csr.init_done;
-      req_crd_valid   <= |owed_any;
+      req_crd_valid   <= |crd_grant;
       req_crd_agent   <= encode(crd_grant);
-      if (|owed_any) crd_mask_q <= lower_any(crd_grant);
+      if (|crd_grant) crd_mask_q <= lower_any(crd_grant);
     end
   end
 

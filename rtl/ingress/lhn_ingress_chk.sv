@@ -113,6 +113,18 @@ module lhn_ingress_chk
         credits_given_q && !out[a] && !out_q[a]
         |-> (32'(held_q[a]) + 32'(owed_q[a]) + 32'(count_q[a]) == REQ_CREDITS));
 
+    // Every credit pulse is one that the agent's count takes.
+    logic crd_due_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) crd_due_q <= 1'b0;
+      else crd_due_q <= (owed_q[a] != '0) && !out[a];
+    end
+
+    a_crd_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_crd_valid && (req_crd_agent == AGENT_W'(a)) |-> crd_due_q);
+
     a_out_no_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_q[a] |-> (held_q[a] == '0) && (owed_q[a] == '0));
