@@ -1291,6 +1291,12 @@ void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwde
 }
 
 /* HOME RESPONSES */
+/* An unclaimed transaction that a WriteBack or Evict may have started: one under unknown
+ * presence, which snoops and never reads memory. Any other is a waiting DMA request's. */
+static int may_be_eviction(const trk_t *t) {
+  return !t->bound && !t->back_inval && t->unknown && !t->reads;
+}
+
 void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   switch (op) {
     case LHN_RSP_COMP:
@@ -1336,9 +1342,10 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction. */
   if (r && r->open && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
     home_line_t *record = find_line(r->line);
-    if (record && record->active >= 0 && !home.trk[record->active].bound && !home.trk[record->active].back_inval)
+    if (record && record->active >= 0 && may_be_eviction(&home.trk[record->active])) {
       htrk = record->active;
-    if (record && record->active == htrk) r = NULL;
+      r = NULL;
+    }
   }
 
   /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */

@@ -1087,6 +1087,44 @@ static void home_dma_write(int snoop_op, int write_early, int write) {
     expect("home: DMA full-line write on a Unique line", 0);
 }
 
+/* Sharers 0 and 1 on the line, in MESI */
+static void dma_shared_line(long long line) {
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x3);
+}
+
+/* An Evict served by tracker 5, whose Comp(I) the ports show after the memory read of the
+ * next request there. With a DMA read waiting, the read is the DMA read's, which a waiting
+ * ReadShared could also explain. Without one, the read has no request and must be flagged. */
+static void home_dma_read_after_evict(int dma) {
+  long long line = 0x9400;
+  home_start(0, 0);
+  dma_shared_line(line);
+  port();
+  lhn_home_request(0, 2, LHN_REQ_EVICT, line);
+  lhn_home_request(2, 3, LHN_REQ_READ_SHARED, line);
+  if (dma) lhn_home_dma(1, line);
+  port();
+  lhn_home_mem_read(5, line);
+  lhn_home_response(0, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  port();
+  lhn_home_mem_read(6, line);
+  comp_data(2, 3, 6, LHN_ST_S);
+  view(line, 1, LHN_FS_SHARED, 0, 0x6);
+  lhn_home_final_check();
+  expect(dma ? "home: DMA read on the tracker and line of an Evict" : "home: memory read of no request before a Comp(I)",
+         dma ? 0 : 3);
+}
+
 /* AGENT REMOVAL AND UNKNOWN PRESENCE */
 static void maint_start(int moesi) {
   lhn_home_configure(4, 4096);
@@ -1339,6 +1377,8 @@ int main(void) {
   home_dma_write(LHN_SNP_UNIQUE, 0, 1);
   home_dma_write(LHN_SNP_INVALIDATE, 1, 1);
   home_dma_write(LHN_SNP_INVALIDATE, 0, 0);
+  home_dma_read_after_evict(1);
+  home_dma_read_after_evict(0);
   maint_legal_removal();
   maint_served_in_removal();
   maint_evict_refused();
