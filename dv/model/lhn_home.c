@@ -1228,9 +1228,34 @@ void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offse
 /* SNOOPS */
 /* A transaction never snoops an agent twice or reads memory twice, so a tracker that does so
  * on the same line has been reused, and a DMA request that waited for its choice was served. */
+void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);
+void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded);
+
 static void dma_reused(int htrk, uint64_t line, int again) {
   trk_t *t = tracker(htrk);
-  if (t && t->active && t->line == (line & ((1ULL << 42) - 1)) && again) dma_resolve(t);
+  if (!t || !t->active || t->line != (line & ((1ULL << 42) - 1)) || !again) return;
+  /* A DMA read that starts with its memory read sends no snoop, so snoops seen after that
+   * read, with their answers when these carried no data, open the tracker's next transaction. */
+  snoop_seen_t moved[AGENTS];
+  uint32_t answered = 0;
+  uint8_t states[AGENTS];
+  int count = 0;
+  if (!t->bound && !t->back_inval && !t->unknown && t->dma_maybe == DMA_READ && !t->data_answers &&
+      !t->forwarded) {
+    count = t->early_count;
+    memcpy(moved, t->early, sizeof(moved[0]) * count);
+    answered = t->answered;
+    memcpy(states, t->answer_state, sizeof(states));
+    t->early_count = 0;
+    t->snooped = 0;
+    t->answered = 0;
+  }
+  dma_resolve(t);
+  for (int i = 0; i < count; i++)
+    lhn_home_snoop(htrk, moved[i].tgt, moved[i].op, (long long)line, moved[i].keep_dirty, moved[i].fwd_agent,
+                   moved[i].fwd_txn);
+  for (int a = 0; a < AGENTS; a++)
+    if (answered >> a & 1) lhn_home_answer(a, htrk, LHN_ANSWER_RESP, states[a], 0, 0);
 }
 
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn) {
