@@ -36,6 +36,7 @@ typedef struct {
   entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
   int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
+  int dma_either;     /* full-line writes taken without holders while a partial write waited */
   int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
 } home_line_t;
 
@@ -1050,6 +1051,7 @@ static void dma_bind(trk_t *t, int kind) {
     return;
   }
   record->dma_pending[kind - 1]--;
+  if (!record->dma_pending[2]) record->dma_either = 0;
   t->bound = 1;
   t->dma = kind;
   dma_predict(t);
@@ -1092,6 +1094,12 @@ static void dma_first(trk_t *t, int first) {
       kind = record->dma_pending[0] ? DMA_READ : DMA_NONE;
       break;
     case LHN_SNP_INVALIDATE:
+      /* Without holders the two writes look alike, so a full-line write taken before may have been the partial one. */
+      if (!record->dma_pending[1] && record->dma_pending[2] && record->dma_either) {
+        record->dma_either--;
+        record->dma_pending[1]++;
+        record->dma_pending[2]--;
+      }
       kind = record->dma_pending[1] ? DMA_FULL : DMA_NONE;
       break;
     case LHN_SNP_UNIQUE:
@@ -1099,6 +1107,7 @@ static void dma_first(trk_t *t, int first) {
       break;
     case FIRST_MEM_WRITE:
       kind = record->dma_pending[1] ? DMA_FULL : record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      if (kind == DMA_FULL && record->dma_pending[2] && !holders_of(&t->start)) record->dma_either++;
       break;
     default:
       return;

@@ -1125,6 +1125,33 @@ static void home_dma_read_after_evict(int dma) {
          dma ? 0 : 3);
 }
 
+/* A partial and a full-line write wait on a line without holders. The first memory write may
+ * serve either, so a later SnpInvalidate is legal. With the partial write alone it is not. */
+static void home_dma_writes_alike(int both) {
+  long long line = 0x9500;
+  home_start(0, 0);
+  if (both) lhn_home_dma(3, line);
+  lhn_home_dma(2, line);
+  port();
+  lhn_home_mem_write(7, line);
+  port();
+  lhn_home_mem_b(7);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  if (!both) lhn_home_dma(3, line);
+  port();
+  lhn_home_snoop(8, 0, LHN_SNP_INVALIDATE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 8, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_write(8, line);
+  port();
+  lhn_home_mem_b(8);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(both ? "home: partial and full-line DMA writes alike without holders" : "home: SnpInvalidate for a partial write",
+         both ? 0 : 2);
+}
+
 /* AGENT REMOVAL AND UNKNOWN PRESENCE */
 static void maint_start(int moesi) {
   lhn_home_configure(4, 4096);
@@ -1379,6 +1406,8 @@ int main(void) {
   home_dma_write(LHN_SNP_INVALIDATE, 0, 0);
   home_dma_read_after_evict(1);
   home_dma_read_after_evict(0);
+  home_dma_writes_alike(1);
+  home_dma_writes_alike(0);
   maint_legal_removal();
   maint_served_in_removal();
   maint_evict_refused();
