@@ -1094,7 +1094,8 @@ static void dma_first(trk_t *t, int first) {
       kind = record->dma_pending[0] ? DMA_READ : DMA_NONE;
       break;
     case LHN_SNP_INVALIDATE:
-      /* Without holders the two writes look alike, so a full-line write taken before may have been the partial one. */
+      /* Without holders the two writes look alike, so a full-line write taken
+       * earlier may have been the partial one. */
       if (!record->dma_pending[1] && record->dma_pending[2] && record->dma_either) {
         record->dma_either--;
         record->dma_pending[1]++;
@@ -1235,11 +1236,11 @@ void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offse
 }
 
 /* SNOOPS */
-/* A transaction never snoops an agent twice or reads memory twice, so a tracker that does so
- * on the same line has been reused, and a DMA request that waited for its choice was served. */
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);
 void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded);
 
+/* A transaction never snoops an agent twice or reads memory twice, so a tracker that does so
+ * on the same line has been reused, and a DMA request that waited for its choice was served. */
 static void dma_reused(int htrk, uint64_t line, int again) {
   trk_t *t = tracker(htrk);
   if (!t || !t->active || t->line != (line & ((1ULL << 42) - 1)) || !again) return;
@@ -1326,7 +1327,7 @@ void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwde
 
 /* HOME RESPONSES */
 /* An unclaimed transaction that a WriteBack or Evict may have started: one under unknown
- * presence, which snoops and never reads memory. Any other is a waiting DMA request's. */
+ * presence, which snoops and never reads memory. */
 static int may_be_eviction(const trk_t *t) {
   return !t->bound && !t->back_inval && t->unknown && !t->reads;
 }
