@@ -36,6 +36,7 @@ typedef struct {
   entry_t first_pass; /* written by the last transaction's first pass, before any corrective pass */
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
   int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
+  int dma_either;     /* full-line writes taken without holders while a partial write waited */
   int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
 } home_line_t;
 
@@ -1050,6 +1051,7 @@ static void dma_bind(trk_t *t, int kind) {
     return;
   }
   record->dma_pending[kind - 1]--;
+  if (!record->dma_pending[2]) record->dma_either = 0;
   t->bound = 1;
   t->dma = kind;
   dma_predict(t);
@@ -1092,6 +1094,13 @@ static void dma_first(trk_t *t, int first) {
       kind = record->dma_pending[0] ? DMA_READ : DMA_NONE;
       break;
     case LHN_SNP_INVALIDATE:
+      /* Without holders the two writes look alike, so a full-line write taken
+       * earlier may have been the partial one. */
+      if (!record->dma_pending[1] && record->dma_pending[2] && record->dma_either) {
+        record->dma_either--;
+        record->dma_pending[1]++;
+        record->dma_pending[2]--;
+      }
       kind = record->dma_pending[1] ? DMA_FULL : DMA_NONE;
       break;
     case LHN_SNP_UNIQUE:
@@ -1099,6 +1108,7 @@ static void dma_first(trk_t *t, int first) {
       break;
     case FIRST_MEM_WRITE:
       kind = record->dma_pending[1] ? DMA_FULL : record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      if (kind == DMA_FULL && record->dma_pending[2] && !holders_of(&t->start)) record->dma_either++;
       break;
     default:
       return;
@@ -1226,11 +1236,36 @@ void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offse
 }
 
 /* SNOOPS */
+void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);
+void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded);
+
 /* A transaction never snoops an agent twice or reads memory twice, so a tracker that does so
  * on the same line has been reused, and a DMA request that waited for its choice was served. */
 static void dma_reused(int htrk, uint64_t line, int again) {
   trk_t *t = tracker(htrk);
-  if (t && t->active && t->line == (line & ((1ULL << 42) - 1)) && again) dma_resolve(t);
+  if (!t || !t->active || t->line != (line & ((1ULL << 42) - 1)) || !again) return;
+  /* A DMA read that starts with its memory read sends no snoop, so snoops seen after that
+   * read, with their answers when these carried no data, open the tracker's next transaction. */
+  snoop_seen_t moved[AGENTS];
+  uint32_t answered = 0;
+  uint8_t states[AGENTS];
+  int count = 0;
+  if (!t->bound && !t->back_inval && !t->unknown && t->dma_maybe == DMA_READ && !t->data_answers &&
+      !t->forwarded) {
+    count = t->early_count;
+    memcpy(moved, t->early, sizeof(moved[0]) * count);
+    answered = t->answered;
+    memcpy(states, t->answer_state, sizeof(states));
+    t->early_count = 0;
+    t->snooped = 0;
+    t->answered = 0;
+  }
+  dma_resolve(t);
+  for (int i = 0; i < count; i++)
+    lhn_home_snoop(htrk, moved[i].tgt, moved[i].op, (long long)line, moved[i].keep_dirty, moved[i].fwd_agent,
+                   moved[i].fwd_txn);
+  for (int a = 0; a < AGENTS; a++)
+    if (answered >> a & 1) lhn_home_answer(a, htrk, LHN_ANSWER_RESP, states[a], 0, 0);
 }
 
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn) {
@@ -1291,6 +1326,12 @@ void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwde
 }
 
 /* HOME RESPONSES */
+/* An unclaimed transaction that a WriteBack or Evict may have started: one under unknown
+ * presence, which snoops and never reads memory. */
+static int may_be_eviction(const trk_t *t) {
+  return !t->bound && !t->back_inval && t->unknown && !t->reads;
+}
+
 void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   switch (op) {
     case LHN_RSP_COMP:
@@ -1336,9 +1377,10 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
   /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction. */
   if (r && r->open && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
     home_line_t *record = find_line(r->line);
-    if (record && record->active >= 0 && !home.trk[record->active].bound && !home.trk[record->active].back_inval)
+    if (record && record->active >= 0 && may_be_eviction(&home.trk[record->active])) {
       htrk = record->active;
-    if (record && record->active == htrk) r = NULL;
+      r = NULL;
+    }
   }
 
   /* Comp(I) names no tracker the agent uses, so it is taken as a transaction of its own. */

@@ -111,18 +111,24 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 ## Known issues
 
-- make synth has not finished, so there is no cell count, area or timing figure for the slice, and 333 MHz is not shown. ABC mapped the pipelined hazard unit (42,180 generic gates) after about 45 minutes at 4,096 sets and 25 minutes at 256 sets on a loaded machine, and the runs were stopped while the remaining units were being mapped. A run with the hazard unit black-boxed handed ABC 221,685 generic gates for the rest of the slice and was stopped after 71 minutes.
+- The synthesis figures are from the design before the I/O port, the walker and the filter error handling were added, and they are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer. The synthesis of the present design was not finished when this was written.
+- The slice is far above the 40,000-cell layout guide (547,117 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots alone are 18,506 flops and are not in register-file macros, because every head is read in the same cycle.
+- random_removal_1 and random_removal_2 fail. The removal rules let an agent that keeps sending after its AGENT_EN bit is cleared look drained in the gaps between its CompErrs and go out, and its later requests are then dropped as ERR_AGENT_OFF without any response, as step 5 says. The random test keeps the agents sending and waits for every answer. Software must stop an agent's requests when it clears the agent's AGENT_EN bit, and the specification does not yet say so. In random_removal_2 an agent enabled again also gets its second request credit only after about 200 cycles, which is not explained.
+- random_dma_moesi_3 fails on the data buffer's a_din_no_overflow assertion. Snooped data for a DMA partial write is merged by read-modify-write, one flit at a time at about three bank cycles a flit, while DAT in can bring one flit a cycle, so many dirty answers to DMA partial writes at once can overflow the DAT-in FIFO. This loses data and needs a merge path with several flits in flight.
+- random_dma_mesi_1 fails because the home model leaves a DMA partial write unmatched to any tracker. Whether the model or the slice is at fault has not been settled.
+- buffer_correctable fails: four single-bit flips in buffered WriteData words are corrected in the data written to memory, but the ERR_BUF_CE counter stays at 0. The flips may land after the memory port has already read the words, which the test does not yet rule out.
+- Unknown presence (an uncorrectable state word or a quarantined set) is not handled for DMA requests: a DMA pass decides from the lookup as if the entry were good.
+- No test injects a double-bit data-buffer error at the top level, and the random removal test injects correctable filter errors only.
+- lhn_tracker_walk and lhn_walk_select have no unit bench, only the top-level maintenance tests.
+- The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. Each of M36 to M39 changed one to four of about 200 generated files, but the time of a make mutants run with a warm cache was not measured.
 - Mutants M36 to M39 have not been run by make mutants, whose cold baseline build at one job could not finish on the loaded host. They were run by hand against the 4,096-set test of each row, on a testbench built from the mutated RTL that reused the objects of every generated file the change left identical. All four were killed: M36 by the a_free_count assertion in retry_headroom and dr7_grant_in_flight, M37 and M38 by the cycle watchdog in dr7_fairness_classes, and M39 by the a_trk_turn assertion in dr7_fairness_classes. random_retry_mesi_9, a 16-set test, was not run for M37 to M39.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
-- The ingress buffers (about 5,500 flops) and the resend slots (an estimated 11,500 more, not yet counted by synthesis) are not in register-file macros, because every head is read in the same cycle.
 - The home model does not check that a victim was due or legal, that a read whose set was full sends CompData only after its entry is installed, or the operand WriteData of an atomic. Four of its cover points are not hit by the random tests (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled).
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
 - lhn_databuf.sv is about 640 lines and lhn_tracker_table.sv about 650, above the 600-line guide for one module, although the CompData path, the line and error events and the DMA path of the buffer now sit in modules of their own. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in.
-- Snooped data for a DMA partial write is merged by read-modify-write, one flit at a time, at about three bank cycles a flit, while DAT in can bring one flit a cycle. Many dirty answers to DMA partial writes at once can overflow the DAT-in FIFO (random_dma_moesi_3).
-- Unknown presence (an uncorrectable state word or a quarantined set) is not handled for DMA requests: a DMA pass decides from the lookup as if the entry were good.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
