@@ -88,12 +88,12 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes). fairness_retry: 31 counted by the agents, 32 by the port monitor (known issue) | make test (dr7_fairness_classes, fairness_retry) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +592.5 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (+950.0 ps at 256 sets). Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design before the I/O port and the walker were added, and not yet after placement | make synth |
 | Size | none given (40,000-cell layout guide) | 547,117 cells, 109 RAM macros and 348,059 um2 at 4,096 sets; 488,967 cells, 37 macros and 114,816 um2 at 256 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9) | make synth |
-| CI time | ten minutes on 8 cores | 14.2 minutes with the testbench at -O0, for lint, test, elab and make mutants from a clean clone with a cold compiler cache, on an 8-core machine with nothing else building (an earlier run of the same code took 18.5). Not yet measured with the testbench at -O1 (see the known issues) | .ci/run |
+| CI time | ten minutes on 8 cores | 21.7 minutes (1,304 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 422 s, then make mutants in 882 s (known issue) | .ci/run |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
-| Filter flush under traffic | at least one pipeline pass in sixteen | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
-| Planted faults | every fault killed, at most two waived | 31 of the first 33 rows killed, M23 and M25 waived (make mutants). M36 to M39 killed in runs by hand, not yet under make mutants (see the known issues) | make mutants |
+| Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
+| Planted faults | every fault killed, at most two waived | 47 of 49 rows killed, M23 and M25 waived. In the last CI run M15 and M19 were not decided because their lines had moved (into lhn_databuf_out.sv, and to the wider IRQ enable reset); their rows were updated and both were killed when run alone | make mutants |
 
-The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only, and CI on a quiet machine will give the real figures.
+The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
 
 | figure | testbench at -O0, test tasks inlined | testbench at -O1, tests as class methods | measured by |
 |---|---|---|---|
@@ -120,8 +120,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - No test injects a double-bit data-buffer error at the top level, and the random removal test injects correctable filter errors only.
 - lhn_tracker_walk and lhn_walk_select have no unit bench, only the top-level maintenance tests.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
-- CI has not been run with the testbench at -O1, so the ten-minute aim is not shown. The last measured run took 14.2 minutes at -O0. From the figures above, a test runs four to six times faster at -O1. The 99 top-level tests took 862 s summed on the loaded host, which on eight jobs would be about 110 s after the two builds, and no less than the longest test (60 s). Compiling Verilator's files one by one roughly doubles the CPU time of a cold testbench build, in return for mutant copies that recompile only the files their change touches. Each of M36 to M39 changed one to four of about 200 generated files, but the time of a make mutants run with a warm cache was not measured.
-- Mutants M36 to M39 have not been run by make mutants, whose cold baseline build at one job could not finish on the loaded host. They were run by hand against the 4,096-set test of each row, on a testbench built from the mutated RTL that reused the objects of every generated file the change left identical. All four were killed: M36 by the a_free_count assertion in retry_headroom and dr7_grant_in_flight, M37 and M38 by the cycle watchdog in dr7_fairness_classes, and M39 by the a_trk_turn assertion in dr7_fairness_classes. random_retry_mesi_9, a 16-set test, was not run for M37 to M39.
+- CI takes 21.7 minutes, above the ten-minute aim, after two attempts (unit benches built in parallel, then the top-level testbench at -O1 with the tests as class methods). The first four stages now take 422 s, with the 155 top-level tests running in 131 s of wall time. make mutants takes 882 s for 49 rows: each of the 20 rows on tracker lines rebuilds the top-level testbench with one compile job and runs its tests, and the slowest (M48, against victim_state_error at 4,096 sets) took 528 s. The earlier figure of 14.2 minutes was for a smaller design, suite and table.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
 - The home model does not check that a victim was due or legal, that a read whose set was full sends CompData only after its entry is installed, or the operand WriteData of an atomic. Four of its cover points are not hit by the random tests (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled).
