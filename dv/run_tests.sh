@@ -18,6 +18,9 @@ mkdir -p "$BUILD/logs"
 # too large for gcc and the C++ is optimized.
 opt=${LHN_TB_OPT:--O1}
 
+# The DFG pass numbers its temporaries across the whole design, so a change in
+# one unit would renumber the C++ of all others. With -fno-dfg a mutant copy
+# differs from the base build in one or two files.
 # Verilator would join its C++ files into one group per build job. They are
 # kept apart, which costs more compile time in a cold build but lets ccache
 # hand the mutant copies every file that their RTL change leaves alone.
@@ -26,7 +29,7 @@ build_one() {
   local sets=$1
   local start=$SECONDS
   mkdir -p "$BUILD/sets$sets"
-  verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
