@@ -28,6 +28,7 @@ rtl/tracker/lhn_tracker_decide.sv
 rtl/tracker/lhn_tracker_dma.sv
 rtl/tracker/lhn_tracker_walk.sv
 rtl/tracker/lhn_tracker_unknown.sv
+rtl/tracker/lhn_tracker_merge.sv
 rtl/tracker/lhn_tracker_jobs.sv
 rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv

@@ -15,9 +15,7 @@ package lhn_pkg;
   localparam int unsigned TRK_W = 7;
   localparam int unsigned RSVD_TRACKERS = 4;  // back-invalidations only
   localparam int unsigned REQ_CREDITS = 2;  // per agent
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned DMA_MERGE_LINES = 4;  // DMA partial writes snooping an owner at once
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned MAX_OUTSTANDING = 4;  // per agent, at this slice
   /* verilator lint_on UNUSEDPARAM */

@@ -91,6 +91,17 @@ module lhn_tracker
   logic                    dma_took_q;
   logic                    dma_room;
 
+  // DMA MERGE CREDITS
+  localparam int unsigned MERGE_W = $clog2(DMA_MERGE_LINES + 1);
+  logic [NUM_TRACKERS-1:0] sdata_got;
+  logic                    merge_room;
+  logic                    merge_wake_valid;
+  logic [       TRK_W-1:0] merge_wake_trk;
+  logic [     MERGE_W-1:0] merge_count;
+  logic [NUM_TRACKERS-1:0] merge_held;
+  logic                    merge_ret_done;
+  logic                    merge_ret_data;
+
   // JOB GRANTS
   logic                    mem_grant_valid;
   logic [       TRK_W-1:0] mem_grant_trk;
@@ -194,6 +205,7 @@ module lhn_tracker
       .rsvd_mask        (rsvd_mask),
       .w_done           (w_done),
       .w_full           (w_full),
+      .merge_room       (merge_room),
       .pend_take_valid  (pend_take_valid),
       .pend_take_trk    (pend_take_trk),
       .new_valid        (new_valid),
@@ -298,6 +310,8 @@ module lhn_tracker
       .ins_event_pred   (ins_event_pred),
       .act              (act),
       .rsvd_busy        (rsvd_busy),
+      .merge_wake_valid (merge_wake_valid),
+      .merge_wake_trk   (merge_wake_trk),
       .wake_valid       (hzd.wake_valid),
       .wake_trk         (hzd.wake_trk),
       .rel_valid        (hzd.rel_valid),
@@ -371,10 +385,34 @@ module lhn_tracker
       .rsp_op           (rsp_op),
       .rsp_state        (rsp_state),
       .w_snp            (w_snp),
+      .sdata_got        (sdata_got),
       .w_mwr            (w_mwr),
       .inst_ok          (inst_ok),
       .trk_busy         (csr.trk_busy),
       .err              (csr.err_tracker)
+  );
+
+  // DMA MERGE CREDITS
+  lhn_tracker_merge #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .act        (act),
+      .done_valid (snp.done_valid),
+      .done_trk   (snp.done_trk),
+      .done_data  (snp.done_data),
+      .sdata_valid(dout.evt_valid && dout.evt_kind == EVT_SNOOP_DATA),
+      .sdata_trk  (dout.evt_trk),
+      .w_snp      (w_snp),
+      .sdata_got  (sdata_got),
+      .room       (merge_room),
+      .wake_valid (merge_wake_valid),
+      .wake_trk   (merge_wake_trk),
+      .count      (merge_count),
+      .held       (merge_held),
+      .ret_done   (merge_ret_done),
+      .ret_data   (merge_ret_data)
   );
 
   // MEMORY AND COMPDATA JOBS
@@ -451,7 +489,8 @@ module lhn_tracker
 
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
-  assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, dma.cand_bank,
+  assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits,
+                           merge_count, merge_held, merge_ret_done, merge_ret_data, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, dma.cand_bank,
                            new_static.opcode,
                            new_static.atomic};
 

@@ -45,6 +45,14 @@ module lhn_tracker_chk
     input logic                    dma_evt_valid,
     input logic [       TRK_W-1:0] dma_evt_trk,
 
+    // DMA MERGE CREDITS
+    input logic                                   merge_take,
+    input logic [                      TRK_W-1:0] merge_trk,
+    input logic [$clog2(DMA_MERGE_LINES + 1)-1:0] merge_count,
+    input logic [               NUM_TRACKERS-1:0] merge_held,
+    input logic                                   merge_ret_done,
+    input logic                                   merge_ret_data,
+
     // HAZARD
     input logic             ins_event_valid,
     input logic [TRK_W-1:0] ins_event_trk,
@@ -153,6 +161,18 @@ module lhn_tracker_chk
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // DMA MERGE CREDITS
+  a_merge_at_most :
+  assert property (int'(merge_count) <= int'(DMA_MERGE_LINES));
+  a_merge_no_underflow :
+  assert property (int'(merge_count) >= int'(merge_ret_done) + int'(merge_ret_data));
+  a_merge_held_count :
+  assert property (int'(merge_count) == $countones(merge_held));
+  a_merge_take_once :
+  assert property (merge_take |-> !merge_held[merge_trk]);
+  a_merge_held_alloc :
+  assert property ((merge_held & ~alloc) == '0);
 
   // ALLOCATION AND FREEING
   a_new_free :

@@ -13,6 +13,7 @@ module lhn_tracker_dma
     input  logic                    lk_corrected,
     input  logic                    w_done,        // every W beat of the write is in its line
     input  logic                    w_full,        // and the strobes covered all 64 bytes
+    input  logic                    merge_room,    // a merge credit is free
     output lhn_action_t             act
 );
 
@@ -69,6 +70,8 @@ module lhn_tracker_dma
       end else if (!w_done) begin
         // Snoop kind depends on the strobes, so the decision waits for the last beat.
         act.dma_park = 1'b1;
+      end else if (!w_full && owner_like && !merge_room) begin
+        act.merge_park = 1'b1;
       end else begin
         act.decided     = 1'b1;
         act.hold_line   = 1'b1;
@@ -76,6 +79,7 @@ module lhn_tracker_dma
         act.snp_valid   = |holders;
         act.snp_op      = w_full ? SNP_INVALIDATE : SNP_UNIQUE;
         act.snp_targets = holders;
+        act.merge_take  = !w_full && owner_like;
         line_word       = empty_word;
       end
 

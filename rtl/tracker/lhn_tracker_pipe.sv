@@ -105,6 +105,7 @@ module lhn_tracker_pipe
     input logic       [RSVD_TRACKERS-1:0][MAX_AGENTS-1:0] rsvd_mask,
     input logic       [ NUM_TRACKERS-1:0]                 w_done,
     input logic       [ NUM_TRACKERS-1:0]                 w_full,
+    input logic                                           merge_room,
 
     // EVENTS TO THE TABLE
     output logic                                pend_take_valid,
@@ -480,6 +481,9 @@ module lhn_tracker_pipe
       .rsvd_set      (rsvd_set),
       .rsvd_way      (rsvd_way),
       .binv          (binv_view),
+      .w_done        (w_done[p5.trk]),
+      .w_full        (w_full[p5.trk]),
+      .merge_room    (merge_room),
       .take          (unknown_take_raw),
       .act           (act_unknown)
   );
@@ -528,12 +532,13 @@ module lhn_tracker_pipe
       .lk_corrected(lk_corrected),
       .w_done      (w_done[p5.trk]),
       .w_full      (w_full[p5.trk]),
+      .merge_room  (merge_room),
       .act         (act_dma)
   );
 
   assign p5_dma = (p5.kind == PASS_DECIDE) && (p5.dma != DMA_NONE);
   assign act_next = walk_take ? act_walk :
-      (p5_dma ? act_dma : (unknown_take ? act_unknown : act_table));
+      (unknown_take ? act_unknown : (p5_dma ? act_dma : act_table));
 
   // WALKER RESULT AT P6
   always_ff @(posedge clk) begin

@@ -123,6 +123,8 @@ package lhn_tracker_pkg;
     logic               mwr_todo;       // memory write of the line after the answers
     logic               dma_data;       // DMA read waits for its line in the buffer
     logic               dma_park;       // DMA write waits for its last W beat
+    logic               merge_take;     // DMA partial write holds a merge credit
+    logic               merge_park;     // and waits for one
 
     // BACK-INVALIDATION
     logic                  binv_alloc;

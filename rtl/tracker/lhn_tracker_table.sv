@@ -24,6 +24,8 @@ module lhn_tracker_table
     input logic          [        TRK_W-1:0] ins_event_pred,
     input lhn_action_t                       act,
     input logic          [RSVD_TRACKERS-1:0] rsvd_busy,
+    input logic                              merge_wake_valid,
+    input logic          [        TRK_W-1:0] merge_wake_trk,
 
     // HAZARD
     input  logic             wake_valid,
@@ -113,6 +115,7 @@ module lhn_tracker_table
 
     // STATE FOR THE CHECKER
     output logic [NUM_TRACKERS-1:0] w_snp,
+    output logic [NUM_TRACKERS-1:0] sdata_got,
     output logic [NUM_TRACKERS-1:0] w_mwr,
     output logic [NUM_TRACKERS-1:0] inst_ok,
 
@@ -149,7 +152,6 @@ module lhn_tracker_table
   vec_t                                exp_owned;
   vec_t                                corr_todo;
   vec_t                                sdata_exp;
-  vec_t                                sdata_got;
   vec_t                                rel_sent;
   vec_t                                atomic;
 
@@ -452,7 +454,10 @@ module lhn_tracker_table
 
       repick <= (repick & ~take_v & ~free_v) | repick_set_v;
       pend_decide <= (pend_decide & ~take_v & ~free_v) | (wake_v & ~decided) |
-          (any_rsvd_free ? vwait : '0) | (dma_evt_v & (w_park | park_v));
+          (any_rsvd_free ? vwait : '0) | (dma_evt_v & (w_park | park_v)) |
+          onehot(
+          merge_wake_valid, merge_wake_trk
+      );
       vwait <= ((vwait & ~{NUM_TRACKERS{any_rsvd_free}}) & ~free_v) | (act.repass ? act_v : '0);
       pend_correct <= (pend_correct & ~take_v & ~free_v) | (need_corr ? done_v : '0);
       corr_todo <= (corr_todo & ~(act.corrected ? act_v : '0) & ~free_v) |
@@ -668,6 +673,7 @@ module lhn_tracker_table
                            act.wr_a_valid, act.wr_a_way, act.wr_a_line, act.wr_a_word,
                            act.wr_b_valid, act.wr_b_way, act.wr_b_word, act.snp_op,
                            act.snp_targets, act.snp_keep_dirty, act.fwd_agent, act.fwd_txn,
-                           act.kind, act.binv_alloc, act.atomic_req};
+                           act.kind, act.binv_alloc, act.atomic_req, act.merge_take,
+                           act.merge_park};
 
 endmodule

@@ -20,6 +20,9 @@ module lhn_tracker_unknown
     input  logic           [RSVD_TRACKERS-1:0][SET_W_MAX-1:0] rsvd_set,
     input  logic           [RSVD_TRACKERS-1:0][    WAY_W-1:0] rsvd_way,
     input  lhn_binv_view_t                                    binv,
+    input  logic                                              w_done,          // DMA write data in
+    input  logic                                              w_full,
+    input  logic                                              merge_room,
     output logic                                              take,
     output lhn_action_t                                       act
 );
@@ -34,6 +37,8 @@ module lhn_tracker_unknown
   logic                  binv_lost_word;
   logic [MAX_AGENTS-1:0] q_bit;
   logic [MAX_AGENTS-1:0] targets;
+  logic [MAX_AGENTS-1:0] dma_targets;
+  logic                  dma_snoop;
 
   assign lost_word        = lk_valid && lk_unknown && lk_hit;
   assign binv_quarantined = lk_valid && lk_ue_tag[binv.way];
@@ -43,6 +48,10 @@ module lhn_tracker_unknown
   // The requester is in U even when it is being removed, because its
   // WriteBack and Evict are still served.
   assign targets          = (unknown_agents | q_bit) & AGENT_MASK;
+
+  // A DMA request has no requester among the agents, and U may be empty.
+  assign dma_targets      = unknown_agents & AGENT_MASK;
+  assign dma_snoop        = dma_targets != '0;
 
   // EVICTING FLAG REBUILT FROM THE BACK-INVALIDATIONS
   logic binv_pending;
@@ -76,6 +85,7 @@ module lhn_tracker_unknown
   lhn_fword_t final_word;
   logic       is_read;
   logic       row_known;  // the request type has an unknown-presence row here
+  logic       parked;  // DMA write without its data or a merge credit
 
   always_comb begin
     act            = '0;
@@ -89,6 +99,7 @@ module lhn_tracker_unknown
     take           = 1'b0;
     is_read        = 1'b0;
     row_known      = 1'b1;
+    parked         = 1'b0;
     final_word     = '0;
 
     unique case (pass.kind)
@@ -100,45 +111,69 @@ module lhn_tracker_unknown
         act.snp_op      = SNP_UNIQUE;
         act.snp_targets = targets;
 
-        unique case (pass.opcode)
-          REQ_READ_SHARED: begin
-            // Every other copy is invalidated, so the grant is E, and dirty data goes to memory.
-            is_read           = 1'b1;
-            act.need_ack      = 1'b1;
-            act.cd_todo       = 1'b1;
-            act.cd_state      = ST_E;
-            act.mrd_if_nodata = 1'b1;
+        // DMA ROWS
+        // Snoop data of a partial write is merged in the buffer, which needs a
+        // credit, so without one the pass parks like a write without its data.
+        if (pass.dma != DMA_NONE) begin
+          act.snp_valid   = dma_snoop;
+          act.snp_targets = dma_targets;
+          if (pass.dma == DMA_READ) begin
+            act.dma_data      = 1'b1;
+            act.mrd_if_nodata = dma_snoop;
+            act.mrd_todo      = !dma_snoop;
+          end else if (!w_done || (!w_full && dma_snoop && !merge_room)) begin
+            parked         = 1'b1;
+            act.decided    = 1'b0;
+            act.hold_line  = 1'b0;
+            act.snp_valid  = 1'b0;
+            act.dma_park   = !w_done;
+            act.merge_park = w_done;
+          end else begin
+            act.mwr_todo   = 1'b1;
+            act.snp_op     = w_full ? SNP_INVALIDATE : SNP_UNIQUE;
+            act.merge_take = !w_full && dma_snoop;
           end
+        end else begin
+          unique case (pass.opcode)
+            REQ_READ_SHARED: begin
+              // Every other copy is invalidated, so the grant is E, and dirty data goes to memory.
+              is_read           = 1'b1;
+              act.need_ack      = 1'b1;
+              act.cd_todo       = 1'b1;
+              act.cd_state      = ST_E;
+              act.mrd_if_nodata = 1'b1;
+            end
 
-          // An Upgrade is served as a ReadUnique, because its copy may be stale.
-          REQ_READ_UNIQUE, REQ_UPGRADE: begin
-            is_read           = 1'b1;
-            act.need_ack      = 1'b1;
-            act.cd_todo       = 1'b1;
-            act.cd_state      = ST_E;
-            act.mrd_if_nodata = 1'b1;
-            act.takes_dirty   = 1'b1;
-          end
+            // An Upgrade is served as a ReadUnique, because its copy may be stale.
+            REQ_READ_UNIQUE, REQ_UPGRADE: begin
+              is_read           = 1'b1;
+              act.need_ack      = 1'b1;
+              act.cd_todo       = 1'b1;
+              act.cd_state      = ST_E;
+              act.mrd_if_nodata = 1'b1;
+              act.takes_dirty   = 1'b1;
+            end
 
-          // No GoWrite: a pending WriteBack that was snooped has handed its
-          // data, and any dirty data is written to memory by this tracker.
-          REQ_WRITE_BACK, REQ_EVICT: begin
-            act.rsp_todo  = 1'b1;
-            act.rsp_op    = RSP_COMP;
-            act.rsp_state = ST_I;
-          end
+            // No GoWrite: a pending WriteBack that was snooped has handed its
+            // data, and any dirty data is written to memory by this tracker.
+            REQ_WRITE_BACK, REQ_EVICT: begin
+              act.rsp_todo  = 1'b1;
+              act.rsp_op    = RSP_COMP;
+              act.rsp_state = ST_I;
+            end
 
-          REQ_ATOMIC: begin
-            row_known         = atomic_legal;
-            act.atomic        = 1'b1;
-            act.rsp_todo      = 1'b1;
-            act.rsp_op        = RSP_GO_WRITE;
-            act.write_back    = 1'b1;
-            act.mrd_if_nodata = 1'b1;
-          end
+            REQ_ATOMIC: begin
+              row_known         = atomic_legal;
+              act.atomic        = 1'b1;
+              act.rsp_todo      = 1'b1;
+              act.rsp_op        = RSP_GO_WRITE;
+              act.write_back    = 1'b1;
+              act.mrd_if_nodata = 1'b1;
+            end
 
-          default: row_known = 1'b0;
-        endcase
+            default: row_known = 1'b0;
+          endcase
+        end
 
         // FINAL ENTRY
         // A lost state word is rewritten in its way. In a quarantined set a
@@ -150,7 +185,9 @@ module lhn_tracker_unknown
           final_word.owner    = pass.agent;
           final_word.presence = q_bit;
         end
-        if (lost_word) begin
+        if (parked) begin
+          act.wr_b_valid = 1'b0;
+        end else if (lost_word) begin
           act.wr_b_valid = 1'b1;
           act.wr_b_way   = lk_hit_way;
           act.wr_b_word  = final_word;

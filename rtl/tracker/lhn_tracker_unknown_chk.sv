@@ -21,10 +21,14 @@ module lhn_tracker_unknown_chk
   localparam logic [MAX_AGENTS-1:0] AGENT_MASK = MAX_AGENTS'((64'd1 << NUM_AGENTS) - 64'd1);
 
   logic                  decide;
+  logic                  decide_agent;
+  logic                  decide_dma;
   logic [MAX_AGENTS-1:0] q_bit;
 
-  assign decide = take && pass.kind == PASS_DECIDE && !pass.install;
-  assign q_bit  = MAX_AGENTS'(1) << pass.agent;
+  assign decide       = take && pass.kind == PASS_DECIDE && !pass.install;
+  assign decide_agent = decide && pass.dma == DMA_NONE;
+  assign decide_dma   = decide && pass.dma != DMA_NONE;
+  assign q_bit        = MAX_AGENTS'(1) << pass.agent;
 
   // SELECTION
   a_taken_when_unknown :
@@ -43,12 +47,39 @@ module lhn_tracker_unknown_chk
 
   // EVERY ROW SNOOPS U AND THE REQUESTER
   a_snoop_u :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> act_unknown.snp_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n) decide_agent |-> act_unknown.snp_valid &&
       act_unknown.snp_op == SNP_UNIQUE &&
       act_unknown.snp_targets == ((unknown_agents | q_bit) & AGENT_MASK));
   a_no_forward :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !act_unknown.cd_if_nofwd &&
       act_unknown.fwd_agent == '0 && act_unknown.fwd_txn == '0 && !act_unknown.snp_keep_dirty);
+
+  // DMA ROWS SNOOP U ALONE
+  a_dma_unknown_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass.valid && pass.active && pass.kind == PASS_DECIDE && pass.dma != DMA_NONE && lk_valid &&
+      lk_unknown |-> take);
+  a_dma_snoop_u :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_dma && act_unknown.decided |->
+      act_unknown.snp_valid == ((unknown_agents & AGENT_MASK) != '0) &&
+      act_unknown.snp_targets == (unknown_agents & AGENT_MASK) &&
+      act_unknown.snp_op == (pass.dma == DMA_READ ? SNP_UNIQUE : act_unknown.snp_op) &&
+      act_unknown.snp_op inside {SNP_UNIQUE, SNP_INVALIDATE});
+  a_dma_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_dma && pass.dma == DMA_READ |->
+      act_unknown.dma_data && (act_unknown.mrd_if_nodata != act_unknown.mrd_todo) &&
+      !act_unknown.takes_dirty);
+  a_dma_write_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_dma && pass.dma == DMA_WRITE && act_unknown.decided |-> act_unknown.mwr_todo &&
+      act_unknown.merge_take == (act_unknown.snp_valid && act_unknown.snp_op == SNP_UNIQUE));
+  a_dma_parked_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_dma && !act_unknown.decided |->
+      pass.dma == DMA_WRITE && (act_unknown.dma_park != act_unknown.merge_park) &&
+      !act_unknown.snp_valid && !act_unknown.wr_b_valid && !act_unknown.wr_a_valid);
+  a_dma_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_dma |-> !act_unknown.wr_a_valid &&
+      !act_unknown.cd_todo && !act_unknown.rsp_todo && !act_unknown.need_ack);
 
   // OUTCOMES
   a_no_victim :
