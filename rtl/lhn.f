@@ -30,8 +30,11 @@ rtl/tracker/lhn_tracker_walk.sv
 rtl/tracker/lhn_tracker_unknown.sv
 rtl/tracker/lhn_tracker_merge.sv
 rtl/tracker/lhn_tracker_jobs.sv
+rtl/tracker/lhn_tracker_p5.sv
 rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv
+rtl/tracker/lhn_tracker_binv.sv
+rtl/tracker/lhn_tracker_fields.sv
 rtl/tracker/lhn_tracker_table.sv
 rtl/tracker/lhn_tracker.sv
 rtl/snoop/lhn_snoop.sv

@@ -415,34 +415,15 @@ module lhn_tracker_pipe
   assign ins_event_pred   = ins_rsp_pred;
 
   // P5 DECISION
-  lhn_binv_view_t binv_view;
-  logic [RSVD_W-1:0] p5_rsvd;
-  logic [RSVD_TRACKERS-1:0] rsvd_avail;
-  lhn_action_t act_table;
-  lhn_action_t act_unknown;
-  lhn_action_t act_next;
-  logic unknown_take;
-  logic unknown_take_raw;
-  logic [MAX_AGENTS-1:0] unknown_agents;
-  lhn_action_t act_dma;
-  logic p5_dma;
-
-  assign p5_rsvd = RSVD_W'(p5.trk - TRK_W'(GEN_TRACKERS));
-  assign binv_view.installed = rsvd_installed[p5_rsvd];
-  assign binv_view.way = rsvd_way[p5_rsvd];
-  assign binv_view.new_line = rsvd_new_line[p5_rsvd];
-  assign binv_view.new_word = rsvd_new_word[p5_rsvd];
-  assign binv_view.walk = rsvd_walk[p5_rsvd] && (p5.kind == PASS_BINV);
-  assign binv_view.walk_mask = rsvd_mask[p5_rsvd];
-
-  // A reserved tracker taken by the pass in P6 is not yet marked in the table.
-  assign rsvd_avail = ~rsvd_alloc &
-      ~((act.valid && act.binv_alloc) ? (RSVD_TRACKERS'(1) << act.binv_idx) : '0);
-
-  lhn_tracker_decide #(
-      .NUM_AGENTS(NUM_AGENTS)
-  ) u_decide (
-      .pass           (p5),
+  lhn_tracker_p5 #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .NUM_AGENTS  (NUM_AGENTS)
+  ) u_p5 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mode           (mode),
+      .agent_removing (agent_removing),
+      .p5             (p5),
       .lk_valid       (lk_valid),
       .lk_hit         (lk_hit),
       .lk_hit_way     (lk_hit_way),
@@ -454,107 +435,32 @@ module lhn_tracker_pipe
       .lk_victim_word (lk_victim_word),
       .lk_victim_line (lk_victim_line),
       .lk_corrected   (lk_corrected),
-      .mode           (mode),
-      .rsvd_avail     (rsvd_avail),
-      .binv           (binv_view),
-      .act            (act_table)
+      .lk_ue_tag      (lk_ue_tag),
+      .lk_unknown     (lk_unknown),
+      .lk_walk_valid  (lk_walk_valid),
+      .lk_walk_way    (lk_walk_way),
+      .lk_walk_line   (lk_walk_line),
+      .lk_walk_word   (lk_walk_word),
+      .lk_walk_lost   (lk_walk_lost),
+      .lk_win_entry   (lk_win_entry),
+      .rsvd_alloc     (rsvd_alloc),
+      .rsvd_installed (rsvd_installed),
+      .rsvd_set       (rsvd_set),
+      .rsvd_way       (rsvd_way),
+      .rsvd_new_line  (rsvd_new_line),
+      .rsvd_new_word  (rsvd_new_word),
+      .rsvd_walk      (rsvd_walk),
+      .rsvd_mask      (rsvd_mask),
+      .w_done         (w_done),
+      .w_full         (w_full),
+      .merge_room     (merge_room),
+      .act            (act),
+      .walk_res_valid (walk_res_valid),
+      .walk_res_found (walk_res_found),
+      .walk_res_alloc (walk_res_alloc),
+      .walk_res_way   (walk_res_way),
+      .walk_res_entry (walk_res_entry)
   );
-
-  // UNKNOWN PRESENCE
-  assign unknown_agents = mode.agent_enable | agent_removing;
-
-  lhn_tracker_unknown #(
-      .NUM_AGENTS(NUM_AGENTS)
-  ) u_unknown (
-      .pass          (p5),
-      .lk_valid      (lk_valid),
-      .lk_unknown    (lk_unknown),
-      .lk_hit        (lk_hit),
-      .lk_hit_way    (lk_hit_way),
-      .lk_free_valid (lk_free_valid),
-      .lk_free_way   (lk_free_way),
-      .lk_corrected  (lk_corrected),
-      .lk_ue_tag     (lk_ue_tag),
-      .unknown_agents(unknown_agents),
-      .rsvd_alloc    (rsvd_alloc),
-      .rsvd_installed(rsvd_installed),
-      .rsvd_set      (rsvd_set),
-      .rsvd_way      (rsvd_way),
-      .binv          (binv_view),
-      .w_done        (w_done[p5.trk]),
-      .w_full        (w_full[p5.trk]),
-      .merge_room    (merge_room),
-      .take          (unknown_take_raw),
-      .act           (act_unknown)
-  );
-
-  // WALKER DECISION
-  lhn_action_t act_walk;
-  logic walk_take;
-  logic walk_found_next;
-  logic walk_alloc_next;
-
-  lhn_tracker_walk #(
-      .NUM_AGENTS(NUM_AGENTS)
-  ) u_walk (
-      .pass          (p5),
-      .lk_valid      (lk_valid),
-      .lk_hit        (lk_hit),
-      .lk_hit_way    (lk_hit_way),
-      .lk_hit_word   (lk_hit_word),
-      .lk_corrected  (lk_corrected),
-      .lk_unknown    (lk_unknown),
-      .lk_walk_valid (lk_walk_valid),
-      .lk_walk_way   (lk_walk_way),
-      .lk_walk_line  (lk_walk_line),
-      .lk_walk_word  (lk_walk_word),
-      .lk_walk_lost  (lk_walk_lost),
-      .unknown_agents(unknown_agents),
-      .rsvd_avail    (rsvd_avail),
-      .binv          (binv_view),
-      .take          (walk_take),
-      .act           (act_walk),
-      .res_found     (walk_found_next),
-      .res_alloc     (walk_alloc_next)
-  );
-
-  // Walker passes and the back-invalidations they start decide on their own.
-  assign unknown_take = unknown_take_raw && !walk_take;
-  // DMA DECISION
-  lhn_tracker_dma #(
-      .NUM_AGENTS(NUM_AGENTS)
-  ) u_dma (
-      .pass        (p5),
-      .lk_valid    (lk_valid),
-      .lk_hit      (lk_hit),
-      .lk_hit_way  (lk_hit_way),
-      .lk_hit_word (lk_hit_word),
-      .lk_corrected(lk_corrected),
-      .w_done      (w_done[p5.trk]),
-      .w_full      (w_full[p5.trk]),
-      .merge_room  (merge_room),
-      .act         (act_dma)
-  );
-
-  assign p5_dma = (p5.kind == PASS_DECIDE) && (p5.dma != DMA_NONE);
-  assign act_next = walk_take ? act_walk :
-      (unknown_take ? act_unknown : (p5_dma ? act_dma : act_table));
-
-  // WALKER RESULT AT P6
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_res_valid <= 1'b0;
-    end else begin
-      walk_res_valid <= p5.valid && p5.kind == PASS_WALK;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    walk_res_found <= walk_found_next;
-    walk_res_alloc <= walk_alloc_next;
-    walk_res_way   <= p5.walk_window ? p5.walk_from : lk_walk_way;
-    walk_res_entry <= lk_win_entry;
-  end
 
   // FILTER WALK INPUTS
   assign wk_mask    = (p4.valid && p4.kind == PASS_WALK) ? p4.walk_mask : '0;
@@ -563,17 +469,15 @@ module lhn_tracker_pipe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p2  <= '0;
-      p3  <= '0;
-      p4  <= '0;
-      p5  <= '0;
-      act <= '0;
+      p2 <= '0;
+      p3 <= '0;
+      p4 <= '0;
+      p5 <= '0;
     end else begin
-      p2  <= p1;
-      p3  <= p2;
-      p4  <= p3;
-      p5  <= p5_next;
-      act <= act_next;
+      p2 <= p1;
+      p3 <= p2;
+      p4 <= p3;
+      p5 <= p5_next;
     end
   end
 

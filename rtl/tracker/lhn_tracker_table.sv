@@ -168,8 +168,6 @@ module lhn_tracker_table
 
   // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0]            pend_binv;
-  logic [RSVD_TRACKERS-1:0]            rsvd_pred_rel;
-  logic [RSVD_TRACKERS-1:0][TRK_W-1:0] rsvd_pred;
   logic [RSVD_TRACKERS-1:0][TRK_W-1:0] rsvd_read_trk;
 
   // EVENT VECTORS
@@ -303,9 +301,7 @@ module lhn_tracker_table
   assign finished = alloc & decided & ~busy & ~rel_sent & ~(ready_sent & ~order_ok);
   assign free_now = finished & ~hold_line;
 
-  // Back-invalidations finish on their own rules: released when active,
-  // unlinked while still waiting behind a predecessor that has not released.
-  logic [RSVD_TRACKERS-1:0] binv_finished;
+  // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0] binv_rel;
   logic [RSVD_TRACKERS-1:0] binv_unl;
   logic                     rel_q_valid;
@@ -313,15 +309,45 @@ module lhn_tracker_table
   logic                     unl_q_valid;
   logic [        TRK_W-1:0] unl_q_trk;
 
-  always_comb begin
-    for (int b = 0; b < RSVD_TRACKERS; b++) begin
-      binv_finished[b] = rsvd_alloc[b] && rsvd_installed[b] && !pend_binv[b] && !rsvd_busy[b] &&
-          !busy[GEN_TRACKERS+b] && !rel_sent[GEN_TRACKERS+b];
-      binv_rel[b] = binv_finished[b] && rsvd_active[b];
-      binv_unl[b] = binv_finished[b] && !rsvd_active[b] && !rsvd_pred_rel[b] &&
-          !(rel_q_valid && rel_q_trk == rsvd_pred[b]);
-    end
-  end
+  lhn_tracker_binv #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_binv (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .act              (act),
+      .free             (free_v[NUM_TRACKERS-1:GEN_TRACKERS]),
+      .busy             (busy[NUM_TRACKERS-1:GEN_TRACKERS]),
+      .rel_sent         (rel_sent[NUM_TRACKERS-1:GEN_TRACKERS]),
+      .rsvd_busy        (rsvd_busy),
+      .binv_insert_valid(binv_insert_valid),
+      .binv_insert_idx  (binv_insert_idx),
+      .ins_event_valid  (ins_event_valid),
+      .ins_event_trk    (ins_event_trk),
+      .ins_event_active (ins_event_active),
+      .ins_event_pred   (ins_event_pred),
+      .rel_q_valid      (rel_q_valid),
+      .rel_q_trk        (rel_q_trk),
+      .wake_valid       (wake_valid),
+      .wake_trk         (wake_trk),
+      .pend_take_valid  (pend_take_valid),
+      .pend_take_trk    (pend_take_trk),
+      .rsvd_alloc       (rsvd_alloc),
+      .rsvd_inserted    (rsvd_inserted),
+      .rsvd_installed   (rsvd_installed),
+      .rsvd_active      (rsvd_active),
+      .rsvd_line        (rsvd_line),
+      .rsvd_set         (rsvd_set),
+      .rsvd_way         (rsvd_way),
+      .rsvd_new_line    (rsvd_new_line),
+      .rsvd_new_word    (rsvd_new_word),
+      .rsvd_walk        (rsvd_walk),
+      .rsvd_mask        (rsvd_mask),
+      .rsvd_read_trk    (rsvd_read_trk),
+      .pend_binv        (pend_binv),
+      .binv_rel         (binv_rel),
+      .binv_unl         (binv_unl)
+  );
+
 
   always_comb begin
     rel_req = finished & hold_line;
@@ -527,110 +553,38 @@ module lhn_tracker_table
     end
   end
 
-  // ENTRY FIELDS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      agent     <= '0;
-      txn       <= '0;
-      cd_state  <= '{default: ST_I};
-      rsp_op    <= '{default: RSP_COMP};
-      rsp_state <= '{default: ST_I};
-      snp_agent <= '0;
-    end else begin
-      if (new_valid) begin
-        agent[new_trk] <= new_agent;
-        txn[new_trk]   <= new_txn;
-      end
-      if (act.valid && act.decided) begin
-        cd_state[act.trk]  <= act.cd_state;
-        rsp_op[act.trk]    <= act.rsp_op;
-        rsp_state[act.trk] <= act.rsp_state;
-        snp_agent[act.trk] <= act.snp_agent;
-      end
-      if (done_ok && done_takes && done_dirty) cd_state[done_trk] <= ST_M;
-    end
-  end
+  // ENTRY FIELDS AND UNEXPECTED MESSAGES
+  lhn_tracker_fields #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_fields (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .new_valid   (new_valid),
+      .new_trk     (new_trk),
+      .new_agent   (new_agent),
+      .new_txn     (new_txn),
+      .act         (act),
+      .done_valid  (done_valid),
+      .done_ok     (done_ok),
+      .done_trk    (done_trk),
+      .done_takes  (done_takes),
+      .done_dirty  (done_dirty),
+      .ack_seen    (ack_seen),
+      .ack_ok_event(ack_ok_event),
+      .rsp_in_flit (rsp_in_flit),
+      .wd_seen     (wd_seen),
+      .wd_ok_event (wd_ok_event),
+      .evt_trk     (evt_trk),
+      .agent       (agent),
+      .txn         (txn),
+      .cd_state    (cd_state),
+      .rsp_op      (rsp_op),
+      .rsp_state   (rsp_state),
+      .snp_agent   (snp_agent),
+      .err         (err)
+  );
 
-  // BACK-INVALIDATION RECORD UPDATE
-  logic [RSVD_TRACKERS-1:0] tomb_match;
-
-  always_comb begin
-    for (int b = 0; b < RSVD_TRACKERS; b++) begin
-      tomb_match[b] = act.valid && act.tomb_wake && rsvd_alloc[b] && !rsvd_installed[b] &&
-          (rsvd_line[b] == act.line);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsvd_alloc     <= '0;
-      rsvd_inserted  <= '0;
-      rsvd_installed <= '0;
-      rsvd_active    <= '0;
-      rsvd_pred_rel  <= '0;
-      rsvd_pred      <= '0;
-      rsvd_read_trk  <= '0;
-      rsvd_line      <= '0;
-      rsvd_set       <= '0;
-      rsvd_way       <= '0;
-      rsvd_new_line  <= '0;
-      rsvd_new_word  <= '0;
-      rsvd_walk      <= '0;
-      rsvd_mask      <= '0;
-      pend_binv      <= '0;
-    end else begin
-      for (int b = 0; b < RSVD_TRACKERS; b++) begin
-        logic [TRK_W-1:0] trk;
-        trk = TRK_W'(GEN_TRACKERS + b);
-
-        if (free_v[GEN_TRACKERS+b]) begin
-          rsvd_alloc[b]     <= 1'b0;
-          rsvd_inserted[b]  <= 1'b0;
-          rsvd_installed[b] <= 1'b0;
-          rsvd_active[b]    <= 1'b0;
-          rsvd_pred_rel[b]  <= 1'b0;
-          pend_binv[b]      <= 1'b0;
-        end else if (act.valid && act.binv_alloc && act.binv_idx == RSVD_W'(b)) begin
-          rsvd_alloc[b]     <= 1'b1;
-          rsvd_inserted[b]  <= 1'b0;
-          rsvd_installed[b] <= 1'b0;
-          rsvd_active[b]    <= 1'b0;
-          rsvd_pred_rel[b]  <= 1'b0;
-          pend_binv[b]      <= 1'b1;
-          rsvd_read_trk[b]  <= act.trk;
-          rsvd_line[b]      <= act.binv_line;
-          rsvd_set[b]       <= act.set;
-          rsvd_way[b]       <= act.binv_way;
-          rsvd_new_line[b]  <= act.line;
-          rsvd_new_word[b]  <= act.binv_word;
-          rsvd_walk[b]      <= act.binv_walk;
-          rsvd_mask[b]      <= act.binv_mask;
-        end else begin
-          if (binv_insert_valid && binv_insert_idx == RSVD_W'(b)) rsvd_inserted[b] <= 1'b1;
-          if (act.valid && act.binv_install && act.trk == trk) rsvd_installed[b] <= 1'b1;
-
-          // The record takes the result carried by the pass. Releases up to
-          // the link in P3 are folded into that result, so only a release of
-          // the predecessor presented with the result at P4 is looked back for.
-          if (ins_event_valid && ins_event_trk == trk) begin
-            rsvd_active[b] <= ins_event_active;
-            rsvd_pred[b] <= ins_event_pred;
-            rsvd_pred_rel[b] <= rel_q_valid && rel_q_trk == ins_event_pred;
-          end else if (rel_q_valid && rel_q_trk == rsvd_pred[b]) begin
-            rsvd_pred_rel[b] <= 1'b1;
-          end
-          if (wake_valid && wake_trk == trk) rsvd_active[b] <= 1'b1;
-
-          if ((wake_valid && wake_trk == trk && !rsvd_installed[b]) || tomb_match[b]) begin
-            pend_binv[b] <= 1'b1;
-          end else if (pend_take_valid && pend_take_trk == trk) begin
-            pend_binv[b] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
+  // PASS REQUESTS
   always_comb begin
     pend = pend_decide | pend_correct | repick;
     for (int b = 0; b < RSVD_TRACKERS; b++) begin
@@ -642,29 +596,6 @@ module lhn_tracker_table
   always_ff @(posedge clk) begin
     if (!rst_n) trk_busy <= '0;
     else trk_busy <= (TRK_W + 1)'($countones(alloc));
-  end
-
-  // UNEXPECTED MESSAGES
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err <= '0;
-    end else begin
-      err <= '0;
-      if (ack_seen && !ack_ok_event) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.agent <= rsp_in_flit.src;
-        err.trk   <= rsp_in_flit.htrk;
-      end else if (wd_seen && !wd_ok_event) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.trk   <= evt_trk;
-      end else if (done_valid && !done_ok) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.trk   <= done_trk;
-      end
-    end
   end
 
   // UNUSED FIELDS

@@ -1,5 +1,5 @@
-// Binds the unknown-presence checker into every lhn_tracker_pipe instance.
-bind lhn_tracker_pipe lhn_tracker_unknown_chk #(
+// Binds the unknown-presence checker into every lhn_tracker_p5 instance.
+bind lhn_tracker_p5 lhn_tracker_unknown_chk #(
     .NUM_AGENTS(NUM_AGENTS)
 ) u_unknown_chk (
     .clk           (clk),
