@@ -220,6 +220,17 @@ The tracker reports to the port on the release arbiter, one event a cycle:
 
 The table holds eight flags a tracker for this: read, write, waiting for data, data in, full line, parked, ready sent and order received, plus the memory B error.
 
+Merge credits
+^^^^^^^^^^^^^
+
+Snoop data for a DMA partial write is merged into its line by the data buffer, which takes each such flit off the DAT-in head into a merge queue of 2 x DMA_MERGE_LINES flits. DAT in cannot be stalled, so the tracker keeps the queue from overflowing with DMA_MERGE_LINES credits (lhn_tracker_merge). A partial write takes a credit at P5 when it snoops a holder that may answer with data, that is, the owner of a Unique or Owned entry, or U under unknown presence. Full-line writes, reads, and partial writes that find a miss or a Shared entry take none.
+
+A write that needs a credit and finds none is not decided. The pass writes nothing, and the tracker waits with a parked flag. The credit returns in the cycle that the tracker has both the snoop unit's done and the buffer's line event for the snoop data (or done without data). The buffer sends that event only after the merged flits are written, so they have left the queue. Every returned credit wakes one parked write, chosen round-robin, so a parked write takes no pass until a credit is free. A return that comes while a write is between its P5 decision and its parked flag is kept as an owed wake, and owed wakes are dropped when no write waits. A woken write that loses the credit to a newer write parks again, and that write's return wakes the next one.
+
+One credit covers one line because a transaction gets at most one data answer. E, M, O and a WriteBack that has not been cancelled are held by at most one agent at a time, because every transaction that grants ownership snoops the previous owner (or U). An agent whose WriteBack was cancelled by an earlier snoop holds the line in I, so it answers SnpUnique without data even under unknown presence. S holders answer SnpUnique with SnpResp.
+
+The checker asserts that the credit count stays within 0 and DMA_MERGE_LINES, equals the number of trackers holding a credit, and that a tracker holding a credit is never freed.
+
 Atomics
 -------
 
@@ -256,9 +267,9 @@ A corrective pass that finds the entry's state word lost, or the line missing in
 Unknown presence
 ----------------
 
-lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. New rows (the DMA requests) are added as cases of the same opcode decode.
+lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. A DMA decision pass with unknown presence is also taken here, ahead of lhn_tracker_dma.
 
-U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and the requester is always added, because an agent in removal still sends WriteBack and Evict. Every row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
+U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and the requester is always added, because an agent in removal still sends WriteBack and Evict. Every agent row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
 
 .. list-table::
    :header-rows: 1
@@ -274,8 +285,16 @@ U is ``mode.agent_enable`` or ``agent_removing`` from the register block, and th
      - Comp(I) after the last answer, no GoWrite. A snooped WriteBack, the requester's own included, hands its data as SnpRespData, which goes to memory.
    * - Atomic
      - GoWrite once the line is in the buffer, as for an Atomic with holders.
+   * - DMA read
+     - dma_data and mrd_if_nodata. Dirty data is written to memory, because nobody takes it.
+   * - DMA full-line write
+     - mwr_todo with SnpInvalidate, after the last W beat.
+   * - DMA partial write
+     - mwr_todo with SnpUnique, after the last W beat and with a merge credit.
 
-The final entry is Unique(Q) for a read and empty otherwise. A lost state word is rewritten through way B, and its evicting flag is set when a reserved tracker that has not installed its entry names this set and way. Such an entry left empty is a tombstone and wakes its back-invalidation. In a quarantined set a read writes Unique(Q) into the free way if the lookup found one, and otherwise nothing. No victim is taken, so the read never re-passes and CompData does not wait for an install.
+A DMA request has no requester among the agents, so its targets are U alone. When U is empty, a read reads memory at once and a write sends no snoop and takes no credit. A DMA write that has no data yet, or no merge credit, parks as it does for a known entry and writes nothing.
+
+The final entry is Unique(Q) for an agent read and empty otherwise, DMA requests included. A lost state word is rewritten through way B, and its evicting flag is set when a reserved tracker that has not installed its entry names this set and way. Such an entry left empty is a tombstone and wakes its back-invalidation. In a quarantined set a read writes Unique(Q) into the free way if the lookup found one, and otherwise nothing. No victim is taken, so the read never re-passes and CompData does not wait for an install.
 
 A read whose back-invalidation found the victim way quarantined gets one more pass, marked ``install`` and taken by this module whatever the lookup says. The read missed when it was decided, so its entry is Unique(Q), and its set now has a quarantined way, so the pass follows the rule above: the free way if the lookup found one, and otherwise no entry. The pass sets inst_ok in the table, which lets CompData go, and sends nothing else. The victim line needs no snoop, because it now misses the good ways of a quarantined set and every later request on it snoops U.
 
