@@ -25,6 +25,7 @@ module lhn_tracker_dma
   logic       [MAX_AGENTS-1:0] holders;
   logic                        owner_like;
   logic       [MAX_AGENTS-1:0] owner_bit;
+  logic                        merge_need;  // the owner may answer a partial write with data
   lhn_fword_t                  empty_word;
   lhn_fword_t                  line_word;
 
@@ -33,6 +34,7 @@ module lhn_tracker_dma
   assign holders = hit ? (word.presence & AGENT_MASK) : '0;
   assign owner_like = hit && (word.fstate == FS_UNIQUE || word.fstate == FS_OWNED);
   assign owner_bit = MAX_AGENTS'(1) << word.owner;
+  assign merge_need = !w_full && owner_like && (holders != '0);
 
   always_comb begin
     empty_word = '0;
@@ -70,7 +72,7 @@ module lhn_tracker_dma
       end else if (!w_done) begin
         // Snoop kind depends on the strobes, so the decision waits for the last beat.
         act.dma_park = 1'b1;
-      end else if (!w_full && owner_like && !merge_room) begin
+      end else if (merge_need && !merge_room) begin
         act.merge_park = 1'b1;
       end else begin
         act.decided     = 1'b1;
@@ -79,7 +81,7 @@ module lhn_tracker_dma
         act.snp_valid   = |holders;
         act.snp_op      = w_full ? SNP_INVALIDATE : SNP_UNIQUE;
         act.snp_targets = holders;
-        act.merge_take  = !w_full && owner_like;
+        act.merge_take  = merge_need;
         line_word       = empty_word;
       end
 
