@@ -293,19 +293,35 @@ The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit 
 
 A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
 
-The DMA path sits in lhn_databuf_dma. It keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. The merge unit handles one flit at a time through a bank port of its own:
+The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 
-* A W beat whose flit has an empty mask is written at once, so a full-line burst streams one beat a cycle. Otherwise the flit is read, decoded, merged under the beat's strobes, encoded and written back, which takes three bank cycles.
-* After the last beat of a burst is stored, the buffer reports a DMA data event with a flag that the mask covers all 64 bytes.
-* A SnpRespData flit for a DMA write line is taken from the DAT-in head into the merge unit. Its bytes fill only the bytes that the mask leaves open, and the head pops when the merged flit is written, so its line event never comes before the data. Dirty data sets the whole mask, which makes the memory write a full-line write. Clean data leaves the DMA's strobes in place.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stage
+     - Work
+   * - Issue
+     - The flit's mask decides the operation, and the mask is updated at once, so the next operation on the flit sees it. An operation that merges reads its flit through the merge read port in this cycle.
+   * - Merge
+     - The stored flit is decoded and merged with the new bytes. The result goes into a four-entry FIFO.
+   * - Encode
+     - The merged flit is encoded into a register.
+   * - Write
+     - The flit is written through the merge write port, and the operation retires. Operations retire in issue order.
+
+* A W beat whose flit has an empty mask needs no read, so a full-line burst streams one beat a cycle. Otherwise the beat's bytes replace the stored bytes under its strobes.
+* After the last beat of a burst is written, the buffer reports a DMA data event with a flag that the mask covers all 64 bytes.
+* A SnpRespData flit for a DMA write line leaves the DAT-in head in the cycle it reaches it and waits in the merge queue (2 x DMA_MERGE_LINES flits), so DAT in never waits for a merge. The queue goes ahead of W beats at issue. Its bytes fill only the bytes that the mask leaves open. Dirty data sets the whole mask, which makes the memory write a full-line write. Clean data leaves the DMA's strobes in place.
 * A word takes the poison of the snooped data unless the DMA wrote all eight of its bytes.
-* Snoop data for a flit that the DMA wrote whole is dropped without a bank access. While a merge holds the DAT-in head and the DAT-in FIFO is half full, the merge gets the bank priority of DAT in.
+* Snoop data for a flit that the DMA wrote whole passes the pipeline without a bank access.
+* The snoop line event is raised when flit 1 retires, so it follows the writes of both flits. It shares the event register of the DMA data event.
 
-A merged snoop flit takes about three bank cycles, and DAT in can deliver one flit a cycle. Dirty answers to many DMA partial writes that arrive together can therefore still fill the eight-entry DAT-in FIFO, which the checker reports as an overflow. Removing this limit needs a merge unit with several flits in flight.
+Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port use a second bank port and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
-The DMA write-complete event shares the event port with DAT in and memory R. It goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
+The merge event register shares the event port with DAT in and memory R. Its event goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 

@@ -37,14 +37,15 @@ module lhn_databuf
   localparam int unsigned RAM_W = WORDS_PER_FLIT * CELL_W;
 
   // Bank ports, in round-robin order
-  localparam int unsigned NUM_PORTS = 7;
+  localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
   localparam int unsigned PORT_MEM_WR = 3;
   localparam int unsigned PORT_ATOMIC = 4;
-  localparam int unsigned PORT_DMA_MERGE = 5;
-  localparam int unsigned PORT_DMA_READ = 6;
+  localparam int unsigned PORT_MERGE_RD = 5;
+  localparam int unsigned PORT_MERGE_WR = 6;
+  localparam int unsigned PORT_DMA_READ = 7;
 
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
@@ -140,7 +141,8 @@ module lhn_databuf
   logic                           din_evt_push_ready;
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
   logic                           din_divert;  // snoop data for a DMA write line
-  logic                           din_merged;
+  logic [        FLIT_DATA_W-1:0] din_data;
+  logic [     WORDS_PER_FLIT-1:0] din_poison;
 
   always_comb begin
     din_push.trk      = din_in_trk;
@@ -183,9 +185,20 @@ module lhn_databuf
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
-  assign din_pop = din_head_valid && din_evt_ok &&
-      (din_head.cancel || port_grant[PORT_DAT_IN] || din_merged);
-  assign din_evt_push = din_pop && din_head.idx && !din_head.atomic;
+  // Snoop data for a DMA write line goes to the merge queue, whose line event
+  // follows the merged write.
+  assign din_pop = din_head_valid &&
+      (din_divert || (din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN])));
+  assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
+
+  // Snoop data for the merge is sliced from its freshly encoded row, which has
+  // no error to correct.
+  always_comb begin
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      din_data[w*WORD_W+:WORD_W] = din_head.row[w*CELL_W+:WORD_W];
+      din_poison[w]              = din_head.row[w*CELL_W+CELL_W-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -407,11 +420,11 @@ module lhn_databuf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DMA W BEATS, MERGES AND R READS
-  logic                     dma_write;
-  logic                     dma_merge_din;
-  logic         [RAM_W-1:0] dma_wdata;
+  logic         [RAM_W-1:0] merge_wdata;
   logic                     dma_evt_valid;
   logic         [TRK_W-1:0] dma_evt_trk;
+  lhn_buf_evt_e             dma_evt_kind;
+  logic                     dma_evt_poison;
   logic                     dma_evt_full;
   logic                     dma_evt_pop;
   lhn_err_evt_t             dma_merge_err;
@@ -421,41 +434,45 @@ module lhn_databuf
       .NUM_TRACKERS(NUM_TRACKERS),
       .RAM_W       (RAM_W)
   ) u_dma (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .al_valid    (dout.al_valid),
-      .al_trk      (dout.al_trk),
-      .al_dma_write(dout.al_dma_write),
-      .dma         (dma),
-      .din_snoop   (din_head_valid && din_head.kind == EVT_SNOOP_DATA && !din_head.atomic),
-      .din_ok      (din_evt_ok),
-      .din_trk     (din_head.trk),
-      .din_idx     (din_head.idx),
-      .din_dirty   (din_head.dirty),
-      .din_row     (din_head.row),
-      .din_divert  (din_divert),
-      .din_done    (din_merged),
-      .mrg_req     (port_req[PORT_DMA_MERGE]),
-      .mrg_din     (dma_merge_din),
-      .mrg_bank    (port_bank[PORT_DMA_MERGE]),
-      .mrg_row     (port_row[PORT_DMA_MERGE]),
-      .mrg_write   (dma_write),
-      .mrg_wdata   (dma_wdata),
-      .mrg_grant   (port_grant[PORT_DMA_MERGE]),
-      .rd_req      (port_req[PORT_DMA_READ]),
-      .rd_bank     (port_bank[PORT_DMA_READ]),
-      .rd_row      (port_row[PORT_DMA_READ]),
-      .rd_grant    (port_grant[PORT_DMA_READ]),
-      .bank_rdata  (bank_rdata),
-      .strb_trk    (mem_wdata.req_trk),
-      .strb_idx    (mem_wdata.req_idx),
-      .strb        (wr_strb),
-      .evt_valid   (dma_evt_valid),
-      .evt_trk     (dma_evt_trk),
-      .evt_full    (dma_evt_full),
-      .evt_pop     (dma_evt_pop),
-      .mrg_err     (dma_merge_err),
-      .rd_err      (dma_read_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .al_valid       (dout.al_valid),
+      .al_trk         (dout.al_trk),
+      .al_dma_write   (dout.al_dma_write),
+      .dma            (dma),
+      .snp_valid      (din_head_valid && din_head.kind == EVT_SNOOP_DATA && !din_head.atomic),
+      .snp_trk        (din_head.trk),
+      .snp_idx        (din_head.idx),
+      .snp_dirty      (din_head.dirty),
+      .snp_line_poison(din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
+      .snp_data       (din_data),
+      .snp_poison     (din_poison),
+      .snp_divert     (din_divert),
+      .mrg_rd_req     (port_req[PORT_MERGE_RD]),
+      .mrg_rd_bank    (port_bank[PORT_MERGE_RD]),
+      .mrg_rd_row     (port_row[PORT_MERGE_RD]),
+      .mrg_rd_grant   (port_grant[PORT_MERGE_RD]),
+      .mrg_wr_req     (port_req[PORT_MERGE_WR]),
+      .mrg_wr_bank    (port_bank[PORT_MERGE_WR]),
+      .mrg_wr_row     (port_row[PORT_MERGE_WR]),
+      .mrg_wr_data    (merge_wdata),
+      .mrg_wr_grant   (port_grant[PORT_MERGE_WR]),
+      .rd_req         (port_req[PORT_DMA_READ]),
+      .rd_bank        (port_bank[PORT_DMA_READ]),
+      .rd_row         (port_row[PORT_DMA_READ]),
+      .rd_grant       (port_grant[PORT_DMA_READ]),
+      .bank_rdata     (bank_rdata),
+      .strb_trk       (mem_wdata.req_trk),
+      .strb_idx       (mem_wdata.req_idx),
+      .strb           (wr_strb),
+      .evt_valid      (dma_evt_valid),
+      .evt_trk        (dma_evt_trk),
+      .evt_kind       (dma_evt_kind),
+      .evt_poison     (dma_evt_poison),
+      .evt_full       (dma_evt_full),
+      .evt_pop        (dma_evt_pop),
+      .mrg_err        (dma_merge_err),
+      .rd_err         (dma_read_err)
   );
 
   // BANKS
@@ -470,7 +487,6 @@ module lhn_databuf
     logic [          2:0] rr_idx;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                 priority_din;
-    logic                 priority_merge;
     logic                 write;
     logic [ROW_IDX_W-1:0] addr;
     logic [    RAM_W-1:0] wdata;
@@ -485,25 +501,21 @@ module lhn_databuf
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (req),
-        .advance    (rr_valid && !priority_din && !priority_merge),
+        .advance    (rr_valid && !priority_din),
         .grant      (rr_grant),
         .grant_idx  (rr_idx),
         .grant_valid(rr_valid)
     );
 
-    // A DAT-in flit that waits in the merge unit keeps the priority of DAT in.
     assign priority_din = din_urgent && req[PORT_DAT_IN];
-    assign priority_merge = din_urgent && req[PORT_DMA_MERGE] && dma_merge_din;
-    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN :
-        priority_merge ? NUM_PORTS'(1) << PORT_DMA_MERGE : rr_grant;
+    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
     assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
-        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] ||
-        (bank_grant[b][PORT_DMA_MERGE] && dma_write);
+        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
     always_comb begin
       if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
       else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
-      else if (bank_grant[b][PORT_DMA_MERGE]) wdata = dma_wdata;
+      else if (bank_grant[b][PORT_MERGE_WR]) wdata = merge_wdata;
       else wdata = mem_row;
     end
 
@@ -629,6 +641,8 @@ module lhn_databuf
       .mem_push_ready(mem_evt_push_ready),
       .dma_valid     (dma_evt_valid),
       .dma_trk       (dma_evt_trk),
+      .dma_kind      (dma_evt_kind),
+      .dma_poison    (dma_evt_poison),
       .dma_full      (dma_evt_full),
       .dma_pop       (dma_evt_pop),
       .evt_valid     (dout.evt_valid),

@@ -1,4 +1,4 @@
-// DMA path of the data buffer: W beats and snoop data merged under a byte mask, and R reads.
+// DMA path of the data buffer: the merge pipeline for W beats and snoop data, and R reads.
 module lhn_databuf_dma
   import lhn_pkg::*;
 #(
@@ -19,247 +19,96 @@ module lhn_databuf_dma
     lhn_dma_if.databuf dma,
 
     // SNOOP DATA AT THE DAT-IN HEAD
-    input  logic             din_snoop,   // head is a SnpRespData flit
-    input  logic             din_ok,      // its line event has room
-    input  logic [TRK_W-1:0] din_trk,
-    input  logic             din_idx,
-    input  logic             din_dirty,
-    input  logic [RAM_W-1:0] din_row,
-    output logic             din_divert,  // the flit belongs to a DMA write line
-    output logic             din_done,    // the merged flit is written
+    input  logic                      snp_valid,
+    input  logic [         TRK_W-1:0] snp_trk,
+    input  logic                      snp_idx,
+    input  logic                      snp_dirty,
+    input  logic                      snp_line_poison,
+    input  logic [   FLIT_DATA_W-1:0] snp_data,
+    input  logic [WORDS_PER_FLIT-1:0] snp_poison,
+    output logic                      snp_divert,
 
     // BANK PORTS
-    output logic                  mrg_req,
-    output logic                  mrg_din,       // the request serves the DAT-in head
-    output logic [BANK_IDX_W-1:0] mrg_bank,
-    output logic [ ROW_IDX_W-1:0] mrg_row,
-    output logic                  mrg_write,
-    output logic [     RAM_W-1:0] mrg_wdata,
-    input  logic                  mrg_grant,
+    output logic                  mrg_rd_req,
+    output logic [BANK_IDX_W-1:0] mrg_rd_bank,
+    output logic [ ROW_IDX_W-1:0] mrg_rd_row,
+    input  logic                  mrg_rd_grant,
+    output logic                  mrg_wr_req,
+    output logic [BANK_IDX_W-1:0] mrg_wr_bank,
+    output logic [ ROW_IDX_W-1:0] mrg_wr_row,
+    output logic [     RAM_W-1:0] mrg_wr_data,
+    input  logic                  mrg_wr_grant,
     output logic                  rd_req,
     output logic [BANK_IDX_W-1:0] rd_bank,
     output logic [ ROW_IDX_W-1:0] rd_row,
     input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
+    input  logic [     RAM_W-1:0] bank_rdata  [4],
 
     // STROBES OF A MEMORY WRITE FLIT
     input  logic [     TRK_W-1:0] strb_trk,
     input  logic                  strb_idx,
     output logic [FLIT_BYTES-1:0] strb,
 
-    // WRITE DATA COMPLETE
-    output logic             evt_valid,
-    output logic [TRK_W-1:0] evt_trk,
-    output logic             evt_full,
-    input  logic             evt_pop,
+    // LINE EVENTS OF THE MERGE
+    output logic                     evt_valid,
+    output logic         [TRK_W-1:0] evt_trk,
+    output lhn_buf_evt_e             evt_kind,
+    output logic                     evt_poison,
+    output logic                     evt_full,
+    input  logic                     evt_pop,
 
     output lhn_err_evt_t mrg_err,
     output lhn_err_evt_t rd_err
 );
 
-  localparam int unsigned WORD_W = 64;
-  localparam int unsigned CELL_W = RAM_W / WORDS_PER_FLIT;
-  localparam int unsigned LINE_BYTES = 2 * FLIT_BYTES;
-  localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned RSP_DEPTH = 4;
 
-  // BYTE MASKS
-  logic [NUM_TRACKERS-1:0]                 dma_line;
-  logic [NUM_TRACKERS-1:0][LINE_BYTES-1:0] mask;
-
-  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ?
-      mask[strb_trk[TRK_IDX_W-1:0]][strb_idx*FLIT_BYTES+:FLIT_BYTES] : '1;
-
-  assign din_divert = din_snoop && dma_line[din_trk[TRK_IDX_W-1:0]];
-
-  // MERGE OPERATION
-  // One flit is merged at a time. A flit whose mask is still empty is
-  // written at once, so full-line bursts stream a beat a cycle.
-  logic                      op_valid;
-  logic                      op_din;  // snoop data, else a W beat
-  logic [         TRK_W-1:0] op_trk;
-  logic                      op_idx;
-  logic [   FLIT_DATA_W-1:0] op_data;
-  logic [    FLIT_BYTES-1:0] op_strb;
-  logic [WORDS_PER_FLIT-1:0] op_poison;
-  logic                      op_dirty;
-  logic                      op_last;
-  logic                      op_rd_wait;  // bank read granted, data next cycle
-  logic                      op_merged;  // merged row held in op_row
-  logic [         RAM_W-1:0] op_row;
-  logic [    FLIT_BYTES-1:0] op_mask;
-  logic                      op_need_read;
-  logic                      op_skip;
-  logic                      op_done;
-  logic                      load_din;
-  logic                      load_w;
-
-  assign op_mask = mask[op_trk[TRK_IDX_W-1:0]][op_idx*FLIT_BYTES+:FLIT_BYTES];
-  assign op_need_read = op_valid && !op_merged && (op_mask != '0);
-  // Snoop data for a flit that the DMA wrote whole changes nothing.
-  assign op_skip = op_valid && op_din && (&op_mask);
-
-  assign mrg_bank = {op_trk[0], op_idx};
-  assign mrg_row = op_trk[TRK_IDX_W-1:1];
-  assign mrg_write = !op_need_read;
-  // The last beat also needs the event register.
-  assign mrg_req = op_valid && !op_skip && !op_rd_wait &&
-      (op_need_read || !op_last || !evt_valid || evt_pop);
-  assign mrg_din = op_din;
-  assign op_done = (mrg_grant && mrg_write) || op_skip;
-
-  assign load_din = din_divert && din_ok && (!op_valid || op_done) && !(op_valid && op_din);
-  assign load_w = dma.bw_valid && !load_din && (!op_valid || op_done);
-  assign dma.bw_ready = load_w;
-  assign din_done = op_done && op_din;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_valid   <= 1'b0;
-      op_rd_wait <= 1'b0;
-      op_merged  <= 1'b0;
-    end else begin
-      op_rd_wait <= mrg_grant && !mrg_write;
-      if (load_din || load_w) begin
-        op_valid  <= 1'b1;
-        op_merged <= 1'b0;
-      end else if (op_done) begin
-        op_valid <= 1'b0;
-      end else if (op_rd_wait) begin
-        op_merged <= 1'b1;
-      end
-    end
-  end
-
-  // Snoop data is sliced from its freshly encoded row, which has no error to correct.
-  always_ff @(posedge clk) begin
-    if (load_din) begin
-      op_din   <= 1'b1;
-      op_trk   <= din_trk;
-      op_idx   <= din_idx;
-      op_strb  <= '0;
-      op_dirty <= din_dirty;
-      op_last  <= 1'b0;
-      for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-        op_data[w*WORD_W+:WORD_W] <= din_row[w*CELL_W+:WORD_W];
-        op_poison[w]              <= din_row[w*CELL_W+CELL_W-1];
-      end
-    end else if (load_w) begin
-      op_din    <= 1'b0;
-      op_trk    <= dma.bw_trk;
-      op_idx    <= dma.bw_idx;
-      op_data   <= dma.bw_data;
-      op_strb   <= dma.bw_strb;
-      op_poison <= '0;
-      op_dirty  <= 1'b0;
-      op_last   <= dma.bw_last;
-    end
-  end
-
-  // MERGE
-  // W bytes replace the line bytes under their strobes. Snoop data fills
-  // only the bytes that no W beat has written. A word keeps the snooped
-  // poison unless the DMA wrote all eight of its bytes.
-  logic [   FLIT_DATA_W-1:0] old_data;
-  logic [WORDS_PER_FLIT-1:0] old_poison;
-  logic                      old_ce;
-  logic                      old_ue;
-  logic [   FLIT_DATA_W-1:0] new_data;
-  logic [WORDS_PER_FLIT-1:0] new_poison;
-  logic [         RAM_W-1:0] new_row;
-  logic [   FLIT_DATA_W-1:0] direct_data;
-  logic [WORDS_PER_FLIT-1:0] direct_poison;
-  logic [         RAM_W-1:0] direct_row;
-
-  lhn_databuf_dec u_old_dec (
-      .row   (bank_rdata[mrg_bank]),
-      .data  (old_data),
-      .poison(old_poison),
-      .ce    (old_ce),
-      .ue    (old_ue)
+  // W BEATS AND SNOOP DATA
+  lhn_databuf_merge #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W)
+  ) u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .al_valid       (al_valid),
+      .al_trk         (al_trk),
+      .al_dma_write   (al_dma_write),
+      .bw_valid       (dma.bw_valid),
+      .bw_ready       (dma.bw_ready),
+      .bw_trk         (dma.bw_trk),
+      .bw_idx         (dma.bw_idx),
+      .bw_data        (dma.bw_data),
+      .bw_strb        (dma.bw_strb),
+      .bw_last        (dma.bw_last),
+      .snp_valid      (snp_valid),
+      .snp_trk        (snp_trk),
+      .snp_idx        (snp_idx),
+      .snp_dirty      (snp_dirty),
+      .snp_line_poison(snp_line_poison),
+      .snp_data       (snp_data),
+      .snp_poison     (snp_poison),
+      .snp_divert     (snp_divert),
+      .rd_req         (mrg_rd_req),
+      .rd_bank        (mrg_rd_bank),
+      .rd_row         (mrg_rd_row),
+      .rd_grant       (mrg_rd_grant),
+      .bank_rdata     (bank_rdata),
+      .wr_req         (mrg_wr_req),
+      .wr_bank        (mrg_wr_bank),
+      .wr_row         (mrg_wr_row),
+      .wr_data        (mrg_wr_data),
+      .wr_grant       (mrg_wr_grant),
+      .strb_trk       (strb_trk),
+      .strb_idx       (strb_idx),
+      .strb           (strb),
+      .evt_valid      (evt_valid),
+      .evt_trk        (evt_trk),
+      .evt_kind       (evt_kind),
+      .evt_poison     (evt_poison),
+      .evt_full       (evt_full),
+      .evt_pop        (evt_pop),
+      .err            (mrg_err)
   );
-
-  always_comb begin
-    for (int b = 0; b < FLIT_BYTES; b++) begin
-      logic take_new;
-      take_new = op_din ? !op_mask[b] : op_strb[b];
-      new_data[b*8+:8] = take_new ? op_data[b*8+:8] : old_data[b*8+:8];
-    end
-    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-      if (op_din) begin
-        new_poison[w] = old_poison[w] || (!(&op_mask[w*WORD_BYTES+:WORD_BYTES]) && op_poison[w]);
-      end else begin
-        new_poison[w] = !(&op_strb[w*WORD_BYTES+:WORD_BYTES]) && old_poison[w];
-      end
-    end
-  end
-
-  lhn_databuf_enc u_new_enc (
-      .data  (new_data),
-      .poison(new_poison),
-      .row   (new_row)
-  );
-
-  always_ff @(posedge clk) begin
-    if (op_rd_wait) op_row <= new_row;
-  end
-
-  // A flit with an empty mask holds no DMA byte yet.
-  assign direct_data   = op_data;
-  assign direct_poison = op_din ? op_poison : '0;
-
-  lhn_databuf_enc u_direct_enc (
-      .data  (direct_data),
-      .poison(direct_poison),
-      .row   (direct_row)
-  );
-
-  assign mrg_wdata = op_merged ? op_row : direct_row;
-
-  // MASK UPDATE
-  // Dirty snoop data makes the flit whole, so the memory write carries all
-  // strobes. Clean data leaves the DMA strobes in place.
-  logic [LINE_BYTES-1:0] line_mask_next;
-
-  always_comb begin
-    line_mask_next = mask[op_trk[TRK_IDX_W-1:0]];
-    if (op_din) begin
-      if (op_dirty) line_mask_next[op_idx*FLIT_BYTES+:FLIT_BYTES] = '1;
-    end else begin
-      line_mask_next[op_idx*FLIT_BYTES+:FLIT_BYTES] = op_mask | op_strb;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dma_line <= '0;
-      mask     <= '0;
-    end else begin
-      if (op_done) mask[op_trk[TRK_IDX_W-1:0]] <= line_mask_next;
-      if (al_valid) begin
-        dma_line[al_trk[TRK_IDX_W-1:0]] <= al_dma_write;
-        mask[al_trk[TRK_IDX_W-1:0]]     <= '0;
-      end
-    end
-  end
-
-  // WRITE DATA COMPLETE EVENT
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid <= 1'b0;
-    end else if (op_done && !op_din && op_last) begin
-      evt_valid <= 1'b1;
-    end else if (evt_pop) begin
-      evt_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_done && !op_din && op_last) begin
-      evt_trk  <= op_trk;
-      evt_full <= &line_mask_next;
-    end
-  end
 
   // R READS
   // Room in the answer FIFO is reserved before the bank is read.
@@ -319,14 +168,10 @@ module lhn_databuf_dma
 
   // ERRORS
   always_comb begin
-    mrg_err       = '0;
-    mrg_err.valid = op_rd_wait && (old_ce || old_ue);
-    mrg_err.code  = old_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    mrg_err.trk   = op_trk;
-    rd_err        = '0;
-    rd_err.valid  = rd_inflight && (rd_ce || rd_ue);
-    rd_err.code   = rd_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    rd_err.trk    = rd_inflight_trk;
+    rd_err       = '0;
+    rd_err.valid = rd_inflight && (rd_ce || rd_ue);
+    rd_err.code  = rd_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    rd_err.trk   = rd_inflight_trk;
   end
 
 endmodule

@@ -16,14 +16,5 @@ bind lhn_databuf_dma lhn_databuf_dma_chk #(
     .br_req_idx    (dma.br_req_idx),
     .rd_inflight   (rd_inflight),
     .rsp_push_ready(rsp_push_ready),
-    .op_valid      (op_valid),
-    .op_din        (op_din),
-    .op_last       (op_last),
-    .op_done       (op_done),
-    .op_rd_wait    (op_rd_wait),
-    .op_merged     (op_merged),
-    .din_done      (din_done),
-    .evt_valid     (evt_valid),
-    .evt_pop       (evt_pop),
-    .dma_line      (dma_line)
+    .dma_line      (u_merge.dma_line)
 );

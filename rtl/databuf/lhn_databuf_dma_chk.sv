@@ -22,15 +22,6 @@ module lhn_databuf_dma_chk
     input logic                  rsp_push_ready,
 
     // MERGE
-    input logic                    op_valid,
-    input logic                    op_din,
-    input logic                    op_last,
-    input logic                    op_done,
-    input logic                    op_rd_wait,
-    input logic                    op_merged,
-    input logic                    din_done,
-    input logic                    evt_valid,
-    input logic                    evt_pop,
     input logic [NUM_TRACKERS-1:0] dma_line
 );
 
@@ -62,22 +53,8 @@ module lhn_databuf_dma_chk
       NUM_TRACKERS
   )-1:0]]);
 
-  // FIFO AND EVENT REGISTER
+  // ANSWER FIFO
   a_rsp_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rd_inflight |-> rsp_push_ready);
-
-  a_evt_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      op_done && !op_din && op_last |-> !evt_valid || evt_pop);
-
-  // MERGE SEQUENCE
-  a_done_has_op :
-  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> op_valid);
-
-  a_din_done_is_din :
-  assert property (@(posedge clk) disable iff (!rst_n) din_done |-> op_din && op_done);
-
-  a_read_then_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) op_rd_wait |=> op_merged);
 
 endmodule

@@ -20,11 +20,13 @@ module lhn_databuf_evt
     input  logic                     mem_poison,
     output logic                     mem_push_ready,
 
-    // DMA WRITE COMPLETE
-    input  logic             dma_valid,
-    input  logic [TRK_W-1:0] dma_trk,
-    input  logic             dma_full,
-    output logic             dma_pop,
+    // MERGE EVENTS: DMA WRITE COMPLETE OR MERGED SNOOP DATA
+    input  logic                     dma_valid,
+    input  logic         [TRK_W-1:0] dma_trk,
+    input  lhn_buf_evt_e             dma_kind,
+    input  logic                     dma_poison,
+    input  logic                     dma_full,
+    output logic                     dma_pop,
 
     // TO THE TRACKER
     output logic                     evt_valid,
@@ -102,8 +104,8 @@ module lhn_databuf_evt
   );
 
   // EVENT PORT
-  // The DMA write-complete event goes when its turn comes or the others are
-  // idle, and never ahead of a DAT-in FIFO that is half full.
+  // The merge event goes when its turn comes or the others are idle, and
+  // never ahead of a DAT-in FIFO that is half full.
   assign din_urgent = din_count >= COUNT_W'(URGENT);
 
   always_comb begin
@@ -136,8 +138,8 @@ module lhn_databuf_evt
   always_ff @(posedge clk) begin
     if (dma_pop) begin
       evt_trk    <= dma_trk;
-      evt_kind   <= EVT_DMA_DATA;
-      evt_poison <= 1'b0;
+      evt_kind   <= dma_kind;
+      evt_poison <= dma_poison;
       evt_cancel <= 1'b0;
       evt_full   <= dma_full;
     end else if (din_pop || mem_pop) begin

@@ -6,6 +6,8 @@ module tb_databuf_dma;
   localparam int unsigned LINE_BYTES = 2 * FLIT_BYTES;
   localparam int unsigned LINE_WORDS = 2 * WORDS_PER_FLIT;
   localparam int unsigned ROUNDS = 400;
+  localparam int unsigned BURSTS = 60;
+  localparam int unsigned CELL_W = 73;
   localparam int unsigned WAIT_LIMIT = 200;
 
   logic          clk;
@@ -42,14 +44,16 @@ module tb_databuf_dma;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // REFERENCE LINE
-  // The bench keeps its own byte model of the line: the bytes written by W
+  // REFERENCE LINES
+  // The bench keeps its own byte model of every line: the bytes written by W
   // beats, the snooped bytes and the poison that the rules give.
-  logic [7:0] ref_byte[LINE_BYTES];
-  logic ref_mask[LINE_BYTES];
-  logic ref_poison[LINE_WORDS];
-  logic ref_dirty;
-  logic ref_snooped;
+  logic [7:0] ref_byte[NUM_TRACKERS][LINE_BYTES];
+  logic ref_mask[NUM_TRACKERS][LINE_BYTES];
+  logic ref_poison[NUM_TRACKERS][LINE_WORDS];
+  logic ref_dirty[NUM_TRACKERS];
+  logic ref_snooped[NUM_TRACKERS];
+  logic ref_snoop_poison[NUM_TRACKERS];
+  logic ref_dma_write[NUM_TRACKERS];
   int unsigned errors;
   int unsigned cycle;
   int unsigned merges;
@@ -58,6 +62,10 @@ module tb_databuf_dma;
   int unsigned poison_kept;
   int unsigned poison_cleared;
   int unsigned reads;
+  int unsigned stored_checks;
+  int unsigned burst_flits;
+  int unsigned burst_cycles;
+  int unsigned streamed;
 
   task automatic fail(input string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -89,6 +97,15 @@ module tb_databuf_dma;
   endtask
 
   task automatic allocate(input int trk, input logic write);
+    for (int b = 0; b < int'(LINE_BYTES); b++) begin
+      ref_mask[trk][b] = 1'b0;
+      ref_byte[trk][b] = 'x;
+    end
+    for (int w = 0; w < int'(LINE_WORDS); w++) ref_poison[trk][w] = 1'b0;
+    ref_dirty[trk] = 1'b0;
+    ref_snooped[trk] = 1'b0;
+    ref_snoop_poison[trk] = 1'b0;
+    ref_dma_write[trk] = write;
     @(negedge clk);
     dout.al_valid = 1'b1;
     dout.al_trk = TRK_W'(trk);
@@ -99,7 +116,8 @@ module tb_databuf_dma;
 
   // W BEATS
   task automatic send_beat(input int trk, input logic idx, input logic [FLIT_DATA_W-1:0] data,
-                           input logic [FLIT_BYTES-1:0] strb, input logic last);
+                           input logic [FLIT_BYTES-1:0] strb, input logic last,
+                           output int unsigned taken);
     int unsigned waited;
     @(negedge clk);
     dma.bw_valid = 1'b1;
@@ -109,84 +127,151 @@ module tb_databuf_dma;
     dma.bw_strb = strb;
     dma.bw_last = last;
     waited = 0;
+    #1;
     while (!dma.bw_ready) begin
       @(negedge clk);
+      #1;
       if (++waited > WAIT_LIMIT) begin
         fail("W beat not taken");
         break;
       end
     end
+    taken = cycle;
     @(posedge clk);
     #1 dma.bw_valid = 1'b0;
     for (int b = 0; b < FLIT_BYTES; b++) begin
       if (strb[b]) begin
-        ref_byte[idx*FLIT_BYTES+b] = data[b*8+:8];
-        ref_mask[idx*FLIT_BYTES+b] = 1'b1;
+        ref_byte[trk][idx*FLIT_BYTES+b] = data[b*8+:8];
+        ref_mask[trk][idx*FLIT_BYTES+b] = 1'b1;
       end
     end
   endtask
 
+  // LINE EVENTS
+  // Every event is queued here. A snoop event of a DMA write line also
+  // checks that both flits are already stored as the reference gives.
+  typedef struct {
+    int unsigned  trk;
+    lhn_buf_evt_e kind;
+    logic         full;
+  } event_t;
+
+  event_t events[$];
+
+  function automatic logic [4*CELL_W-1:0] stored_flit(input int trk, input int idx);
+    int row = trk >> 1;
+    case (2 * (trk % 2) + idx)
+      0: return u_dut.g_bank[0].u_ram.peek(row);
+      1: return u_dut.g_bank[1].u_ram.peek(row);
+      2: return u_dut.g_bank[2].u_ram.peek(row);
+      default: return u_dut.g_bank[3].u_ram.peek(row);
+    endcase
+  endfunction
+
+  task automatic check_stored(input int trk);
+    for (int idx = 0; idx < 2; idx++) begin
+      logic [4*CELL_W-1:0] row = stored_flit(trk, idx);
+      for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+        logic [63:0] want;
+        for (int b = 0; b < 8; b++) want[b*8+:8] = ref_byte[trk][idx*FLIT_BYTES+w*8+b];
+        if (row[w*CELL_W+:64] !== want || row[w*CELL_W+CELL_W-1] !== ref_poison[trk][idx*WORDS_PER_FLIT+w]) begin
+          fail($sformatf(
+               "trk %0d flit %0d word %0d holds %h poison %0d at its snoop event, expected %h poison %0d",
+               trk,
+               idx,
+               w,
+               row[w*CELL_W+:64],
+               row[w*CELL_W+CELL_W-1],
+               want,
+               ref_poison[trk][idx*WORDS_PER_FLIT+w]
+               ));
+        end
+      end
+    end
+    stored_checks++;
+  endtask
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && dout.evt_valid) begin
+      automatic int trk = int'(dout.evt_trk);
+      events.push_back('{trk: trk, kind: dout.evt_kind, full: dout.evt_full});
+      if (dout.evt_kind == EVT_SNOOP_DATA && ref_dma_write[trk]) begin
+        check_stored(trk);
+        if (dout.evt_poison != ref_snoop_poison[trk]) begin
+          fail($sformatf(
+               "trk %0d snoop event poison %0d, expected %0d",
+               trk,
+               dout.evt_poison,
+               ref_snoop_poison[trk]
+               ));
+        end
+      end
+    end
+  end
+
   task automatic wait_event(input int trk, input lhn_buf_evt_e kind, output logic full);
     int unsigned waited = 0;
     full = 1'b0;
-    forever begin
+    while (events.size() == 0) begin
       @(posedge clk);
-      #1;
-      if (dout.evt_valid) begin
-        if (dout.evt_trk != TRK_W'(trk) || dout.evt_kind != kind) begin
-          fail($sformatf(
-               "event trk %0d kind %0d, expected trk %0d kind %0d",
-               dout.evt_trk,
-               dout.evt_kind,
-               trk,
-               kind
-               ));
-        end
-        full = dout.evt_full;
-        return;
-      end
+      #2;
       if (++waited > WAIT_LIMIT) begin
         fail($sformatf("no event of kind %0d for trk %0d", kind, trk));
         return;
       end
     end
+    if (events[0].trk != trk || events[0].kind != kind) begin
+      fail($sformatf(
+           "event trk %0d kind %0d, expected trk %0d kind %0d",
+           events[0].trk,
+           events[0].kind,
+           trk,
+           kind
+           ));
+    end
+    full = events[0].full;
+    void'(events.pop_front());
   endtask
 
   // SNOOP DATA
-  task automatic send_snoop(input int trk, input logic dirty);
+  task automatic send_snoop_flit(input int trk, input int idx, input logic dirty);
     logic [FLIT_DATA_W-1:0] data;
     logic [WORDS_PER_FLIT-1:0] poison;
-    for (int idx = 0; idx < 2; idx++) begin
-      data   = random_data();
-      poison = ($urandom_range(0, 2) == 0) ? WORDS_PER_FLIT'($urandom()) : '0;
-      @(negedge clk);
-      dat_in_valid = 1'b1;
-      dat_in_flit = '0;
-      dat_in_flit.opcode = DAT_SNP_RESP_DATA;
-      dat_in_flit.htrk = TRK_W'(trk);
-      dat_in_flit.state = ST_I;
-      dat_in_flit.dirty = dirty;
-      dat_in_flit.idx = 1'(idx);
-      dat_in_flit.data = data;
-      dat_in_flit.poison = poison;
-      @(negedge clk);
-      dat_in_valid = 1'b0;
-      for (int b = 0; b < FLIT_BYTES; b++) begin
-        if (!ref_mask[idx*FLIT_BYTES+b]) ref_byte[idx*FLIT_BYTES+b] = data[b*8+:8];
-      end
-      for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-        logic dma_word = 1'b1;
-        for (int b = 0; b < 8; b++) dma_word &= ref_mask[idx*FLIT_BYTES+w*8+b];
-        if (!dma_word) begin
-          ref_poison[idx*WORDS_PER_FLIT+w] = poison[w];
-          if (poison[w]) poison_kept++;
-        end else if (poison[w]) begin
-          poison_cleared++;
-        end
+    data   = random_data();
+    poison = ($urandom_range(0, 2) == 0) ? WORDS_PER_FLIT'($urandom()) : '0;
+    @(negedge clk);
+    dat_in_valid = 1'b1;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+    dat_in_flit.htrk = TRK_W'(trk);
+    dat_in_flit.state = ST_I;
+    dat_in_flit.dirty = dirty;
+    dat_in_flit.idx = 1'(idx);
+    dat_in_flit.data = data;
+    dat_in_flit.poison = poison;
+    for (int b = 0; b < FLIT_BYTES; b++) begin
+      if (!ref_mask[trk][idx*FLIT_BYTES+b]) ref_byte[trk][idx*FLIT_BYTES+b] = data[b*8+:8];
+    end
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      logic dma_word = 1'b1;
+      for (int b = 0; b < 8; b++) dma_word &= ref_mask[trk][idx*FLIT_BYTES+w*8+b];
+      if (!dma_word) begin
+        ref_poison[trk][idx*WORDS_PER_FLIT+w] = poison[w];
+        if (poison[w]) poison_kept++;
+      end else if (poison[w]) begin
+        poison_cleared++;
       end
     end
-    ref_snooped = 1'b1;
-    ref_dirty   = dirty;
+    if (poison != '0) ref_snoop_poison[trk] = 1'b1;
+    ref_snooped[trk] = 1'b1;
+    ref_dirty[trk]   = dirty;
+  endtask
+
+  task automatic send_snoop(input int trk, input logic dirty);
+    for (int idx = 0; idx < 2; idx++) send_snoop_flit(trk, idx, dirty);
+    @(negedge clk);
+    dat_in_valid = 1'b0;
   endtask
 
   // MEMORY WRITE READ-OUT
@@ -199,8 +284,10 @@ module tb_databuf_dma;
       mem_wdata.req_valid = 1'b1;
       mem_wdata.req_trk   = TRK_W'(trk);
       mem_wdata.req_idx   = 1'(idx);
+      #1;
       while (!mem_wdata.req_ready) begin
         @(negedge clk);
+        #1;
         if (++waited > WAIT_LIMIT) begin
           fail("memory write read not granted");
           break;
@@ -219,7 +306,7 @@ module tb_databuf_dma;
       end
       for (int b = 0; b < FLIT_BYTES; b++) begin
         logic want_strb;
-        want_strb = ref_dirty || ref_mask[idx*FLIT_BYTES+b];
+        want_strb = ref_dirty[trk] || ref_mask[trk][idx*FLIT_BYTES+b];
         if (mem_wdata.rsp_strb[b] != want_strb) begin
           fail($sformatf(
                "trk %0d flit %0d byte %0d strobe %0d, expected %0d",
@@ -230,14 +317,14 @@ module tb_databuf_dma;
                want_strb
                ));
         end
-        if (want_strb && mem_wdata.rsp_data[b*8+:8] != ref_byte[idx*FLIT_BYTES+b]) begin
+        if (want_strb && mem_wdata.rsp_data[b*8+:8] != ref_byte[trk][idx*FLIT_BYTES+b]) begin
           fail($sformatf(
                "trk %0d flit %0d byte %0d is %h, expected %h",
                trk,
                idx,
                b,
                mem_wdata.rsp_data[b*8+:8],
-               ref_byte[idx*FLIT_BYTES+b]
+               ref_byte[trk][idx*FLIT_BYTES+b]
                ));
         end
       end
@@ -245,9 +332,9 @@ module tb_databuf_dma;
       for (int w = 0; w < WORDS_PER_FLIT; w++) begin
         logic want_poison;
         logic used;
-        used = ref_dirty;
-        for (int b = 0; b < 8; b++) used |= ref_mask[idx*FLIT_BYTES+w*8+b];
-        want_poison = used && ref_poison[idx*WORDS_PER_FLIT+w];
+        used = ref_dirty[trk];
+        for (int b = 0; b < 8; b++) used |= ref_mask[trk][idx*FLIT_BYTES+w*8+b];
+        want_poison = used && ref_poison[trk][idx*WORDS_PER_FLIT+w];
         if (mem_wdata.rsp_poison[w] != want_poison) begin
           fail($sformatf(
                "trk %0d flit %0d word %0d poison %0d, expected %0d",
@@ -263,23 +350,15 @@ module tb_databuf_dma;
     end
   endtask
 
-  // ONE DMA WRITE
-  // Beats of random flit and strobes, sometimes the whole line, then snoop
-  // data in some rounds, then the memory write is read out.
-  task automatic dma_write_round(input int trk);
+  // W BEATS OF ONE DMA WRITE
+  // Random flit and strobes, or the whole line. The two beats of a whole
+  // line must be taken in consecutive cycles.
+  task automatic send_write(input int trk, input logic full_line);
     int unsigned beats;
+    int unsigned taken;
+    int unsigned first_taken;
     logic full;
     logic want_full;
-    logic full_line;
-    allocate(trk, 1'b1);
-    foreach (ref_mask[b]) begin
-      ref_mask[b] = 1'b0;
-      ref_byte[b] = 'x;
-    end
-    foreach (ref_poison[w]) ref_poison[w] = 1'b0;
-    ref_dirty = 1'b0;
-    ref_snooped = 1'b0;
-    full_line = $urandom_range(0, 3) == 0;
     beats = full_line ? 2 : $urandom_range(1, 6);
     for (int i = 0; i < int'(beats); i++) begin
       logic [FLIT_BYTES-1:0] strb;
@@ -298,13 +377,31 @@ module tb_databuf_dma;
         endcase
         idx = 1'($urandom());
       end
-      send_beat(trk, idx, random_data(), strb, i == int'(beats) - 1);
+      send_beat(trk, idx, random_data(), strb, i == int'(beats) - 1, taken);
+      if (i == 0) first_taken = taken;
+    end
+    if (full_line) begin
+      if (taken != first_taken + 1) begin
+        fail($sformatf(
+             "trk %0d full-line beats taken in cycles %0d and %0d", trk, first_taken, taken));
+      end
+      streamed++;
     end
     wait_event(trk, EVT_DMA_DATA, full);
     want_full = 1'b1;
-    foreach (ref_mask[b]) want_full &= ref_mask[b];
+    for (int b = 0; b < int'(LINE_BYTES); b++) want_full &= ref_mask[trk][b];
     if (full != want_full) fail($sformatf("trk %0d full %0d, expected %0d", trk, full, want_full));
     if (want_full) full_lines++;
+  endtask
+
+  // ONE DMA WRITE
+  // W beats, then snoop data in some rounds, then the memory write is read out.
+  task automatic dma_write_round(input int trk);
+    logic want_full;
+    allocate(trk, 1'b1);
+    send_write(trk, $urandom_range(0, 3) == 0);
+    want_full = 1'b1;
+    for (int b = 0; b < int'(LINE_BYTES); b++) want_full &= ref_mask[trk][b];
     if (!want_full && $urandom_range(0, 1) == 0) begin
       logic ignore;
       logic dirty;
@@ -315,6 +412,69 @@ module tb_databuf_dma;
       if (dirty) dirty_merges++;
     end
     check_memory_write(trk);
+  endtask
+
+  // MERGE BURST
+  // DMA_MERGE_LINES partial writes get their snoop data back to back on DAT
+  // in, flits of different lines interleaved, which is the most the tracker
+  // lets wait for snoop data. The merged lines are checked in the buffer at
+  // their events and then on the memory write.
+  task automatic merge_burst_round();
+    int trks[DMA_MERGE_LINES];
+    logic dirty[DMA_MERGE_LINES];
+    int next_flit[DMA_MERGE_LINES];
+    int unsigned start;
+    int unsigned pending;
+    int unsigned waited;
+    for (int l = 0; l < int'(DMA_MERGE_LINES); l++) begin
+      logic fresh;
+      do begin
+        trks[l] = $urandom_range(0, NUM_TRACKERS - 1);
+        fresh   = 1'b1;
+        for (int k = 0; k < l; k++) if (trks[k] == trks[l]) fresh = 1'b0;
+      end while (!fresh);
+      dirty[l] = $urandom_range(0, 3) != 0;
+      next_flit[l] = 0;
+      allocate(trks[l], 1'b1);
+      send_write(trks[l], 1'b0);
+    end
+
+    start   = cycle;
+    pending = 2 * DMA_MERGE_LINES;
+    while (pending != 0) begin
+      int l;
+      do l = $urandom_range(0, DMA_MERGE_LINES - 1); while (next_flit[l] == 2);
+      send_snoop_flit(trks[l], next_flit[l], dirty[l]);
+      next_flit[l]++;
+      pending--;
+      burst_flits++;
+      if (dirty[l]) dirty_merges++;
+    end
+    @(negedge clk);
+    dat_in_valid = 1'b0;
+
+    waited = 0;
+    while (events.size() < DMA_MERGE_LINES) begin
+      @(posedge clk);
+      #2;
+      if (++waited > WAIT_LIMIT) begin
+        fail("snoop events of the burst missing");
+        break;
+      end
+    end
+    burst_cycles += cycle - start;
+    for (int l = 0; l < int'(DMA_MERGE_LINES); l++) begin
+      int found = -1;
+      foreach (events[e]) begin
+        if (found < 0 && events[e].kind == EVT_SNOOP_DATA && events[e].trk == trks[l]) found = e;
+      end
+      if (found < 0) fail($sformatf("no snoop event for trk %0d of the burst", trks[l]));
+      else events.delete(found);
+      merges++;
+    end
+    if (events.size() != 0) fail($sformatf("%0d unexpected events after the burst", events.size()));
+    events.delete();
+    for (int l = 0; l < int'(DMA_MERGE_LINES); l++) check_memory_write(trks[l]);
   endtask
 
   // ONE DMA READ
@@ -335,8 +495,10 @@ module tb_databuf_dma;
       mem_rdata.idx = 1'(idx);
       mem_rdata.data = data[idx];
       mem_rdata.poison = poison[idx];
+      #1;
       while (!mem_rdata.ready) begin
         @(negedge clk);
+        #1;
         if (++waited > WAIT_LIMIT) begin
           fail("memory data not taken");
           break;
@@ -354,8 +516,10 @@ module tb_databuf_dma;
       dma.br_req_valid = 1'b1;
       dma.br_req_trk   = TRK_W'(trk);
       dma.br_req_idx   = 1'(idx);
+      #1;
       while (!dma.br_req_ready) begin
         @(negedge clk);
+        #1;
         if (++waited > WAIT_LIMIT) begin
           fail("R read not granted");
           break;
@@ -404,11 +568,16 @@ module tb_databuf_dma;
       if ($urandom_range(0, 3) == 0) dma_read_round(trk);
       else dma_write_round(trk);
     end
+    for (int burst = 0; burst < int'(BURSTS); burst++) merge_burst_round();
 
     $display(
         "rounds %0d, full lines %0d, snoop merges %0d (%0d dirty), poison kept %0d, cleared %0d, R flits %0d",
         ROUNDS, full_lines, merges, dirty_merges, poison_kept, poison_cleared, reads);
-    if (full_lines == 0 || dirty_merges == 0 || poison_kept == 0 || poison_cleared == 0 || reads == 0)
+    $display(
+        "bursts %0d, %0d snoop flits in %0d cycles to the last event, %0d lines checked in the buffer, %0d lines streamed",
+        BURSTS, burst_flits, burst_cycles, stored_checks, streamed);
+    if (full_lines == 0 || dirty_merges == 0 || poison_kept == 0 || poison_cleared == 0 || reads == 0 ||
+        stored_checks == 0 || streamed == 0)
       fail("a case was not reached");
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);

@@ -1,0 +1,414 @@
+// Merge pipeline of DMA write lines: W beats and snoop data under the line byte masks.
+module lhn_databuf_merge
+  import lhn_pkg::*;
+#(
+    parameter  int unsigned NUM_TRACKERS = 128,
+    parameter  int unsigned RAM_W        = 292,
+    localparam int unsigned TRK_IDX_W    = $clog2(NUM_TRACKERS),
+    localparam int unsigned ROW_IDX_W    = TRK_IDX_W - 1,
+    localparam int unsigned BANK_IDX_W   = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // LINE ALLOCATION
+    input logic             al_valid,
+    input logic [TRK_W-1:0] al_trk,
+    input logic             al_dma_write,
+
+    // W BEATS
+    input  logic                   bw_valid,
+    output logic                   bw_ready,
+    input  logic [      TRK_W-1:0] bw_trk,
+    input  logic                   bw_idx,
+    input  logic [FLIT_DATA_W-1:0] bw_data,
+    input  logic [ FLIT_BYTES-1:0] bw_strb,
+    input  logic                   bw_last,
+
+    // SNOOP DATA AT THE DAT-IN HEAD
+    input  logic                      snp_valid,        // head is a SnpRespData flit
+    input  logic [         TRK_W-1:0] snp_trk,
+    input  logic                      snp_idx,
+    input  logic                      snp_dirty,
+    input  logic                      snp_line_poison,  // some word of the message
+    input  logic [   FLIT_DATA_W-1:0] snp_data,
+    input  logic [WORDS_PER_FLIT-1:0] snp_poison,
+    output logic                      snp_divert,       // taken into the merge queue
+
+    // BANK PORTS
+    output logic                  rd_req,
+    output logic [BANK_IDX_W-1:0] rd_bank,
+    output logic [ ROW_IDX_W-1:0] rd_row,
+    input  logic                  rd_grant,
+    input  logic [     RAM_W-1:0] bank_rdata[4],
+    output logic                  wr_req,
+    output logic [BANK_IDX_W-1:0] wr_bank,
+    output logic [ ROW_IDX_W-1:0] wr_row,
+    output logic [     RAM_W-1:0] wr_data,
+    input  logic                  wr_grant,
+
+    // STROBES OF A MEMORY WRITE FLIT
+    input  logic [     TRK_W-1:0] strb_trk,
+    input  logic                  strb_idx,
+    output logic [FLIT_BYTES-1:0] strb,
+
+    // LINE EVENTS
+    output logic                     evt_valid,
+    output logic         [TRK_W-1:0] evt_trk,
+    output lhn_buf_evt_e             evt_kind,
+    output logic                     evt_poison,
+    output logic                     evt_full,
+    input  logic                     evt_pop,
+
+    output lhn_err_evt_t err
+);
+
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned QUEUE_DEPTH = 2 * DMA_MERGE_LINES;
+  localparam int unsigned SLOTS = 4;  // operations from issue to bank write
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+
+  typedef struct packed {
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    logic                      dirty;
+    logic                      line_poison;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } snoop_t;
+
+  typedef struct packed {
+    logic                      snoop;        // else a W beat
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    logic                      read;         // merge over the stored flit
+    logic                      write;        // a snoop flit over a whole DMA flit writes nothing
+    logic                      event_due;
+    logic                      line_poison;
+    logic                      full;
+    logic [FLIT_BYTES-1:0]     mask;         // before this operation
+    logic [FLIT_BYTES-1:0]     strb;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } op_t;
+
+  typedef struct packed {
+    logic                      snoop;
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    logic                      write;
+    logic                      event_due;
+    logic                      line_poison;
+    logic                      full;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } merged_t;
+
+  // BYTE MASKS
+  logic [NUM_TRACKERS-1:0]                      dma_line;
+  logic [NUM_TRACKERS-1:0][1:0][FLIT_BYTES-1:0] mask;
+
+  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? mask[strb_trk[TRK_IDX_W-1:0]][strb_idx] : '1;
+
+  // MERGE QUEUE
+  // Snoop data of a DMA write line leaves the DAT-in head at once. The tracker
+  // lets at most DMA_MERGE_LINES such lines wait for snoop data, so the queue
+  // always has room and DAT in never waits for a merge.
+  snoop_t                             queue_push;
+  snoop_t                             queue_head;
+  logic                               queue_head_valid;
+  logic                               queue_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               queue_push_ready;  // read by the bound checker
+  logic   [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign snp_divert = snp_valid && dma_line[snp_trk[TRK_IDX_W-1:0]];
+
+  assign queue_push = '{
+          trk: snp_trk,
+          idx: snp_idx,
+          dirty: snp_dirty,
+          line_poison: snp_line_poison,
+          data: snp_data,
+          poison: snp_poison
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(snoop_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(snp_divert),
+      .push_ready(queue_push_ready),
+      .push_data (queue_push),
+      .pop_valid (queue_head_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  // ISSUE
+  // Snoop data goes ahead of W beats. A merge that reads its flit waits while
+  // an older operation on that flit has not written it yet.
+  op_t                            head;
+  logic                           head_valid;
+  logic [FLIT_BYTES-1:0]          other_mask;
+  logic [FLIT_BYTES-1:0]          mask_next;
+  logic                           hazard;
+  logic                           room;
+  logic                           issue;
+  logic                           retire;
+  logic [     SLOTS-1:0]          slot_valid;
+  logic [     SLOTS-1:0][TRK_W:0] slot_flit;
+  logic [SLOT_IDX_W-1:0]          slot_tail;
+  logic [SLOT_IDX_W-1:0]          slot_head;
+  logic [SLOT_CNT_W-1:0]          slot_count;
+
+  always_comb begin
+    head       = '0;
+    head_valid = queue_head_valid || bw_valid;
+    if (queue_head_valid) begin
+      head.snoop       = 1'b1;
+      head.trk         = queue_head.trk;
+      head.idx         = queue_head.idx;
+      head.line_poison = queue_head.line_poison;
+      head.data        = queue_head.data;
+      head.poison      = queue_head.poison;
+      head.event_due   = queue_head.idx;
+    end else begin
+      head.trk       = bw_trk;
+      head.idx       = bw_idx;
+      head.data      = bw_data;
+      head.strb      = bw_strb;
+      head.event_due = bw_last;
+    end
+    head.mask  = mask[head.trk[TRK_IDX_W-1:0]][head.idx];
+    other_mask = mask[head.trk[TRK_IDX_W-1:0]][!head.idx];
+    head.write = !(head.snoop && (&head.mask));
+    head.read  = head.write && (head.mask != '0);
+    if (head.snoop) mask_next = (queue_head_valid && queue_head.dirty) ? '1 : head.mask;
+    else mask_next = head.mask | head.strb;
+    head.full = (&mask_next) && (&other_mask);
+  end
+
+  always_comb begin
+    hazard = 1'b0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (slot_valid[s] && slot_flit[s] == {head.trk, head.idx}) hazard = 1'b1;
+    end
+  end
+
+  assign room = slot_count != SLOT_CNT_W'(SLOTS);
+  assign rd_req = head_valid && head.read && room && !hazard;
+  assign rd_bank = {head.trk[0], head.idx};
+  assign rd_row = head.trk[TRK_IDX_W-1:1];
+  assign issue = head_valid && room && (head.read ? rd_grant : 1'b1);
+  assign queue_pop = issue && queue_head_valid;
+  assign bw_ready = issue && !queue_head_valid;
+
+  // IN-FLIGHT FLITS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_tail  <= '0;
+      slot_head  <= '0;
+      slot_count <= '0;
+    end else begin
+      if (issue) begin
+        slot_valid[slot_tail] <= 1'b1;
+        slot_tail             <= slot_tail + 1'b1;
+      end
+      if (retire) begin
+        slot_valid[slot_head] <= 1'b0;
+        slot_head             <= slot_head + 1'b1;
+      end
+      slot_count <= slot_count + SLOT_CNT_W'(issue) - SLOT_CNT_W'(retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) slot_flit[slot_tail] <= {head.trk, head.idx};
+  end
+
+  // MASK UPDATE
+  // The mask changes at issue, so the next operation on the flit sees it.
+  // Dirty snoop data makes the flit whole, so the memory write carries all
+  // strobes. Clean data leaves the DMA strobes in place.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_line <= '0;
+      mask     <= '0;
+    end else begin
+      if (issue) mask[head.trk[TRK_IDX_W-1:0]][head.idx] <= mask_next;
+      if (al_valid) begin
+        dma_line[al_trk[TRK_IDX_W-1:0]] <= al_dma_write;
+        mask[al_trk[TRK_IDX_W-1:0]]     <= '0;
+      end
+    end
+  end
+
+  // READ STAGE
+  logic d_valid;
+  op_t  d_op;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) d_valid <= 1'b0;
+    else d_valid <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) d_op <= head;
+  end
+
+  // DECODE AND MERGE
+  // W bytes replace the line bytes under their strobes. Snoop data fills
+  // only the bytes that no W beat has written. A word keeps the snooped
+  // poison unless the DMA wrote all eight of its bytes.
+  logic    [   FLIT_DATA_W-1:0] old_data;
+  logic    [WORDS_PER_FLIT-1:0] old_poison;
+  logic                         old_ce;
+  logic                         old_ue;
+  merged_t                      merged;
+
+  lhn_databuf_dec u_old_dec (
+      .row   (bank_rdata[{d_op.trk[0], d_op.idx}]),
+      .data  (old_data),
+      .poison(old_poison),
+      .ce    (old_ce),
+      .ue    (old_ue)
+  );
+
+  always_comb begin
+    merged.snoop       = d_op.snoop;
+    merged.trk         = d_op.trk;
+    merged.idx         = d_op.idx;
+    merged.write       = d_op.write;
+    merged.event_due   = d_op.event_due;
+    merged.line_poison = d_op.line_poison;
+    merged.full        = d_op.full;
+    for (int b = 0; b < FLIT_BYTES; b++) begin
+      logic take_new;
+      take_new = !d_op.read || (d_op.snoop ? !d_op.mask[b] : d_op.strb[b]);
+      merged.data[b*8+:8] = take_new ? d_op.data[b*8+:8] : old_data[b*8+:8];
+    end
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      logic dma_word;
+      dma_word = d_op.snoop ? &d_op.mask[w*WORD_BYTES+:WORD_BYTES] :
+          &d_op.strb[w*WORD_BYTES+:WORD_BYTES];
+      if (!d_op.read) merged.poison[w] = d_op.snoop && d_op.poison[w];
+      else if (d_op.snoop) merged.poison[w] = old_poison[w] || (!dma_word && d_op.poison[w]);
+      else merged.poison[w] = !dma_word && old_poison[w];
+    end
+  end
+
+  // MERGED FLITS
+  // Every operation in flight holds a slot, so the FIFO always has room.
+  merged_t                       merged_head;
+  logic                          merged_head_valid;
+  logic                          merged_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          merged_push_ready;  // read by the bound checker
+  logic    [$clog2(SLOTS+1)-1:0] merged_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lhn_fifo #(
+      .WIDTH($bits(merged_t)),
+      .DEPTH(SLOTS)
+  ) u_merged_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(d_valid),
+      .push_ready(merged_push_ready),
+      .push_data (merged),
+      .pop_valid (merged_head_valid),
+      .pop_ready (merged_pop),
+      .pop_data  (merged_head),
+      .count     (merged_count)
+  );
+
+  // ENCODE STAGE
+  logic             e_valid;
+  logic             e_snoop;
+  logic [TRK_W-1:0] e_trk;
+  logic             e_idx;
+  logic             e_write;
+  logic             e_event_due;
+  logic             e_line_poison;
+  logic             e_full;
+  logic [RAM_W-1:0] e_row;
+  logic [RAM_W-1:0] encoded;
+  logic             event_room;
+
+  lhn_databuf_enc u_enc (
+      .data  (merged_head.data),
+      .poison(merged_head.poison),
+      .row   (encoded)
+  );
+
+  assign merged_pop = merged_head_valid && (!e_valid || retire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else if (merged_pop) begin
+      e_valid <= 1'b1;
+    end else if (retire) begin
+      e_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merged_pop) begin
+      e_snoop       <= merged_head.snoop;
+      e_trk         <= merged_head.trk;
+      e_idx         <= merged_head.idx;
+      e_write       <= merged_head.write;
+      e_event_due   <= merged_head.event_due;
+      e_line_poison <= merged_head.line_poison;
+      e_full        <= merged_head.full;
+      e_row         <= encoded;
+    end
+  end
+
+  // WRITE STAGE
+  // Operations retire in issue order, so the line event of the last W beat
+  // or of snoop flit 1 follows the writes of every earlier flit of the line.
+  assign event_room = !e_event_due || !evt_valid || evt_pop;
+  assign wr_req = e_valid && e_write && event_room;
+  assign wr_bank = {e_trk[0], e_idx};
+  assign wr_row = e_trk[TRK_IDX_W-1:1];
+  assign wr_data = e_row;
+  assign retire = e_valid && event_room && (!e_write || wr_grant);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+    end else if (retire && e_event_due) begin
+      evt_valid <= 1'b1;
+    end else if (evt_pop) begin
+      evt_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire && e_event_due) begin
+      evt_trk    <= e_trk;
+      evt_kind   <= e_snoop ? EVT_SNOOP_DATA : EVT_DMA_DATA;
+      evt_poison <= e_snoop && e_line_poison;
+      evt_full   <= !e_snoop && e_full;
+    end
+  end
+
+  // ERRORS
+  always_comb begin
+    err       = '0;
+    err.valid = d_valid && d_op.read && (old_ce || old_ue);
+    err.code  = old_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    err.trk   = d_op.trk;
+  end
+
+endmodule
