@@ -38,6 +38,7 @@ rtl/atomic/lhn_atomic.sv
 rtl/databuf/lhn_databuf_enc.sv
 rtl/databuf/lhn_databuf_dec.sv
 rtl/databuf/lhn_databuf_atomic.sv
+rtl/databuf/lhn_databuf_mem.sv
 rtl/databuf/lhn_databuf_merge.sv
 rtl/databuf/lhn_databuf_dma.sv
 rtl/databuf/lhn_databuf_evt.sv

@@ -52,7 +52,6 @@ module lhn_databuf
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned CD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned WR_DEPTH = 4;
   localparam int unsigned ATOMIC_DEPTH = 4;
 
   typedef struct packed {
@@ -67,12 +66,6 @@ module lhn_databuf
     logic [TXN_W-1:0]   txn;
     logic [RAM_W-1:0]   row;
   } din_t;
-
-  typedef struct packed {
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
-    logic [FLIT_BYTES-1:0]     strb;
-  } wr_t;
 
   logic         [     NUM_PORTS-1:0] port_req;
   logic         [    BANK_IDX_W-1:0] port_bank     [NUM_PORTS];
@@ -208,62 +201,40 @@ module lhn_databuf
     end
   end
 
-  // MEMORY READ DATA
-  logic [       RAM_W-1:0] mem_row;
-  logic                    mem_evt_push;
-  logic                    mem_evt_push_ready;
-  logic [NUM_TRACKERS-1:0] mem_poison_saved;
+  // MEMORY R BEATS IN AND W FLITS OUT
+  logic         [     RAM_W-1:0] mem_row;
+  logic                          mem_evt_push;
+  logic                          mem_evt_push_ready;
+  logic         [     TRK_W-1:0] mem_evt_trk;
+  logic                          mem_evt_poison;
+  logic         [FLIT_BYTES-1:0] wr_strb;
+  lhn_err_evt_t                  wr_err;
 
-  lhn_databuf_enc u_mem_enc (
-      .data  (mem_rdata.data),
-      .poison(mem_rdata.poison),
-      .row   (mem_row)
+  lhn_databuf_mem #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W)
+  ) u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mem_rdata     (mem_rdata),
+      .mem_wdata     (mem_wdata),
+      .r_req         (port_req[PORT_MEM_RD]),
+      .r_bank        (port_bank[PORT_MEM_RD]),
+      .r_row         (port_row[PORT_MEM_RD]),
+      .r_data        (mem_row),
+      .r_grant       (port_grant[PORT_MEM_RD]),
+      .evt_push      (mem_evt_push),
+      .evt_trk       (mem_evt_trk),
+      .evt_poison    (mem_evt_poison),
+      .evt_push_ready(mem_evt_push_ready),
+      .w_req         (port_req[PORT_MEM_WR]),
+      .w_bank        (port_bank[PORT_MEM_WR]),
+      .w_row         (port_row[PORT_MEM_WR]),
+      .w_grant       (port_grant[PORT_MEM_WR]),
+      .bank_rdata    (bank_rdata),
+      .strb          (wr_strb),
+      .err           (wr_err)
   );
-
-  assign port_req[PORT_MEM_RD] = mem_rdata.valid && (!mem_rdata.idx || mem_evt_push_ready);
-  assign port_bank[PORT_MEM_RD] = {mem_rdata.trk[0], mem_rdata.idx};
-  assign port_row[PORT_MEM_RD] = mem_rdata.trk[TRK_IDX_W-1:1];
-  assign mem_rdata.ready = port_grant[PORT_MEM_RD];
-  assign mem_evt_push = port_grant[PORT_MEM_RD] && mem_rdata.idx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_poison_saved <= '0;
-    end else if (port_grant[PORT_MEM_RD] && !mem_rdata.idx) begin
-      mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]] <= |mem_rdata.poison;
-    end
-  end
-
-  // MEMORY WRITE DATA
-  logic                          wr_space;
-  logic [$clog2(WR_DEPTH+1)-1:0] wr_count;
-  logic                          wr_inflight;
-  logic [             TRK_W-1:0] wr_inflight_trk;
-  logic [        BANK_IDX_W-1:0] wr_inflight_bank;
-  logic [        FLIT_BYTES-1:0] wr_strb;
-  logic [        FLIT_BYTES-1:0] wr_inflight_strb;
-
-  assign wr_space = 32'(wr_count) + 32'(wr_inflight) < WR_DEPTH;
-  assign port_req[PORT_MEM_WR] = mem_wdata.req_valid && wr_space;
-  assign port_bank[PORT_MEM_WR] = {mem_wdata.req_trk[0], mem_wdata.req_idx};
-  assign port_row[PORT_MEM_WR] = mem_wdata.req_trk[TRK_IDX_W-1:1];
-  assign mem_wdata.req_ready = port_grant[PORT_MEM_WR];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_inflight <= 1'b0;
-    end else begin
-      wr_inflight <= port_grant[PORT_MEM_WR];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (port_grant[PORT_MEM_WR]) begin
-      wr_inflight_trk  <= mem_wdata.req_trk;
-      wr_inflight_bank <= port_bank[PORT_MEM_WR];
-      wr_inflight_strb <= wr_strb;
-    end
-  end
 
   // ATOMIC OPERATIONS
   // The operand waits at the DAT-in head until the ALU has room, then reads
@@ -415,10 +386,6 @@ module lhn_databuf
       .err           (out_err)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     wr_push_ready;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // DMA W BEATS, MERGES AND R READS
   logic         [RAM_W-1:0] merge_wdata;
   logic                     dma_evt_valid;
@@ -544,66 +511,12 @@ module lhn_databuf
     for (int b = 0; b < NUM_BANKS; b++) port_grant |= bank_grant[b];
   end
 
-  // MEMORY WRITE DATA RETURN
-  wr_t                       wr_push;
-  wr_t                       wr_head;
-  logic                      wr_ce;
-  logic                      wr_ue;
-
-  logic [WORDS_PER_FLIT-1:0] wr_poison;
-  logic [WORDS_PER_FLIT-1:0] wr_word_used;
-  logic                      wr_used;
-
-  lhn_databuf_dec u_wr_dec (
-      .row   (bank_rdata[wr_inflight_bank]),
-      .data  (wr_push.data),
-      .poison(wr_poison),
-      .ce    (wr_ce),
-      .ue    (wr_ue)
-  );
-
-  // A DMA flit without strobes was never written, so its stale word is
-  // neither checked nor marked.
-  always_comb begin
-    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-      wr_word_used[w] = |wr_inflight_strb[w*WORD_W/8+:WORD_W/8];
-    end
-  end
-
-  assign wr_used        = |wr_word_used;
-  assign wr_push.poison = wr_poison & wr_word_used;
-
-  lhn_fifo #(
-      .WIDTH($bits(wr_t)),
-      .DEPTH(WR_DEPTH)
-  ) u_wr_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(wr_inflight),
-      .push_ready(wr_push_ready),
-      .push_data (wr_push),
-      .pop_valid (mem_wdata.rsp_valid),
-      .pop_ready (mem_wdata.rsp_ready),
-      .pop_data  (wr_head),
-      .count     (wr_count)
-  );
-
-  assign wr_push.strb         = wr_inflight_strb;
-  assign mem_wdata.rsp_data   = wr_head.data;
-  assign mem_wdata.rsp_poison = wr_head.poison;
-  assign mem_wdata.rsp_strb   = wr_head.strb;
-
   // LINE AND ERROR EVENTS
-  lhn_err_evt_t wr_err;
   lhn_err_evt_t din_err;
   lhn_err_evt_t atomic_err;
   lhn_err_evt_t err_source [6];
 
   always_comb begin
-    wr_err           = '0;
-    wr_err.valid     = wr_inflight && wr_used && (wr_ce || wr_ue);
-    wr_err.code      = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    wr_err.trk       = wr_inflight_trk;
     din_err          = '0;
     din_err.valid    = din_in_bad;
     din_err.code     = ERR_UNEXPECTED;
@@ -636,8 +549,8 @@ module lhn_databuf
       .din_cancel    (din_head.cancel),
       .din_push_ready(din_evt_push_ready),
       .mem_push      (mem_evt_push),
-      .mem_trk       (mem_rdata.trk),
-      .mem_poison    (|mem_rdata.poison || mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]]),
+      .mem_trk       (mem_evt_trk),
+      .mem_poison    (mem_evt_poison),
       .mem_push_ready(mem_evt_push_ready),
       .dma_valid     (dma_evt_valid),
       .dma_trk       (dma_evt_trk),
