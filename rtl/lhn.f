@@ -48,6 +48,8 @@ rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv
 rtl/ioport/lhn_ioport_pkg.sv
 rtl/ioport/lhn_ioport_order.sv
+rtl/ioport/lhn_ioport_wr.sv
+rtl/ioport/lhn_ioport_rd.sv
 rtl/ioport/lhn_ioport.sv
 rtl/maint/lhn_walker.sv
 rtl/top/lhn_top.sv

@@ -52,9 +52,6 @@ module lhn_ioport
   localparam logic [HELD_W-1:0] HELD_ONE = HELD_W'(DMA_QUOTA - 1);
   localparam int unsigned ADDR_DEPTH = 2;
   localparam int unsigned CAND_DEPTH = 4;
-  localparam int unsigned WQ_DEPTH = 8;
-  localparam int unsigned WIN_DEPTH = 2;
-  localparam int unsigned BEAT_DEPTH = 4;  // R beats between buffer request and R handshake
   localparam int unsigned BQ_DEPTH = DMA_QUOTA;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -76,45 +73,17 @@ module lhn_ioport
   } cand_t;
 
   typedef struct packed {
-    slot_t      slot;
-    lhn_burst_t burst;
-  } wq_t;
-
-  typedef struct packed {
-    logic [FLIT_DATA_W-1:0] data;
-    logic [FLIT_BYTES-1:0]  strb;
-  } win_t;
-
-  typedef struct packed {
     logic [S_AXI_ID_W-1:0] id;
     lhn_axi_resp_e         resp;
     slot_t                 slot;
   } bq_t;
-
-  typedef struct packed {
-    logic [S_AXI_ID_W-1:0]     id;
-    logic                      last;
-    logic                      err;
-    logic [WORDS_PER_FLIT-1:0] words;  // words the beat covers
-    slot_t                     slot;
-    logic [TRK_W-1:0]          trk;
-  } beat_t;
-
-  typedef struct packed {
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
-  } rsp_t;
 
   // FIFO FILL, READ BY THE BOUND CHECKER
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(ADDR_DEPTH+1)-1:0] aw_count;
   logic [$clog2(ADDR_DEPTH+1)-1:0] ar_count;
   logic [$clog2(CAND_DEPTH+1)-1:0] cand_count;
-  logic [  $clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic [ $clog2(WIN_DEPTH+1)-1:0] win_count;
   logic [  $clog2(BQ_DEPTH+1)-1:0] bq_count;
-  logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
-  logic [$clog2(BEAT_DEPTH+1)-1:0] rsp_count;
   logic                            bq_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -131,7 +100,6 @@ module lhn_ioport
   logic                            aw_accept;
   logic                            ar_accept;
   logic                            b_accept;
-  logic                            r_accept;
   logic                            r_done;
 
   assign aw_open = init_done && (held <= HELD_BOTH || (held == HELD_ONE && open_turn));
@@ -405,113 +373,33 @@ module lhn_ioport
   assign wr_event_valid = wr_ready_q;
   assign wr_event_slot  = trk_slot[wr_ready_trk_q];
 
-  // W QUEUE IN AW ORDER
-  wq_t  wq_push;
-  wq_t  wq_head;
-  logic wq_head_valid;
-  logic wq_pop;
-
-  lhn_fifo #(
-      .WIDTH($bits(wq_t)),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(aw_pop),
-      .push_ready(wq_push_ready),
-      .push_data (wq_push),
-      .pop_valid (wq_head_valid),
-      .pop_ready (wq_pop),
-      .pop_data  (wq_head),
-      .count     (wq_count)
+  // W BEATS
+  lhn_ioport_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .aw_accept    (aw_accept),
+      .aw_pop       (aw_pop),
+      .aw_slot      (wr_alloc_slot),
+      .aw_burst     (intake_burst),
+      .wq_push_ready(wq_push_ready),
+      .wr_taken     (wr_taken),
+      .wr_trk       (wr_trk),
+      .bw_valid     (dma.bw_valid),
+      .bw_ready     (dma.bw_ready),
+      .bw_trk       (dma.bw_trk),
+      .bw_idx       (dma.bw_idx),
+      .bw_data      (dma.bw_data),
+      .bw_strb      (dma.bw_strb),
+      .bw_last      (dma.bw_last),
+      .err_event    (wr_err_event),
+      .err_slot     (wr_err_slot)
   );
-
-  assign wq_push = '{slot: wr_alloc_slot, burst: intake_burst};
-
-  // W BEATS IN
-  // A W beat is taken only while some accepted AW still lacks its last beat.
-  logic [HELD_W-1:0] w_credit;
-  logic              win_push_ready;
-  logic              w_accept;
-  win_t              win_push;
-  win_t              win_head;
-  logic              win_head_valid;
-  logic              win_pop;
-
-  assign s_axi_wready = init_done && win_push_ready && (w_credit != '0);
-  assign w_accept = s_axi_wvalid && s_axi_wready;
-  assign win_push = '{data: s_axi_wdata, strb: s_axi_wstrb};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_credit <= '0;
-    end else begin
-      w_credit <= w_credit + HELD_W'(aw_accept) - HELD_W'(w_accept && s_axi_wlast);
-    end
-  end
-
-  lhn_fifo #(
-      .WIDTH($bits(win_t)),
-      .DEPTH(WIN_DEPTH)
-  ) u_win_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(w_accept),
-      .push_ready(win_push_ready),
-      .push_data (win_push),
-      .pop_valid (win_head_valid),
-      .pop_ready (win_pop),
-      .pop_data  (win_head),
-      .count     (win_count)
-  );
-
-  // W BEATS INTO THE BUFFER
-  logic                   w_cur_valid;
-  slot_t                  w_cur_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  lhn_burst_t             w_cur;  // offset stepped in w_offset
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [OFS_W-1:0] w_offset;
-  logic       [      7:0] w_beat;
-  logic                   w_last;
-  logic                   w_step;
-
-  assign w_last = (w_beat == w_cur.len);
-  assign w_step = w_cur_valid && win_head_valid &&
-      (w_cur.err || (wr_taken[w_cur_slot] && dma.bw_ready));
-  assign win_pop = w_step;
-  assign wq_pop = wq_head_valid && (!w_cur_valid || (w_step && w_last));
-  assign wr_err_event = w_step && w_last && w_cur.err;
-  assign wr_err_slot = w_cur_slot;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_cur_valid <= 1'b0;
-    end else if (wq_pop) begin
-      w_cur_valid <= 1'b1;
-    end else if (w_step && w_last) begin
-      w_cur_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wq_pop) begin
-      w_cur_slot <= wq_head.slot;
-      w_cur      <= wq_head.burst;
-      w_offset   <= wq_head.burst.offset;
-      w_beat     <= '0;
-    end else if (w_step) begin
-      w_offset <= next_offset(w_offset, w_cur.size, w_cur.wrap, w_cur.wrap_mask);
-      w_beat   <= w_beat + 1'b1;
-    end
-  end
-
-  assign dma.bw_valid = w_cur_valid && win_head_valid && !w_cur.err && wr_taken[w_cur_slot];
-  assign dma.bw_trk   = wr_trk[w_cur_slot];
-  assign dma.bw_idx   = w_offset[OFS_W-1];
-  assign dma.bw_data  = win_head.data;
-  assign dma.bw_strb  = win_head.strb & lane_mask(w_offset[4:0], w_cur.size);
-  assign dma.bw_last  = w_last;
 
   // WRITE RELEASE AND B
   // Every queued B holds its slot, so the B queue always has room.
@@ -550,116 +438,36 @@ module lhn_ioport
   assign b_accept     = s_axi_bvalid && s_axi_bready;
   assign b_slot       = bq_head.slot;
 
-  // R BEATS OUT OF THE BUFFER
-  logic                        r_cur_valid;
-  slot_t                       r_cur_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  lhn_burst_t                  r_cur;  // offset stepped in r_offset
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     TRK_W-1:0] r_cur_trk;
-  logic       [S_AXI_ID_W-1:0] r_cur_id;
-  logic       [     OFS_W-1:0] r_offset;
-  logic       [           7:0] r_beat;
-  logic                        r_last;
-  logic                        r_step;
-  logic                        beat_push_ready;
-  beat_t                       beat_push;
-  beat_t                       beat_head;
-  logic                        beat_head_valid;
-  rsp_t                        rsp_push;
-  rsp_t                        rsp_head;
-  logic                        rsp_head_valid;
-
-  assign r_last = (r_beat == r_cur.len);
-  assign r_step = r_cur_valid && beat_push_ready && (r_cur.err || dma.br_req_ready);
-  assign rd_issue_ready = !r_cur_valid || (r_step && r_last);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_cur_valid <= 1'b0;
-    end else if (rd_issue_valid && rd_issue_ready) begin
-      r_cur_valid <= 1'b1;
-    end else if (r_step && r_last) begin
-      r_cur_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_issue_valid && rd_issue_ready) begin
-      r_cur_slot <= rd_issue_slot;
-      r_cur      <= rd_burst[rd_issue_slot];
-      r_cur_trk  <= rd_trk[rd_issue_slot];
-      r_cur_id   <= rd_issue_id;
-      r_offset   <= rd_burst[rd_issue_slot].offset;
-      r_beat     <= '0;
-    end else if (r_step) begin
-      r_offset <= next_offset(r_offset, r_cur.size, r_cur.wrap, r_cur.wrap_mask);
-      r_beat   <= r_beat + 1'b1;
-    end
-  end
-
-  always_comb begin
-    beat_push       = '0;
-    beat_push.id    = r_cur_id;
-    beat_push.last  = r_last;
-    beat_push.err   = r_cur.err;
-    beat_push.words = lane_words(lane_mask(r_offset[4:0], r_cur.size));
-    beat_push.slot  = r_cur_slot;
-    beat_push.trk   = r_cur_trk;
-  end
-
-
-  assign dma.br_req_valid = r_cur_valid && !r_cur.err && beat_push_ready;
-  assign dma.br_req_trk   = r_cur_trk;
-  assign dma.br_req_idx   = r_offset[OFS_W-1];
-
-  // Room in the beat FIFO is room for the buffer's answer, because the answer
-  // FIFO is as deep and holds answers of queued beats only.
-  lhn_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(r_step),
-      .push_ready(beat_push_ready),
-      .push_data(beat_push),
-      .pop_valid(beat_head_valid),
-      .pop_ready(r_accept),
-      .pop_data(beat_head),
-      .count(beat_count)
+  // R BEATS
+  lhn_ioport_rd #(
+      .S_AXI_ID_W(S_AXI_ID_W)
+  ) u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .issue_valid  (rd_issue_valid),
+      .issue_ready  (rd_issue_ready),
+      .issue_slot   (rd_issue_slot),
+      .issue_id     (rd_issue_id),
+      .rd_burst     (rd_burst),
+      .rd_trk       (rd_trk),
+      .br_req_valid (dma.br_req_valid),
+      .br_req_ready (dma.br_req_ready),
+      .br_req_trk   (dma.br_req_trk),
+      .br_req_idx   (dma.br_req_idx),
+      .br_rsp_valid (dma.br_rsp_valid),
+      .br_rsp_ready (dma.br_rsp_ready),
+      .br_rsp_data  (dma.br_rsp_data),
+      .br_rsp_poison(dma.br_rsp_poison),
+      .r_done       (r_done),
+      .r_slot       (r_slot),
+      .done_valid   (dma.rd_done_valid),
+      .done_trk     (dma.rd_done_trk)
   );
-
-  lhn_fifo #(
-      .WIDTH($bits(rsp_t)),
-      .DEPTH(BEAT_DEPTH)
-  ) u_rsp_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(dma.br_rsp_valid),
-      .push_ready(dma.br_rsp_ready),
-      .push_data (rsp_push),
-      .pop_valid (rsp_head_valid),
-      .pop_ready (r_accept && !beat_head.err),
-      .pop_data  (rsp_head),
-      .count     (rsp_count)
-  );
-
-  assign rsp_push = '{data: dma.br_rsp_data, poison: dma.br_rsp_poison};
-
-
-  // R OUT
-  assign s_axi_rvalid = beat_head_valid && (beat_head.err || rsp_head_valid);
-  assign s_axi_rid = beat_head.id;
-  assign s_axi_rdata = beat_head.err ? '0 : rsp_head.data;
-  assign s_axi_rresp = (beat_head.err || (|(rsp_head.poison & beat_head.words))) ?
-      RESP_SLVERR : RESP_OKAY;
-  assign s_axi_rlast = beat_head.last;
-  assign r_accept = s_axi_rvalid && s_axi_rready;
-  assign r_done = r_accept && beat_head.last;
-  assign r_slot = beat_head.slot;
-
-  assign dma.rd_done_valid = r_done && !beat_head.err;
-  assign dma.rd_done_trk = beat_head.trk;
 
 endmodule
