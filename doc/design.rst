@@ -293,7 +293,7 @@ The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit 
 
 A double-bit error poisons its word and is logged. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
 
-The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
+The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 
 .. list-table::
    :header-rows: 1
@@ -499,9 +499,9 @@ Bursts flow through the port as follows:
 
 * The AW and AR channels each feed a two-entry FIFO. The intake takes one burst a cycle from their heads, alternating when both wait. It decodes the burst, gives it a slot of its direction, links it to the last burst of its ID, and queues a legal burst as a P1 candidate with its line, set and bank. A write also enters the W queue.
 * The candidate FIFO offers its head to P1 only in a cycle in which the P1 interlock allows its set and bank, as ingress does. The take returns the tracker, which the port records for the slot, and for the tracker the slot.
-* W beats are taken only while some accepted AW still lacks its last beat. The W engine takes the bursts of the W queue in AW order and writes each beat into the tracker's line once P1 has taken the burst, with the strobes masked to the beat's lanes.
+* W beats are taken only while some accepted AW still lacks its last beat. The W engine (lhn_ioport_wr) takes the bursts of the W queue in AW order and writes each beat into the tracker's line once P1 has taken the burst, with the strobes masked to the beat's lanes.
 * The tracker reports a read when the line is final in the buffer (rd_ready), and a write when everything but same-ID order is done (wr_ready, with the memory B error). Each report makes its burst ready in the order unit of its direction.
-* A write goes when it is the first of its ID. The port then sends wr_release and queues B. A read goes to the R engine, which reads its beats from the buffer in order and sends them on R. After the last R beat the port sends rd_done, and the tracker frees.
+* A write goes when it is the first of its ID. The port then sends wr_release and queues B. A read goes to the R engine (lhn_ioport_rd), which reads its beats from the buffer in order and sends them on R. After the last R beat the port sends rd_done, and the tracker frees.
 
 The write's decision, snoops, tombstone and back-invalidation wake never wait for wr_release. Only the line release does, so a same-ID chain never keeps a back-invalidation waiting.
 

@@ -64,7 +64,7 @@ module lhn_databuf_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       retire |-> e_valid && slot_valid[slot_head] && slot_flit[slot_head] == {e_trk, e_idx});
 
-  a_retire_has_slot :
+  a_issue_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) issue && !retire |-> 32'(slot_count) < SLOTS);
 
   a_event_not_lost :

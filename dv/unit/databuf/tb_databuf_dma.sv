@@ -414,13 +414,44 @@ module tb_databuf_dma;
     check_memory_write(trk);
   endtask
 
+  // MEMORY DATA FOR OTHER LINES
+  // Keeps the event port busy, so that merge events wait for their turn.
+  task automatic send_fills(input int fillers[2], input int count);
+    for (int n = 0; n < count; n++) begin
+      for (int idx = 0; idx < 2; idx++) begin
+        int unsigned waited = 0;
+        @(negedge clk);
+        mem_rdata.valid = 1'b1;
+        mem_rdata.trk = TRK_W'(fillers[n%2]);
+        mem_rdata.idx = 1'(idx);
+        mem_rdata.data = random_data();
+        mem_rdata.poison = '0;
+        #1;
+        while (!mem_rdata.ready) begin
+          @(negedge clk);
+          #1;
+          if (++waited > WAIT_LIMIT) begin
+            fail("memory data not taken");
+            break;
+          end
+        end
+        @(posedge clk);
+        #1 mem_rdata.valid = 1'b0;
+      end
+    end
+  endtask
+
   // MERGE BURST
   // DMA_MERGE_LINES partial writes get their snoop data back to back on DAT
   // in, flits of different lines interleaved, which is the most the tracker
-  // lets wait for snoop data. The merged lines are checked in the buffer at
-  // their events and then on the memory write.
+  // lets wait for snoop data. Memory data for two other lines arrives at the
+  // same time. The merged lines are checked in the buffer at their events and
+  // then on the memory write.
   task automatic merge_burst_round();
     int trks[DMA_MERGE_LINES];
+    int fillers[2];
+    int fills;
+    int fill_events;
     logic dirty[DMA_MERGE_LINES];
     int next_flit[DMA_MERGE_LINES];
     int unsigned start;
@@ -438,23 +469,38 @@ module tb_databuf_dma;
       allocate(trks[l], 1'b1);
       send_write(trks[l], 1'b0);
     end
+    for (int f = 0; f < 2; f++) begin
+      logic fresh;
+      do begin
+        fillers[f] = $urandom_range(0, NUM_TRACKERS - 1);
+        fresh = fillers[f] != fillers[0] || f == 0;
+        foreach (trks[l]) if (trks[l] == fillers[f]) fresh = 1'b0;
+      end while (!fresh);
+      allocate(fillers[f], 1'b0);
+    end
+    fills   = $urandom_range(0, 6);
 
     start   = cycle;
     pending = 2 * DMA_MERGE_LINES;
-    while (pending != 0) begin
-      int l;
-      do l = $urandom_range(0, DMA_MERGE_LINES - 1); while (next_flit[l] == 2);
-      send_snoop_flit(trks[l], next_flit[l], dirty[l]);
-      next_flit[l]++;
-      pending--;
-      burst_flits++;
-      if (dirty[l]) dirty_merges++;
-    end
-    @(negedge clk);
-    dat_in_valid = 1'b0;
+    fork
+      begin
+        while (pending != 0) begin
+          int l;
+          do l = $urandom_range(0, DMA_MERGE_LINES - 1); while (next_flit[l] == 2);
+          send_snoop_flit(trks[l], next_flit[l], dirty[l]);
+          next_flit[l]++;
+          pending--;
+          burst_flits++;
+          if (dirty[l]) dirty_merges++;
+        end
+        @(negedge clk);
+        dat_in_valid = 1'b0;
+      end
+      send_fills(fillers, fills);
+    join
 
     waited = 0;
-    while (events.size() < DMA_MERGE_LINES) begin
+    while (events.size() < DMA_MERGE_LINES + fills) begin
       @(posedge clk);
       #2;
       if (++waited > WAIT_LIMIT) begin
@@ -472,6 +518,15 @@ module tb_databuf_dma;
       else events.delete(found);
       merges++;
     end
+    fill_events = 0;
+    for (int e = events.size() - 1; e >= 0; e--) begin
+      if (events[e].kind == EVT_MEM_DATA && (events[e].trk == fillers[0] || events[e].trk == fillers[1])) begin
+        events.delete(e);
+        fill_events++;
+      end
+    end
+    if (fill_events != fills)
+      fail($sformatf("%0d memory data events for %0d fills", fill_events, fills));
     if (events.size() != 0) fail($sformatf("%0d unexpected events after the burst", events.size()));
     events.delete();
     for (int l = 0; l < int'(DMA_MERGE_LINES); l++) check_memory_write(trks[l]);
