@@ -148,9 +148,9 @@ Tests
    * - unit_snoop
      - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
    * - unit_databuf, unit_mempath
-     - buffer banks, read-after-event ordering, SECDED injection, memory port outstanding limits and R-channel fill
+     - buffer banks, read-after-event ordering, SECDED injection into several lines at once, memory port outstanding limits and R-channel fill
    * - unit_databuf_dma
-     - W beats and snoop data merged under the byte mask, the poison rule and the memory-write strobes, against the bench's own byte model of every line. Full-line bursts must stream one beat a cycle. Bursts of DMA_MERGE_LINES partial writes get their snoop data back to back with the flits of different lines interleaved, and at every snoop line event both flits are read from the banks and compared with the model, so the event never comes before the merged data
+     - W beats and snoop data merged under the byte mask, the poison rule and the memory-write strobes, against the bench's own byte model of every line. Full-line bursts must stream one beat a cycle. Bursts of DMA_MERGE_LINES partial writes get their snoop data back to back with the flits of different lines interleaved, and at every snoop line event both flits are read from the banks and compared with the model, so the event never comes before the merged data. Memory data for other lines keeps the event port busy during the bursts. Last, lines with one flipped bit in every flit are read by the AXI R path and the memory W path back to back, and every read must be logged as ERR_BUF_CE
    * - unit_atomic
      - every operation, size and aligned offset over pairs of boundary values (0, 1, -1, signed minimum and maximum, the edges of the lower half), then 120,000 random cases biased to the same values with ADD carries through the 32-bit half, CAS compare values equal, one bit off or unrelated, and poison on target words, other words, read operand words and ignored operand words. Issues come back to back and with random gaps, and a reset drops operations in flight. The unit has no ready, so there is no backpressure to apply. Results are compared with the C implementation, and the bench fails when a coverage goal (every operation, size and offset, both CAS outcomes at every size, each poison class) is missed
    * - unit_set_index

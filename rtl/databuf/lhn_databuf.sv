@@ -47,6 +47,15 @@ module lhn_databuf
   localparam int unsigned PORT_MERGE_WR = 6;
   localparam int unsigned PORT_DMA_READ = 7;
 
+  // Error event sources
+  localparam int unsigned ERR_SOURCES = 6;
+  localparam int unsigned ERR_DAT_OUT = 0;
+  localparam int unsigned ERR_MEM_WR = 1;
+  localparam int unsigned ERR_ATOMIC = 2;
+  localparam int unsigned ERR_DAT_IN = 3;
+  localparam int unsigned ERR_MERGE_RD = 4;
+  localparam int unsigned ERR_DMA_READ = 5;
+
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
   localparam int unsigned EVT_DEPTH = 4;
@@ -67,27 +76,28 @@ module lhn_databuf
     logic [RAM_W-1:0]   row;
   } din_t;
 
-  logic         [     NUM_PORTS-1:0] port_req;
-  logic         [    BANK_IDX_W-1:0] port_bank     [NUM_PORTS];
-  logic         [     ROW_IDX_W-1:0] port_row      [NUM_PORTS];
-  logic         [     NUM_PORTS-1:0] port_grant;
-  logic         [         RAM_W-1:0] bank_rdata    [NUM_BANKS];
+  logic [NUM_PORTS-1:0] port_req;
+  logic [BANK_IDX_W-1:0] port_bank[NUM_PORTS];
+  logic [ROW_IDX_W-1:0] port_row[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_grant;
+  logic [RAM_W-1:0] bank_rdata[NUM_BANKS];
+  logic [NUM_PORTS-1:0] port_hold;  // error event of the port not yet logged
 
   // DAT IN REGISTER
-  logic                              din_in_valid;
-  logic                              din_in_bad;
-  logic         [         TRK_W-1:0] din_in_trk;
-  logic                              din_in_idx;
-  lhn_buf_evt_e                      din_in_kind;
-  logic                              din_in_cancel;
-  logic                              din_in_dirty;
-  logic         [   FLIT_DATA_W-1:0] din_in_data;
-  logic         [WORDS_PER_FLIT-1:0] din_in_poison;
-  logic         [       AGENT_W-1:0] din_in_agent;
-  logic         [         TXN_W-1:0] din_in_txn;
-  logic                              din_in_atomic;
-  logic                              atomic_armed;
-  logic                              atomic_space;
+  logic din_in_valid;
+  logic din_in_bad;
+  logic [TRK_W-1:0] din_in_trk;
+  logic din_in_idx;
+  lhn_buf_evt_e din_in_kind;
+  logic din_in_cancel;
+  logic din_in_dirty;
+  logic [FLIT_DATA_W-1:0] din_in_data;
+  logic [WORDS_PER_FLIT-1:0] din_in_poison;
+  logic [AGENT_W-1:0] din_in_agent;
+  logic [TXN_W-1:0] din_in_txn;
+  logic din_in_atomic;
+  logic atomic_armed;
+  logic atomic_space;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -459,7 +469,7 @@ module lhn_databuf
     logic [    RAM_W-1:0] wdata;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-      assign req[p] = port_req[p] && port_bank[p] == BANK_IDX_W'(b);
+      assign req[p] = port_req[p] && !port_hold[p] && port_bank[p] == BANK_IDX_W'(b);
     end
 
     lhn_rr_arb #(
@@ -512,9 +522,10 @@ module lhn_databuf
   end
 
   // LINE AND ERROR EVENTS
-  lhn_err_evt_t din_err;
-  lhn_err_evt_t atomic_err;
-  lhn_err_evt_t err_source [6];
+  lhn_err_evt_t                   din_err;
+  lhn_err_evt_t                   atomic_err;
+  lhn_err_evt_t                   err_source [ERR_SOURCES];
+  logic         [ERR_SOURCES-1:0] err_busy;
 
   always_comb begin
     din_err          = '0;
@@ -529,16 +540,27 @@ module lhn_databuf
     atomic_err.trk   = atomic_rd_trk;
   end
 
-  assign err_source[0] = out_err;
-  assign err_source[1] = wr_err;
-  assign err_source[2] = atomic_err;
-  assign err_source[3] = din_err;
-  assign err_source[4] = dma_merge_err;
-  assign err_source[5] = dma_read_err;
+  assign err_source[ERR_DAT_OUT]  = out_err;
+  assign err_source[ERR_MEM_WR]   = wr_err;
+  assign err_source[ERR_ATOMIC]   = atomic_err;
+  assign err_source[ERR_DAT_IN]   = din_err;
+  assign err_source[ERR_MERGE_RD] = dma_merge_err;
+  assign err_source[ERR_DMA_READ] = dma_read_err;
+
+  // A bank reader waits while an error event of its own waits for the log.
+  always_comb begin
+    port_hold                = '0;
+    port_hold[PORT_DAT_OUT]  = err_busy[ERR_DAT_OUT];
+    port_hold[PORT_MEM_WR]   = err_busy[ERR_MEM_WR];
+    port_hold[PORT_DAT_IN]   = din_head.atomic && err_busy[ERR_ATOMIC];
+    port_hold[PORT_MERGE_RD] = err_busy[ERR_MERGE_RD];
+    port_hold[PORT_DMA_READ] = err_busy[ERR_DMA_READ];
+  end
 
   lhn_databuf_evt #(
       .DEPTH      (EVT_DEPTH),
-      .ERR_SOURCES(6)
+      .ERR_SOURCES(ERR_SOURCES),
+      .DIN_SOURCE (ERR_DAT_IN)
   ) u_evt (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -565,6 +587,7 @@ module lhn_databuf
       .evt_cancel    (dout.evt_cancel),
       .evt_full      (dout.evt_full),
       .err_in        (err_source),
+      .err_busy      (err_busy),
       .err           (csr.err_databuf)
   );
 

@@ -41,6 +41,8 @@ module lhn_databuf_chk
     input logic out_push_ready,
     input logic wr_push,
     input logic wr_push_ready,
+    input logic [5:0] err_push,
+    input logic [5:0] err_push_ready,
 
     // BANKS AND LINK
     input logic [ NUM_PORTS-1:0] port_req,
@@ -112,6 +114,10 @@ module lhn_databuf_chk
 
   a_wr_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) wr_push |-> wr_push_ready);
+
+  // Every error event reaches the log.
+  a_err_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_push & ~err_push_ready) == '0);
 
   // BANK ARBITRATION
   for (genvar b = 0; b < 4; b++) begin : g_bank

@@ -3,7 +3,8 @@ module lhn_databuf_evt
   import lhn_pkg::*;
 #(
     parameter int unsigned DEPTH       = 4,
-    parameter int unsigned ERR_SOURCES = 6
+    parameter int unsigned ERR_SOURCES = 6,
+    parameter int unsigned DIN_SOURCE  = 3   // the one source that cannot wait
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,8 +38,9 @@ module lhn_databuf_evt
     output logic                     evt_full,
 
     // ERRORS
-    input  lhn_err_evt_t err_in[ERR_SOURCES],
-    output lhn_err_evt_t err
+    input  lhn_err_evt_t                   err_in  [ERR_SOURCES],
+    output logic         [ERR_SOURCES-1:0] err_busy,               // reads of the source wait
+    output lhn_err_evt_t                   err
 );
 
   localparam int unsigned URGENT = DEPTH / 2;
@@ -152,36 +154,81 @@ module lhn_databuf_evt
   end
 
   // ERROR EVENTS
-  // One event leaves a cycle. A second one in the same cycle waits in a hold
-  // register, and any further one is dropped because regs keep only the first.
-  lhn_err_evt_t hold_err;
-  logic         hold_valid;
-  lhn_err_evt_t err_first;
-  lhn_err_evt_t err_second;
+  // DAT in cannot wait, so its event leaves first. Every other source is a
+  // bank reader with a two-entry queue, and its reads wait while the queue
+  // holds an event. A read granted in the cycle before the queue filled finds
+  // the second entry, so no event is lost when several readers correct words
+  // in one cycle. The queues take turns.
+  localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned ERR_IDX_W = (ERR_SOURCES > 1) ? $clog2(ERR_SOURCES) : 1;
+
+  lhn_err_evt_t                   err_head                                     [ERR_SOURCES];
+  logic         [ERR_SOURCES-1:0] err_head_valid;
+  logic         [ERR_SOURCES-1:0] err_turn;
+  logic                           err_turn_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ERR_SOURCES-1:0] err_push_ready;  // read by the bound checker
+  logic         [  ERR_IDX_W-1:0] err_turn_idx;
+  logic         [ERR_SOURCES-1:0] err_pick;  // DAT in is never queued
+  /* verilator lint_on UNUSEDSIGNAL */
+  lhn_err_evt_t                   err_next;
+
+  for (genvar i = 0; i < int'(ERR_SOURCES); i++) begin : g_err
+    if (i == int'(DIN_SOURCE)) begin : g_direct
+      assign err_head[i]       = err_in[i];
+      assign err_head_valid[i] = 1'b0;
+      assign err_push_ready[i] = 1'b1;
+      assign err_busy[i]       = 1'b0;
+    end else begin : g_queue
+      logic [$clog2(ERR_DEPTH+1)-1:0] count;
+
+      lhn_fifo #(
+          .WIDTH($bits(lhn_err_evt_t)),
+          .DEPTH(ERR_DEPTH)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push_valid(err_in[i].valid),
+          .push_ready(err_push_ready[i]),
+          .push_data (err_in[i]),
+          .pop_valid (err_head_valid[i]),
+          .pop_ready (err_pick[i]),
+          .pop_data  (err_head[i]),
+          .count     (count)
+      );
+
+      assign err_busy[i] = count != '0;
+    end
+  end
+
+  lhn_rr_arb #(
+      .N(ERR_SOURCES)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (err_head_valid),
+      .advance    (err_turn_valid && !err_in[DIN_SOURCE].valid),
+      .grant      (err_turn),
+      .grant_idx  (err_turn_idx),
+      .grant_valid(err_turn_valid)
+  );
 
   always_comb begin
-    err_first  = hold_valid ? hold_err : '0;
-    err_second = '0;
-    for (int i = 0; i < int'(ERR_SOURCES); i++) begin
-      if (err_in[i].valid) begin
-        if (!err_first.valid) err_first = err_in[i];
-        else if (!err_second.valid) err_second = err_in[i];
+    err_pick = '0;
+    err_next = '0;
+    if (err_in[DIN_SOURCE].valid) begin
+      err_next = err_in[DIN_SOURCE];
+    end else begin
+      err_pick = err_turn;
+      for (int i = 0; i < int'(ERR_SOURCES); i++) begin
+        if (err_turn[i]) err_next = err_head[i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err        <= '0;
-      hold_valid <= 1'b0;
-    end else begin
-      err        <= err_first;
-      hold_valid <= err_second.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (err_second.valid) hold_err <= err_second;
+    if (!rst_n) err <= '0;
+    else err <= err_next;
   end
 
 endmodule

@@ -153,7 +153,8 @@ module tb_databuf;
   endtask
 
   // A stored line is read by CompData, by memory W reads, by both or by none.
-  // Errors are injected into one line at a time so no error event is dropped.
+  // Errors are injected into several lines at once, so that readers correct
+  // words in the same cycle and their events queue for the log.
   task automatic start_reads(input int trk);
     int unsigned pick;
     int unsigned reads;
@@ -178,9 +179,9 @@ module tb_databuf;
       reads++;
     end
 
-    if (reads != 0 && err_expected.size() == 0 && line_err[trk][0] == ERR_NONE &&
+    if (reads != 0 && err_expected.size() < 8 && line_err[trk][0] == ERR_NONE &&
         line_err[trk][1] == ERR_NONE && $urandom_range(
-            0, 24
+            0, 5
         ) == 0) begin
       int idx;
       int word;

@@ -66,6 +66,8 @@ module tb_databuf_dma;
   int unsigned burst_flits;
   int unsigned burst_cycles;
   int unsigned streamed;
+  int unsigned ce_seen;
+  int unsigned ce_expected;
 
   task automatic fail(input string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -532,6 +534,116 @@ module tb_databuf_dma;
     for (int l = 0; l < int'(DMA_MERGE_LINES); l++) check_memory_write(trks[l]);
   endtask
 
+  // CORRECTED WORDS, TWO READERS AT ONCE
+  // Lines filled from memory get one flipped bit in a word of every flit.
+  // Then R reads of the port and memory W reads of the same lines go back to
+  // back, so that both readers correct words in the same cycles. Every read
+  // of a flipped flit must reach the log as ERR_BUF_CE.
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && csr.err_databuf.valid) begin
+      if (csr.err_databuf.code == ERR_BUF_CE) ce_seen++;
+      else fail($sformatf("error event code %0d", csr.err_databuf.code));
+    end
+  end
+
+  task automatic poke_flit(input int trk, input int idx, input logic [4*CELL_W-1:0] row);
+    case (2 * (trk % 2) + idx)
+      0: u_dut.g_bank[0].u_ram.poke(trk >> 1, row);
+      1: u_dut.g_bank[1].u_ram.poke(trk >> 1, row);
+      2: u_dut.g_bank[2].u_ram.poke(trk >> 1, row);
+      default: u_dut.g_bank[3].u_ram.poke(trk >> 1, row);
+    endcase
+  endtask
+
+  task automatic error_round();
+    int trks[4];
+    int unsigned ce_before;
+    for (int l = 0; l < 4; l++) begin
+      logic fresh;
+      logic ignore;
+      do begin
+        trks[l] = $urandom_range(0, NUM_TRACKERS - 1);
+        fresh   = 1'b1;
+        for (int k = 0; k < l; k++) if (trks[k] == trks[l]) fresh = 1'b0;
+      end while (!fresh);
+      allocate(trks[l], 1'b0);
+      for (int idx = 0; idx < 2; idx++) begin
+        int unsigned waited = 0;
+        @(negedge clk);
+        mem_rdata.valid = 1'b1;
+        mem_rdata.trk = TRK_W'(trks[l]);
+        mem_rdata.idx = 1'(idx);
+        mem_rdata.data = random_data();
+        mem_rdata.poison = '0;
+        #1;
+        while (!mem_rdata.ready) begin
+          @(negedge clk);
+          #1;
+          if (++waited > WAIT_LIMIT) begin
+            fail("memory data not taken");
+            break;
+          end
+        end
+        @(posedge clk);
+        #1 mem_rdata.valid = 1'b0;
+      end
+      wait_event(trks[l], EVT_MEM_DATA, ignore);
+    end
+
+    @(negedge clk);
+    for (int l = 0; l < 4; l++) begin
+      for (int idx = 0; idx < 2; idx++) begin
+        logic [4*CELL_W-1:0] row = stored_flit(trks[l], idx);
+        row[$urandom_range(0, WORDS_PER_FLIT-1)*CELL_W+$urandom_range(0, 71)] ^= 1'b1;
+        poke_flit(trks[l], idx, row);
+      end
+    end
+    @(negedge clk);
+
+    ce_before = ce_seen;
+    fork
+      for (int n = 0; n < 8; n++) begin
+        int unsigned waited = 0;
+        dma.br_req_valid = 1'b1;
+        dma.br_req_trk   = TRK_W'(trks[n/2]);
+        dma.br_req_idx   = 1'(n % 2);
+        #1;
+        while (!dma.br_req_ready) begin
+          @(negedge clk);
+          #1;
+          if (++waited > WAIT_LIMIT) begin
+            fail("R read not granted");
+            break;
+          end
+        end
+        @(negedge clk);
+        dma.br_req_valid = 1'b0;
+      end
+      for (int n = 0; n < 8; n++) begin
+        int unsigned waited = 0;
+        mem_wdata.req_valid = 1'b1;
+        mem_wdata.req_trk   = TRK_W'(trks[n/2]);
+        mem_wdata.req_idx   = 1'(n % 2);
+        #1;
+        while (!mem_wdata.req_ready) begin
+          @(negedge clk);
+          #1;
+          if (++waited > WAIT_LIMIT) begin
+            fail("memory write read not granted");
+            break;
+          end
+        end
+        @(negedge clk);
+        mem_wdata.req_valid = 1'b0;
+      end
+    join
+    repeat (40) @(negedge clk);
+    ce_expected += 16;
+    if (ce_seen - ce_before != 16)
+      fail($sformatf("%0d ERR_BUF_CE events for 16 reads of corrected flits", ce_seen - ce_before));
+  endtask
+
   // ONE DMA READ
   // The line comes from memory with random poison and is read back in the
   // order of the requests.
@@ -624,6 +736,7 @@ module tb_databuf_dma;
       else dma_write_round(trk);
     end
     for (int burst = 0; burst < int'(BURSTS); burst++) merge_burst_round();
+    for (int round = 0; round < 20; round++) error_round();
 
     $display(
         "rounds %0d, full lines %0d, snoop merges %0d (%0d dirty), poison kept %0d, cleared %0d, R flits %0d",
@@ -631,6 +744,7 @@ module tb_databuf_dma;
     $display(
         "bursts %0d, %0d snoop flits in %0d cycles to the last event, %0d lines checked in the buffer, %0d lines streamed",
         BURSTS, burst_flits, burst_cycles, stored_checks, streamed);
+    $display("corrected flits read: %0d logged of %0d", ce_seen, ce_expected);
     if (full_lines == 0 || dirty_merges == 0 || poison_kept == 0 || poison_cleared == 0 || reads == 0 ||
         stored_checks == 0 || streamed == 0)
       fail("a case was not reached");
