@@ -105,7 +105,7 @@ The testbench figures below were taken while the -O1 build was introduced, on a 
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model with the hazard result carried from P4), with the state counts in doc/protocol_check.rst.
 
-The planted-fault table (dv/mutants/table.tsv) holds 49 deliberate test bugs, 25 of them in control logic, drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, and M49 to M51 in the walker and the register block. M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests.
+The planted-fault table (dv/mutants/table.tsv) holds 56 deliberate test bugs, 28 of them in control logic. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, and M49 to M51 in the walker and the register block. Rows M52 to M58 were written by hand on the merge pipeline of the data buffer (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of snoop data taken by the merge queue and the mask update) and run against unit_databuf_dma. M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
