@@ -42,6 +42,8 @@ rtl/atomic/lhn_atomic.sv
 rtl/databuf/lhn_databuf_enc.sv
 rtl/databuf/lhn_databuf_dec.sv
 rtl/databuf/lhn_databuf_atomic.sv
+rtl/databuf/lhn_databuf_mem.sv
+rtl/databuf/lhn_databuf_merge.sv
 rtl/databuf/lhn_databuf_dma.sv
 rtl/databuf/lhn_databuf_evt.sv
 rtl/databuf/lhn_databuf_out.sv
@@ -50,6 +52,8 @@ rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv
 rtl/ioport/lhn_ioport_pkg.sv
 rtl/ioport/lhn_ioport_order.sv
+rtl/ioport/lhn_ioport_wr.sv
+rtl/ioport/lhn_ioport_rd.sv
 rtl/ioport/lhn_ioport.sv
 rtl/maint/lhn_walker.sv
 rtl/top/lhn_top.sv

@@ -37,21 +37,30 @@ module lhn_databuf
   localparam int unsigned RAM_W = WORDS_PER_FLIT * CELL_W;
 
   // Bank ports, in round-robin order
-  localparam int unsigned NUM_PORTS = 7;
+  localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
   localparam int unsigned PORT_MEM_WR = 3;
   localparam int unsigned PORT_ATOMIC = 4;
-  localparam int unsigned PORT_DMA_MERGE = 5;
-  localparam int unsigned PORT_DMA_READ = 6;
+  localparam int unsigned PORT_MERGE_RD = 5;
+  localparam int unsigned PORT_MERGE_WR = 6;
+  localparam int unsigned PORT_DMA_READ = 7;
+
+  // Error event sources
+  localparam int unsigned ERR_SOURCES = 6;
+  localparam int unsigned ERR_DAT_OUT = 0;
+  localparam int unsigned ERR_MEM_WR = 1;
+  localparam int unsigned ERR_ATOMIC = 2;
+  localparam int unsigned ERR_DAT_IN = 3;
+  localparam int unsigned ERR_MERGE_RD = 4;
+  localparam int unsigned ERR_DMA_READ = 5;
 
   localparam int unsigned DIN_DEPTH = 8;
   localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned CD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned WR_DEPTH = 4;
   localparam int unsigned ATOMIC_DEPTH = 4;
 
   typedef struct packed {
@@ -67,33 +76,28 @@ module lhn_databuf
     logic [RAM_W-1:0]   row;
   } din_t;
 
-  typedef struct packed {
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
-    logic [FLIT_BYTES-1:0]     strb;
-  } wr_t;
-
-  logic         [     NUM_PORTS-1:0] port_req;
-  logic         [    BANK_IDX_W-1:0] port_bank     [NUM_PORTS];
-  logic         [     ROW_IDX_W-1:0] port_row      [NUM_PORTS];
-  logic         [     NUM_PORTS-1:0] port_grant;
-  logic         [         RAM_W-1:0] bank_rdata    [NUM_BANKS];
+  logic [NUM_PORTS-1:0] port_req;
+  logic [BANK_IDX_W-1:0] port_bank[NUM_PORTS];
+  logic [ROW_IDX_W-1:0] port_row[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_grant;
+  logic [RAM_W-1:0] bank_rdata[NUM_BANKS];
+  logic [NUM_PORTS-1:0] port_hold;  // error event of the port not yet logged
 
   // DAT IN REGISTER
-  logic                              din_in_valid;
-  logic                              din_in_bad;
-  logic         [         TRK_W-1:0] din_in_trk;
-  logic                              din_in_idx;
-  lhn_buf_evt_e                      din_in_kind;
-  logic                              din_in_cancel;
-  logic                              din_in_dirty;
-  logic         [   FLIT_DATA_W-1:0] din_in_data;
-  logic         [WORDS_PER_FLIT-1:0] din_in_poison;
-  logic         [       AGENT_W-1:0] din_in_agent;
-  logic         [         TXN_W-1:0] din_in_txn;
-  logic                              din_in_atomic;
-  logic                              atomic_armed;
-  logic                              atomic_space;
+  logic din_in_valid;
+  logic din_in_bad;
+  logic [TRK_W-1:0] din_in_trk;
+  logic din_in_idx;
+  lhn_buf_evt_e din_in_kind;
+  logic din_in_cancel;
+  logic din_in_dirty;
+  logic [FLIT_DATA_W-1:0] din_in_data;
+  logic [WORDS_PER_FLIT-1:0] din_in_poison;
+  logic [AGENT_W-1:0] din_in_agent;
+  logic [TXN_W-1:0] din_in_txn;
+  logic din_in_atomic;
+  logic atomic_armed;
+  logic atomic_space;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +144,8 @@ module lhn_databuf
   logic                           din_evt_push_ready;
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
   logic                           din_divert;  // snoop data for a DMA write line
-  logic                           din_merged;
+  logic [        FLIT_DATA_W-1:0] din_data;
+  logic [     WORDS_PER_FLIT-1:0] din_poison;
 
   always_comb begin
     din_push.trk      = din_in_trk;
@@ -183,9 +188,20 @@ module lhn_databuf
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
-  assign din_pop = din_head_valid && din_evt_ok &&
-      (din_head.cancel || port_grant[PORT_DAT_IN] || din_merged);
-  assign din_evt_push = din_pop && din_head.idx && !din_head.atomic;
+  // Snoop data for a DMA write line goes to the merge queue, whose line event
+  // follows the merged write.
+  assign din_pop = din_head_valid &&
+      (din_divert || (din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN])));
+  assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
+
+  // Snoop data for the merge is sliced from its freshly encoded row, which has
+  // no error to correct.
+  always_comb begin
+    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
+      din_data[w*WORD_W+:WORD_W] = din_head.row[w*CELL_W+:WORD_W];
+      din_poison[w]              = din_head.row[w*CELL_W+CELL_W-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,62 +211,40 @@ module lhn_databuf
     end
   end
 
-  // MEMORY READ DATA
-  logic [       RAM_W-1:0] mem_row;
-  logic                    mem_evt_push;
-  logic                    mem_evt_push_ready;
-  logic [NUM_TRACKERS-1:0] mem_poison_saved;
+  // MEMORY R BEATS IN AND W FLITS OUT
+  logic         [     RAM_W-1:0] mem_row;
+  logic                          mem_evt_push;
+  logic                          mem_evt_push_ready;
+  logic         [     TRK_W-1:0] mem_evt_trk;
+  logic                          mem_evt_poison;
+  logic         [FLIT_BYTES-1:0] wr_strb;
+  lhn_err_evt_t                  wr_err;
 
-  lhn_databuf_enc u_mem_enc (
-      .data  (mem_rdata.data),
-      .poison(mem_rdata.poison),
-      .row   (mem_row)
+  lhn_databuf_mem #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .RAM_W       (RAM_W)
+  ) u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mem_rdata     (mem_rdata),
+      .mem_wdata     (mem_wdata),
+      .r_req         (port_req[PORT_MEM_RD]),
+      .r_bank        (port_bank[PORT_MEM_RD]),
+      .r_row         (port_row[PORT_MEM_RD]),
+      .r_data        (mem_row),
+      .r_grant       (port_grant[PORT_MEM_RD]),
+      .evt_push      (mem_evt_push),
+      .evt_trk       (mem_evt_trk),
+      .evt_poison    (mem_evt_poison),
+      .evt_push_ready(mem_evt_push_ready),
+      .w_req         (port_req[PORT_MEM_WR]),
+      .w_bank        (port_bank[PORT_MEM_WR]),
+      .w_row         (port_row[PORT_MEM_WR]),
+      .w_grant       (port_grant[PORT_MEM_WR]),
+      .bank_rdata    (bank_rdata),
+      .strb          (wr_strb),
+      .err           (wr_err)
   );
-
-  assign port_req[PORT_MEM_RD] = mem_rdata.valid && (!mem_rdata.idx || mem_evt_push_ready);
-  assign port_bank[PORT_MEM_RD] = {mem_rdata.trk[0], mem_rdata.idx};
-  assign port_row[PORT_MEM_RD] = mem_rdata.trk[TRK_IDX_W-1:1];
-  assign mem_rdata.ready = port_grant[PORT_MEM_RD];
-  assign mem_evt_push = port_grant[PORT_MEM_RD] && mem_rdata.idx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_poison_saved <= '0;
-    end else if (port_grant[PORT_MEM_RD] && !mem_rdata.idx) begin
-      mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]] <= |mem_rdata.poison;
-    end
-  end
-
-  // MEMORY WRITE DATA
-  logic                          wr_space;
-  logic [$clog2(WR_DEPTH+1)-1:0] wr_count;
-  logic                          wr_inflight;
-  logic [             TRK_W-1:0] wr_inflight_trk;
-  logic [        BANK_IDX_W-1:0] wr_inflight_bank;
-  logic [        FLIT_BYTES-1:0] wr_strb;
-  logic [        FLIT_BYTES-1:0] wr_inflight_strb;
-
-  assign wr_space = 32'(wr_count) + 32'(wr_inflight) < WR_DEPTH;
-  assign port_req[PORT_MEM_WR] = mem_wdata.req_valid && wr_space;
-  assign port_bank[PORT_MEM_WR] = {mem_wdata.req_trk[0], mem_wdata.req_idx};
-  assign port_row[PORT_MEM_WR] = mem_wdata.req_trk[TRK_IDX_W-1:1];
-  assign mem_wdata.req_ready = port_grant[PORT_MEM_WR];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_inflight <= 1'b0;
-    end else begin
-      wr_inflight <= port_grant[PORT_MEM_WR];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (port_grant[PORT_MEM_WR]) begin
-      wr_inflight_trk  <= mem_wdata.req_trk;
-      wr_inflight_bank <= port_bank[PORT_MEM_WR];
-      wr_inflight_strb <= wr_strb;
-    end
-  end
 
   // ATOMIC OPERATIONS
   // The operand waits at the DAT-in head until the ALU has room, then reads
@@ -402,16 +396,12 @@ module lhn_databuf
       .err           (out_err)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     wr_push_ready;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // DMA W BEATS, MERGES AND R READS
-  logic                     dma_write;
-  logic                     dma_merge_din;
-  logic         [RAM_W-1:0] dma_wdata;
+  logic         [RAM_W-1:0] merge_wdata;
   logic                     dma_evt_valid;
   logic         [TRK_W-1:0] dma_evt_trk;
+  lhn_buf_evt_e             dma_evt_kind;
+  logic                     dma_evt_poison;
   logic                     dma_evt_full;
   logic                     dma_evt_pop;
   lhn_err_evt_t             dma_merge_err;
@@ -421,41 +411,45 @@ module lhn_databuf
       .NUM_TRACKERS(NUM_TRACKERS),
       .RAM_W       (RAM_W)
   ) u_dma (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .al_valid    (dout.al_valid),
-      .al_trk      (dout.al_trk),
-      .al_dma_write(dout.al_dma_write),
-      .dma         (dma),
-      .din_snoop   (din_head_valid && din_head.kind == EVT_SNOOP_DATA && !din_head.atomic),
-      .din_ok      (din_evt_ok),
-      .din_trk     (din_head.trk),
-      .din_idx     (din_head.idx),
-      .din_dirty   (din_head.dirty),
-      .din_row     (din_head.row),
-      .din_divert  (din_divert),
-      .din_done    (din_merged),
-      .mrg_req     (port_req[PORT_DMA_MERGE]),
-      .mrg_din     (dma_merge_din),
-      .mrg_bank    (port_bank[PORT_DMA_MERGE]),
-      .mrg_row     (port_row[PORT_DMA_MERGE]),
-      .mrg_write   (dma_write),
-      .mrg_wdata   (dma_wdata),
-      .mrg_grant   (port_grant[PORT_DMA_MERGE]),
-      .rd_req      (port_req[PORT_DMA_READ]),
-      .rd_bank     (port_bank[PORT_DMA_READ]),
-      .rd_row      (port_row[PORT_DMA_READ]),
-      .rd_grant    (port_grant[PORT_DMA_READ]),
-      .bank_rdata  (bank_rdata),
-      .strb_trk    (mem_wdata.req_trk),
-      .strb_idx    (mem_wdata.req_idx),
-      .strb        (wr_strb),
-      .evt_valid   (dma_evt_valid),
-      .evt_trk     (dma_evt_trk),
-      .evt_full    (dma_evt_full),
-      .evt_pop     (dma_evt_pop),
-      .mrg_err     (dma_merge_err),
-      .rd_err      (dma_read_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .al_valid       (dout.al_valid),
+      .al_trk         (dout.al_trk),
+      .al_dma_write   (dout.al_dma_write),
+      .dma            (dma),
+      .snp_valid      (din_head_valid && din_head.kind == EVT_SNOOP_DATA && !din_head.atomic),
+      .snp_trk        (din_head.trk),
+      .snp_idx        (din_head.idx),
+      .snp_dirty      (din_head.dirty),
+      .snp_line_poison(din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
+      .snp_data       (din_data),
+      .snp_poison     (din_poison),
+      .snp_divert     (din_divert),
+      .mrg_rd_req     (port_req[PORT_MERGE_RD]),
+      .mrg_rd_bank    (port_bank[PORT_MERGE_RD]),
+      .mrg_rd_row     (port_row[PORT_MERGE_RD]),
+      .mrg_rd_grant   (port_grant[PORT_MERGE_RD]),
+      .mrg_wr_req     (port_req[PORT_MERGE_WR]),
+      .mrg_wr_bank    (port_bank[PORT_MERGE_WR]),
+      .mrg_wr_row     (port_row[PORT_MERGE_WR]),
+      .mrg_wr_data    (merge_wdata),
+      .mrg_wr_grant   (port_grant[PORT_MERGE_WR]),
+      .rd_req         (port_req[PORT_DMA_READ]),
+      .rd_bank        (port_bank[PORT_DMA_READ]),
+      .rd_row         (port_row[PORT_DMA_READ]),
+      .rd_grant       (port_grant[PORT_DMA_READ]),
+      .bank_rdata     (bank_rdata),
+      .strb_trk       (mem_wdata.req_trk),
+      .strb_idx       (mem_wdata.req_idx),
+      .strb           (wr_strb),
+      .evt_valid      (dma_evt_valid),
+      .evt_trk        (dma_evt_trk),
+      .evt_kind       (dma_evt_kind),
+      .evt_poison     (dma_evt_poison),
+      .evt_full       (dma_evt_full),
+      .evt_pop        (dma_evt_pop),
+      .mrg_err        (dma_merge_err),
+      .rd_err         (dma_read_err)
   );
 
   // BANKS
@@ -470,13 +464,12 @@ module lhn_databuf
     logic [          2:0] rr_idx;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                 priority_din;
-    logic                 priority_merge;
     logic                 write;
     logic [ROW_IDX_W-1:0] addr;
     logic [    RAM_W-1:0] wdata;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-      assign req[p] = port_req[p] && port_bank[p] == BANK_IDX_W'(b);
+      assign req[p] = port_req[p] && !port_hold[p] && port_bank[p] == BANK_IDX_W'(b);
     end
 
     lhn_rr_arb #(
@@ -485,25 +478,21 @@ module lhn_databuf
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (req),
-        .advance    (rr_valid && !priority_din && !priority_merge),
+        .advance    (rr_valid && !priority_din),
         .grant      (rr_grant),
         .grant_idx  (rr_idx),
         .grant_valid(rr_valid)
     );
 
-    // A DAT-in flit that waits in the merge unit keeps the priority of DAT in.
     assign priority_din = din_urgent && req[PORT_DAT_IN];
-    assign priority_merge = din_urgent && req[PORT_DMA_MERGE] && dma_merge_din;
-    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN :
-        priority_merge ? NUM_PORTS'(1) << PORT_DMA_MERGE : rr_grant;
+    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
     assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
-        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] ||
-        (bank_grant[b][PORT_DMA_MERGE] && dma_write);
+        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
     always_comb begin
       if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
       else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
-      else if (bank_grant[b][PORT_DMA_MERGE]) wdata = dma_wdata;
+      else if (bank_grant[b][PORT_MERGE_WR]) wdata = merge_wdata;
       else wdata = mem_row;
     end
 
@@ -532,66 +521,13 @@ module lhn_databuf
     for (int b = 0; b < NUM_BANKS; b++) port_grant |= bank_grant[b];
   end
 
-  // MEMORY WRITE DATA RETURN
-  wr_t                       wr_push;
-  wr_t                       wr_head;
-  logic                      wr_ce;
-  logic                      wr_ue;
-
-  logic [WORDS_PER_FLIT-1:0] wr_poison;
-  logic [WORDS_PER_FLIT-1:0] wr_word_used;
-  logic                      wr_used;
-
-  lhn_databuf_dec u_wr_dec (
-      .row   (bank_rdata[wr_inflight_bank]),
-      .data  (wr_push.data),
-      .poison(wr_poison),
-      .ce    (wr_ce),
-      .ue    (wr_ue)
-  );
-
-  // A DMA flit without strobes was never written, so its stale word is
-  // neither checked nor marked.
-  always_comb begin
-    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-      wr_word_used[w] = |wr_inflight_strb[w*WORD_W/8+:WORD_W/8];
-    end
-  end
-
-  assign wr_used        = |wr_word_used;
-  assign wr_push.poison = wr_poison & wr_word_used;
-
-  lhn_fifo #(
-      .WIDTH($bits(wr_t)),
-      .DEPTH(WR_DEPTH)
-  ) u_wr_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(wr_inflight),
-      .push_ready(wr_push_ready),
-      .push_data (wr_push),
-      .pop_valid (mem_wdata.rsp_valid),
-      .pop_ready (mem_wdata.rsp_ready),
-      .pop_data  (wr_head),
-      .count     (wr_count)
-  );
-
-  assign wr_push.strb         = wr_inflight_strb;
-  assign mem_wdata.rsp_data   = wr_head.data;
-  assign mem_wdata.rsp_poison = wr_head.poison;
-  assign mem_wdata.rsp_strb   = wr_head.strb;
-
   // LINE AND ERROR EVENTS
-  lhn_err_evt_t wr_err;
-  lhn_err_evt_t din_err;
-  lhn_err_evt_t atomic_err;
-  lhn_err_evt_t err_source [6];
+  lhn_err_evt_t                   din_err;
+  lhn_err_evt_t                   atomic_err;
+  lhn_err_evt_t                   err_source [ERR_SOURCES];
+  logic         [ERR_SOURCES-1:0] err_busy;
 
   always_comb begin
-    wr_err           = '0;
-    wr_err.valid     = wr_inflight && wr_used && (wr_ce || wr_ue);
-    wr_err.code      = wr_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    wr_err.trk       = wr_inflight_trk;
     din_err          = '0;
     din_err.valid    = din_in_bad;
     din_err.code     = ERR_UNEXPECTED;
@@ -604,16 +540,27 @@ module lhn_databuf
     atomic_err.trk   = atomic_rd_trk;
   end
 
-  assign err_source[0] = out_err;
-  assign err_source[1] = wr_err;
-  assign err_source[2] = atomic_err;
-  assign err_source[3] = din_err;
-  assign err_source[4] = dma_merge_err;
-  assign err_source[5] = dma_read_err;
+  assign err_source[ERR_DAT_OUT]  = out_err;
+  assign err_source[ERR_MEM_WR]   = wr_err;
+  assign err_source[ERR_ATOMIC]   = atomic_err;
+  assign err_source[ERR_DAT_IN]   = din_err;
+  assign err_source[ERR_MERGE_RD] = dma_merge_err;
+  assign err_source[ERR_DMA_READ] = dma_read_err;
+
+  // A bank reader waits while an error event of its own waits for the log.
+  always_comb begin
+    port_hold                = '0;
+    port_hold[PORT_DAT_OUT]  = err_busy[ERR_DAT_OUT];
+    port_hold[PORT_MEM_WR]   = err_busy[ERR_MEM_WR];
+    port_hold[PORT_DAT_IN]   = din_head.atomic && err_busy[ERR_ATOMIC];
+    port_hold[PORT_MERGE_RD] = err_busy[ERR_MERGE_RD];
+    port_hold[PORT_DMA_READ] = err_busy[ERR_DMA_READ];
+  end
 
   lhn_databuf_evt #(
       .DEPTH      (EVT_DEPTH),
-      .ERR_SOURCES(6)
+      .ERR_SOURCES(ERR_SOURCES),
+      .DIN_SOURCE (ERR_DAT_IN)
   ) u_evt (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -624,11 +571,13 @@ module lhn_databuf
       .din_cancel    (din_head.cancel),
       .din_push_ready(din_evt_push_ready),
       .mem_push      (mem_evt_push),
-      .mem_trk       (mem_rdata.trk),
-      .mem_poison    (|mem_rdata.poison || mem_poison_saved[mem_rdata.trk[TRK_IDX_W-1:0]]),
+      .mem_trk       (mem_evt_trk),
+      .mem_poison    (mem_evt_poison),
       .mem_push_ready(mem_evt_push_ready),
       .dma_valid     (dma_evt_valid),
       .dma_trk       (dma_evt_trk),
+      .dma_kind      (dma_evt_kind),
+      .dma_poison    (dma_evt_poison),
       .dma_full      (dma_evt_full),
       .dma_pop       (dma_evt_pop),
       .evt_valid     (dout.evt_valid),
@@ -638,6 +587,7 @@ module lhn_databuf
       .evt_cancel    (dout.evt_cancel),
       .evt_full      (dout.evt_full),
       .err_in        (err_source),
+      .err_busy      (err_busy),
       .err           (csr.err_databuf)
   );
 
