@@ -321,6 +321,23 @@ Ingress and retry
 
 Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
 
+The unit is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - lhn_ingress
+     - Input register, credited buffers and resend slots, eligibility, admission, the P1 candidate, head timers and the choice of the head to retry
+   * - lhn_ingress_retry
+     - Retry queue, grants, promised trackers and the message FIFO
+   * - lhn_ingress_credit
+     - Credits each agent holds and is owed, and the round-robin return of one credit a cycle
+   * - lhn_ingress_reject
+     - CompErr for the refused requests of removing agents, and the turns of these flits with the retry messages
+
 Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
 
 The retry path is built from the following state, all of it in flops and cleared by reset:

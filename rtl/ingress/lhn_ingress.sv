@@ -105,12 +105,8 @@ module lhn_ingress
   logic [CNT_W-1:0] count_q[NUM_AGENTS];
   logic [RS_CNT_W-1:0] rs_count_q[NUM_AGENTS];
   logic [WAIT_W-1:0] wait_q[NUM_AGENTS];  // refused cycles of the buffer head
-  logic [CNT_W-1:0] held_q[NUM_AGENTS];  // credits the agent holds
-  logic [CNT_W-1:0] owed_q[NUM_AGENTS];  // credits waiting for return
   agent_vec_t rr_mask_q;
   agent_vec_t retry_mask_q;
-  agent_vec_t crd_mask_q;
-  logic credits_given_q;
 
   // RETRY QUEUE AND GRANTS
   logic admit_high;
@@ -149,9 +145,8 @@ module lhn_ingress
 
   always_comb begin
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
-      has_credit[a] = held_q[a] != '0;
-      buf_empty[a]  = count_q[a] == '0;
-      rs_empty[a]   = rs_count_q[a] == '0;
+      buf_empty[a] = count_q[a] == '0;
+      rs_empty[a]  = rs_count_q[a] == '0;
     end
     removing     = csr.agent_removing[NUM_AGENTS-1:0];
     out          = csr.agent_out[NUM_AGENTS-1:0];
@@ -331,67 +326,38 @@ module lhn_ingress
   );
 
   // COMPERR FOR REFUSED REQUESTS
-  // One refused head a cycle, a resend before the buffer head of its agent.
-  // The CompErr flits take turns with the retry messages on the way to RSP out.
-  localparam int unsigned REJECT_DEPTH = 4;
-
-  agent_vec_t reject_pick;
   agent_vec_t reject_head;  // buffer head leaves with CompErr
   agent_vec_t reject_rs;  // resend leaves with CompErr
-  lhn_rsp_flit_t reject_flit;
-  logic reject_room;
-  logic reject_push;
-  logic reject_valid;
-  lhn_rsp_flit_t reject_out;
-  logic reject_take;
-  logic reject_turn_q;
-  logic [$clog2(REJECT_DEPTH+1)-1:0] reject_count;
+  logic [NUM_AGENTS-1:0][TXN_W-1:0] head_txn;
+  logic [NUM_AGENTS-1:0][TXN_W-1:0] rs_txn;
 
   always_comb begin
-    reject_pick = lowest_one(head_reject | rs_reject);
-    reject_push = (|reject_pick) && reject_room;
-    reject_rs = reject_push ? (reject_pick & rs_reject) : '0;
-    reject_head = reject_push ? (reject_pick & head_reject & ~rs_reject) : '0;
-    reject_resend = |reject_rs;
-    reject_flit = '0;
-    reject_flit.opcode = RSP_COMP_ERR;
-    reject_flit.tgt = encode(reject_pick);
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
-      if (reject_pick[a]) begin
-        reject_flit.txn = rs_reject[a] ? rs_slot_q[a][0].flit.txn : slot_q[a][0].flit.txn;
-      end
+      head_txn[a] = slot_q[a][0].flit.txn;
+      rs_txn[a]   = rs_slot_q[a][0].flit.txn;
     end
   end
 
-  lhn_fifo #(
-      .WIDTH($bits(lhn_rsp_flit_t)),
-      .DEPTH(REJECT_DEPTH)
-  ) u_reject_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(reject_push),
-      .push_ready(reject_room),
-      .push_data (reject_flit),
-      .pop_valid (reject_valid),
-      .pop_ready (reject_take),
-      .pop_data  (reject_out),
-      .count     (reject_count)
+  lhn_ingress_reject #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_reject (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_reject    (head_reject),
+      .rs_reject      (rs_reject),
+      .head_txn       (head_txn),
+      .rs_txn         (rs_txn),
+      .reject_head    (reject_head),
+      .reject_rs      (reject_rs),
+      .retry_msg_valid(retry_msg_valid),
+      .retry_msg      (retry_msg),
+      .retry_msg_take (retry_msg_take),
+      .msg_valid      (p1.msg_valid),
+      .msg            (p1.msg),
+      .msg_take       (p1.msg_take)
   );
 
-  logic reject_sel;
-
-  always_comb begin
-    reject_sel     = reject_valid && (!retry_msg_valid || reject_turn_q);
-    p1.msg_valid   = retry_msg_valid || reject_valid;
-    p1.msg         = reject_sel ? reject_out : retry_msg;
-    retry_msg_take = p1.msg_take && !reject_sel;
-    reject_take    = p1.msg_take && reject_sel;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) reject_turn_q <= 1'b0;
-    else if (p1.msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
-  end
+  assign reject_resend = |reject_rs;
 
   // BUFFERS
   logic [LATER_W-1:0] in_later_next;
@@ -502,69 +468,23 @@ module lhn_ingress
   end
 
   // CREDITS
-  // Credits go back one a cycle, round-robin over the agents owed one. The
-  // agent's count moves at the same edge, so a flit sent on the returned
-  // credit always finds it. An agent in its first cycle out is still owed
-  // credits but gets none, so the pulse follows the grant, not the debts.
-  agent_vec_t owed_any;
-  agent_vec_t crd_grant;
-  logic       init_rise;
-  agent_vec_t out_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) out_q <= '0;
-    else out_q <= out;
-  end
-
-  always_comb begin
-    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
-      owed_any[a] = owed_q[a] != '0;
-    end
-    crd_grant = rr_pick(owed_any & ~out, crd_mask_q);
-    init_rise = csr.init_done && !credits_given_q;
-  end
-
-  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_credit
-    logic [CNT_W-1:0] owed_add;
-
-    assign owed_add = CNT_W'(taken_credit[a]) + CNT_W'(retried[a]) + CNT_W'(reject_head[a])
-        + CNT_W'(in_consume[a] && !in_opcode_ok);
-
-    // An agent that is out holds no credit. Enabled again, it gets two.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        held_q[a] <= '0;
-        owed_q[a] <= '0;
-      end else if (out[a]) begin
-        held_q[a] <= '0;
-        owed_q[a] <= '0;
-      end else begin
-        held_q[a] <= held_q[a] - CNT_W'(in_consume[a]) + CNT_W'(crd_grant[a]);
-        if (init_rise) begin
-          owed_q[a] <= CNT_W'(REQ_CREDITS);
-        end else if (out_q[a]) begin
-          // Requests still buffered keep their credits until they leave.
-          owed_q[a] <= CNT_W'(REQ_CREDITS) - count_q[a] + owed_add;
-        end else begin
-          owed_q[a] <= owed_q[a] + owed_add - CNT_W'(crd_grant[a]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credits_given_q <= 1'b0;
-      crd_mask_q      <= '0;
-      req_crd_valid   <= 1'b0;
-      req_crd_agent   <= '0;
-    end else begin
-      credits_given_q <= credits_given_q || csr.init_done;
-      req_crd_valid   <= |crd_grant;
-      req_crd_agent   <= encode(crd_grant);
-      if (|crd_grant) crd_mask_q <= lower_any(crd_grant);
-    end
-  end
+  lhn_ingress_credit #(
+      .NUM_AGENTS(NUM_AGENTS)
+  ) u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (csr.init_done),
+      .out          (out),
+      .buffered     (count_q),
+      .consume      (in_consume),
+      .taken        (taken_credit),
+      .retried      (retried),
+      .refused      (reject_head),
+      .malformed    (in_opcode_ok ? '0 : in_consume),
+      .has_credit   (has_credit),
+      .req_crd_valid(req_crd_valid),
+      .req_crd_agent(req_crd_agent)
+  );
 
   // AGENTS WITH REQUESTS HELD
   always_ff @(posedge clk) begin
@@ -595,9 +515,5 @@ module lhn_ingress
       csr.err_ingress <= err_d;
     end
   end
-
-  // UNUSED OUTPUTS
-  logic unused_count;
-  assign unused_count = ^reject_count;
 
 endmodule

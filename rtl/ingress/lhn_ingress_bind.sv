@@ -20,10 +20,10 @@ bind lhn_ingress lhn_ingress_chk #(
     .msg_valid      (p1.msg_valid),
     .msg            (p1.msg),
     .msg_take       (p1.msg_take),
-    .credits_given_q(credits_given_q),
+    .credits_given_q(u_credit.credits_given_q),
     .count_q        (count_q),
-    .held_q         (held_q),
-    .owed_q         (owed_q),
+    .held_q         (u_credit.held_q),
+    .owed_q         (u_credit.owed_q),
     .admit_high     (admit_high),
     .admit_low      (admit_low),
     .expired        (expired),
@@ -43,5 +43,5 @@ bind lhn_ingress lhn_ingress_chk #(
     .took_q         (u_retry.took_q),
     .grant_fire     (u_retry.grant_fire),
     .out            (out),
-    .out_q          (out_q)
+    .out_q          (u_credit.out_q)
 );

@@ -4,7 +4,12 @@ rtl/common/lhn_csr_if.sv
 rtl/common/lhn_fifo.sv
 rtl/common/lhn_fifo_chk.sv
 rtl/common/lhn_fifo_bind.sv
+rtl/common/lhn_rr_arb.sv
+rtl/common/lhn_rr_arb_chk.sv
+rtl/common/lhn_rr_arb_bind.sv
 rtl/ingress/lhn_ingress_retry.sv
+rtl/ingress/lhn_ingress_credit.sv
+rtl/ingress/lhn_ingress_reject.sv
 rtl/ingress/lhn_ingress.sv
 rtl/ingress/lhn_ingress_chk.sv
 rtl/ingress/lhn_ingress_bind.sv

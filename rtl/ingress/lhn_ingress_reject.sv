@@ -1,0 +1,103 @@
+// CompErr for the refused requests of removing agents, merged with the retry messages toward RSP out.
+module lhn_ingress_reject
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // REFUSED HEADS
+    input  logic [NUM_AGENTS-1:0]            head_reject,  // buffer head may leave with CompErr
+    input  logic [NUM_AGENTS-1:0]            rs_reject,    // resend may leave with CompErr
+    input  logic [NUM_AGENTS-1:0][TXN_W-1:0] head_txn,
+    input  logic [NUM_AGENTS-1:0][TXN_W-1:0] rs_txn,
+    output logic [NUM_AGENTS-1:0]            reject_head,  // buffer head leaves this cycle
+    output logic [NUM_AGENTS-1:0]            reject_rs,    // resend leaves this cycle
+
+    // RETRY MESSAGES
+    input  logic          retry_msg_valid,
+    input  lhn_rsp_flit_t retry_msg,
+    output logic          retry_msg_take,
+
+    // TO RSP OUT
+    output logic          msg_valid,
+    output lhn_rsp_flit_t msg,
+    input  logic          msg_take
+);
+
+  localparam int unsigned REJECT_DEPTH = 4;
+
+  // ONE REFUSED HEAD A CYCLE
+  // The lowest agent goes first, and its resend before its buffer head.
+  logic          [NUM_AGENTS-1:0] either;
+  logic          [NUM_AGENTS-1:0] pick;
+  logic          [   AGENT_W-1:0] pick_agent;
+  logic                           pick_valid;
+  lhn_rsp_flit_t                  reject_flit;
+  logic                           reject_room;
+  logic                           reject_push;
+
+  always_comb begin
+    either     = head_reject | rs_reject;
+    pick_valid = |either;
+    pick_agent = '0;
+    for (int a = int'(NUM_AGENTS) - 1; a >= 0; a--) begin
+      if (either[a]) pick_agent = AGENT_W'(a);
+    end
+    pick = '0;
+    pick[pick_agent] = pick_valid;
+
+    reject_push = pick_valid && reject_room;
+    reject_rs = reject_push ? (pick & rs_reject) : '0;
+    reject_head = reject_push ? (pick & head_reject & ~rs_reject) : '0;
+
+    reject_flit = '0;
+    reject_flit.opcode = RSP_COMP_ERR;
+    reject_flit.tgt = pick_agent;
+    reject_flit.txn = rs_reject[pick_agent] ? rs_txn[pick_agent] : head_txn[pick_agent];
+  end
+
+  // COMPERR FIFO
+  logic                                       reject_valid;
+  lhn_rsp_flit_t                              reject_out;
+  logic                                       reject_take;
+  logic          [$clog2(REJECT_DEPTH+1)-1:0] reject_count;
+
+  lhn_fifo #(
+      .WIDTH($bits(lhn_rsp_flit_t)),
+      .DEPTH(REJECT_DEPTH)
+  ) u_reject_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(reject_push),
+      .push_ready(reject_room),
+      .push_data (reject_flit),
+      .pop_valid (reject_valid),
+      .pop_ready (reject_take),
+      .pop_data  (reject_out),
+      .count     (reject_count)
+  );
+
+  // TURNS WITH THE RETRY MESSAGES
+  logic reject_turn_q;
+  logic reject_sel;
+
+  always_comb begin
+    reject_sel     = reject_valid && (!retry_msg_valid || reject_turn_q);
+    msg_valid      = retry_msg_valid || reject_valid;
+    msg            = reject_sel ? reject_out : retry_msg;
+    retry_msg_take = msg_take && !reject_sel;
+    reject_take    = msg_take && reject_sel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reject_turn_q <= 1'b0;
+    else if (msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
+  end
+
+  // UNUSED OUTPUTS
+  logic unused_count;
+  assign unused_count = ^reject_count;
+
+endmodule
