@@ -229,6 +229,7 @@ module lhn_ingress
   // An agent offers its oldest resend when that one is eligible, and its
   // buffer head otherwise.
   agent_vec_t       grant;
+  agent_vec_t       lock_q;  // starved agent that goes first, empty when none
   agent_vec_t       taken;
   agent_vec_t       taken_resend;
   agent_vec_t       taken_credit;
@@ -238,7 +239,7 @@ module lhn_ingress
   lhn_ingress_req_t resend_sel;
 
   always_comb begin
-    grant        = rr_pick(head_req, rr_mask_q);
+    grant        = (|(lock_q & head_req)) ? lock_q : rr_pick(head_req, rr_mask_q);
     grant_resend = |(grant & rs_eligible & ~rs_reject);
     grant_bypass = |(grant & buf_empty);
     head_sel     = '0;
@@ -261,6 +262,55 @@ module lhn_ingress
       rr_mask_q <= '0;
     end else if (p1.cand_take) begin
       rr_mask_q <= lower_any(grant);
+    end
+  end
+
+  // STARVED AGENTS
+  // Round-robin does not bound the wait of an agent whose head is eligible
+  // only now and then, because other agents on its set may win each of those
+  // cycles. An agent passed over PASS_LIMIT times is starved. One starved agent
+  // at a time holds the lock and wins every cycle in which it has a candidate,
+  // and the lock goes round-robin over the starved agents.
+  localparam int unsigned PASS_LIMIT = 15;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+
+  logic [PASS_W-1:0] passed_q[NUM_AGENTS];  // candidate cycles lost to another agent
+  agent_vec_t starved;
+  agent_vec_t lock_mask_q;
+  agent_vec_t lock_pick;
+  agent_vec_t idle;
+  logic lock_release;
+
+  always_comb begin
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      starved[a] = passed_q[a] == PASS_W'(PASS_LIMIT);
+    end
+    idle         = buf_empty & rs_empty;
+    lock_release = |(lock_q & (taken | idle));
+    lock_pick    = rr_pick(starved & ~taken & ~idle, lock_mask_q);
+  end
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_passed
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        passed_q[a] <= '0;
+      end else if (taken[a] || idle[a]) begin
+        passed_q[a] <= '0;
+      end else if (head_req[a] && p1.cand_take && !starved[a]) begin
+        passed_q[a] <= passed_q[a] + PASS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_q      <= '0;
+      lock_mask_q <= '0;
+    end else if (lock_release) begin
+      lock_q <= '0;
+    end else if (lock_q == '0 && lock_pick != '0) begin
+      lock_q      <= lock_pick;
+      lock_mask_q <= lower_any(lock_pick);
     end
   end
 

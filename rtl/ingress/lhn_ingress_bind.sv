@@ -43,5 +43,8 @@ bind lhn_ingress lhn_ingress_chk #(
     .took_q         (u_retry.took_q),
     .grant_fire     (u_retry.grant_fire),
     .out            (out),
-    .out_q          (u_credit.out_q)
+    .out_q          (u_credit.out_q),
+    .head_req       (head_req),
+    .grant          (grant),
+    .lock_q         (lock_q)
 );

@@ -54,7 +54,12 @@ module lhn_ingress_chk
 
     // AGENT REMOVAL
     input logic [NUM_AGENTS-1:0] out,
-    input logic [NUM_AGENTS-1:0] out_q
+    input logic [NUM_AGENTS-1:0] out_q,
+
+    // STARVED AGENTS
+    input logic [NUM_AGENTS-1:0] head_req,
+    input logic [NUM_AGENTS-1:0] grant,
+    input logic [NUM_AGENTS-1:0] lock_q
 );
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -100,6 +105,13 @@ module lhn_ingress_chk
         blk_set[stage-1]
     )));
   end
+
+  // STARVED AGENTS
+  a_lock_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lock_q));
+
+  a_lock_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (lock_q & head_req) != '0 |-> grant == lock_q);
 
   // CREDITS
   a_crd_known_agent :

@@ -1010,6 +1010,69 @@ module tb_ingress
       check_retry_timing = 1'b1;
     end
 
+    // A HEAD ON A BUSY SET IS NOT PASSED OVER FOR EVER
+    // Agent V waits on set S behind the agent just below it, which always has
+    // another request on S, while the agents above V keep the round-robin
+    // pointer moving with requests on sets of their own. Round-robin alone
+    // reaches the agent below V first each time S is free. The starved-agent
+    // lock must take V's request within the wait limit.
+    $display("test: starved head");
+    if (NUM_AGENTS >= 8) begin
+      localparam int unsigned STARVE_LIMIT = 200;
+      localparam logic [SET_W_MAX-1:0] HOT_SET = SET_W_MAX'(7);
+      int unsigned victim;
+      int unsigned rival;
+      int unsigned salt;
+      int waited;
+      int sent_at;
+      logic victim_sent;
+      victim = NUM_AGENTS / 2;
+      rival = victim - 1;
+      salt = 5000;
+      waited = NONE;
+      victim_sent = 1'b0;
+      set_pool_free(POOL);
+      repeat (3 * NUM_AGENTS) tick();
+      clear_takes();
+      for (int n = 0; n < int'(STARVE_LIMIT) + 40; n++) begin
+        // one flit a cycle, the rival first, then V once, then the fillers
+        if (credits[rival] > 0) begin
+          send(make_flit(rival, REQ_READ_SHARED, addr_for_set(HOT_SET, salt)));
+        end else if (!victim_sent && n >= 20 && credits[victim] > 0) begin
+          flit = make_flit(victim, REQ_READ_SHARED, addr_for_set(HOT_SET, salt));
+          flit.txn = TXN_W'(8'hA5);
+          send(flit);
+          victim_sent = 1'b1;
+          sent_at = n;
+        end else begin
+          for (int a = int'(victim) + 1; a < int'(NUM_AGENTS); a++) begin
+            if (!send_valid && credits[a] > 0) begin
+              int unsigned set;
+              set = 16 + (salt % (FILTER_SETS - 16));
+              send(make_flit(a, REQ_READ_SHARED, addr_for_set(SET_W_MAX'(set), salt)));
+            end
+          end
+        end
+        salt++;
+        release_trackers(2);
+        tick();
+        foreach (take_order[i]) begin
+          if (take_order[i] == int'(victim) && waited == NONE) waited = n;
+        end
+        clear_takes();
+      end
+      if (!victim_sent) fail("starved head test: request of agent V never sent");
+      else if (waited == NONE)
+        fail($sformatf(
+             "request of agent %0d on a busy set not taken in %0d cycles", victim, STARVE_LIMIT));
+      else
+        $display(
+            "  agent %0d taken %0d cycles after its request was sent", victim, waited - sent_at
+        );
+      set_pool_free(POOL);
+      repeat (3 * NUM_AGENTS) tick();
+    end
+
     // RESET CLEARS THE QUEUE, THE PROMISES AND THE GRANTS
     $display("test: reset");
     auto_resend = 1'b0;
