@@ -292,7 +292,7 @@ The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level fro
    * - AGENT_OUT
      - Set when the agent is out. Cleared when the agent is enabled again, in the cycle after the write that sets AGENT_EN bit a (or, for a bit set during removal, in the cycle after the agent became out).
 
-An agent that is enabled again gets two request credits, one a cycle, in the cycles that follow. AGENT_REMOVING, AGENT_FLUSH_WAIT and AGENT_OUT are never set for an agent from NUM_AGENTS up.
+An agent that is enabled again is owed two request credits from cycle A+3, where A is the access cycle of the AGENT_EN write. They go back with the other credits, one credit a cycle and round-robin over the agents owed one, so the first pulse comes in cycles A+4 to A+4+(NUM_AGENTS-1) and the second at most NUM_AGENTS cycles after the first. When no other agent is owed a credit, the pulses come in cycles A+4 and A+5. For a bit set again before the agent is out, A is the cycle before the first cycle in which AGENT_OUT shows the agent. AGENT_REMOVING, AGENT_FLUSH_WAIT and AGENT_OUT are never set for an agent from NUM_AGENTS up.
 
 .. list-table:: FLUSH_CTRL
    :header-rows: 1

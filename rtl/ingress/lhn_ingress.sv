@@ -230,6 +230,7 @@ module lhn_ingress
   // buffer head otherwise.
   agent_vec_t       grant;
   agent_vec_t       lock_q;  // starved agent that goes first, empty when none
+  logic             lock_win;
   agent_vec_t       taken;
   agent_vec_t       taken_resend;
   agent_vec_t       taken_credit;
@@ -239,7 +240,8 @@ module lhn_ingress
   lhn_ingress_req_t resend_sel;
 
   always_comb begin
-    grant        = (|(lock_q & head_req)) ? lock_q : rr_pick(head_req, rr_mask_q);
+    lock_win     = |(lock_q & head_req);
+    grant        = lock_win ? lock_q : rr_pick(head_req, rr_mask_q);
     grant_resend = |(grant & rs_eligible & ~rs_reject);
     grant_bypass = |(grant & buf_empty);
     head_sel     = '0;
@@ -260,7 +262,7 @@ module lhn_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rr_mask_q <= '0;
-    end else if (p1.cand_take) begin
+    end else if (p1.cand_take && !lock_win) begin
       rr_mask_q <= lower_any(grant);
     end
   end
@@ -270,8 +272,9 @@ module lhn_ingress
   // only now and then, because other agents on its set may win each of those
   // cycles. An agent passed over PASS_LIMIT times is starved. One starved agent
   // at a time holds the lock and wins every cycle in which it has a candidate,
-  // and the lock goes round-robin over the starved agents.
-  localparam int unsigned PASS_LIMIT = 15;
+  // and the lock goes round-robin over the starved agents. A lock grant leaves
+  // the round-robin pointer where it was, so that no agent loses its turn to it.
+  localparam int unsigned PASS_LIMIT = NUM_AGENTS;  // never reached while round-robin serves the agent
   localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
   logic [PASS_W-1:0] passed_q[NUM_AGENTS];  // candidate cycles lost to another agent

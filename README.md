@@ -105,7 +105,7 @@ The testbench figures below were taken while the -O1 build was introduced, on a 
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model with the hazard result carried from P4), with the state counts in doc/protocol_check.rst.
 
-The planted-fault table (dv/mutants/table.tsv) holds 49 deliberate test bugs, 25 of them in control logic, drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, and M49 to M51 in the walker and the register block. M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests.
+The planted-fault table (dv/mutants/table.tsv) holds 52 deliberate test bugs, 26 of them in control logic, drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M52 to M54 on the walker's way choice and P5 decision, run against unit_walkpath. M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
@@ -113,12 +113,11 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 - The synthesis figures are from the design before the I/O port, the walker and the filter error handling were added, and they are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer. The synthesis of the present design was not finished when this was written.
 - The slice is far above the 40,000-cell layout guide (547,117 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots alone are 18,506 flops and are not in register-file macros, because every head is read in the same cycle.
-- random_removal_1 and random_removal_2 fail. The removal rules let an agent that keeps sending after its AGENT_EN bit is cleared look drained in the gaps between its CompErrs and go out, and its later requests are then dropped as ERR_AGENT_OFF without any response, as step 5 says. The random test keeps the agents sending and waits for every answer. Software must stop an agent's requests when it clears the agent's AGENT_EN bit, and the specification does not yet say so. In random_removal_2 an agent enabled again also gets its second request credit only after about 200 cycles, which is not explained.
+- random_removal_1 and random_removal_2 fail. The removal rules let an agent that keeps sending after its AGENT_EN bit is cleared look drained in the gaps between its CompErrs and go out, and its later requests are then dropped as ERR_AGENT_OFF without any response, as step 5 says. The random test keeps the agents sending and waits for every answer. Software must stop an agent's requests when it clears the agent's AGENT_EN bit, and the specification does not yet say so. In random_removal_2 an agent enabled again gets both credits within 7 cycles, spends them at once on requests that its model kept queued while it was out, and one of them waited about 440 cycles at its ingress head because other agents on its filter set won every free cycle of that set. Ingress now bounds that wait (design description, Ingress and retry), and the test still counts credits held rather than credits returned.
 - Snooped data for a DMA partial write is merged by read-modify-write, one flit at a time at about three bank cycles a flit, while DAT in can bring one flit a cycle, so many dirty answers to DMA partial writes at once can overflow the DAT-in FIFO and lose data. random_dma_moesi_3 tripped the data buffer's a_din_no_overflow assertion on an earlier version of the testbench, and it passes with today's random stream, so no test shows the overflow now. A merge path with several flits in flight is not built.
 - buffer_correctable fails: four single-bit flips in buffered WriteData words are corrected in the data written to memory, but the ERR_BUF_CE counter stays at 0. The flips may land after the memory port has already read the words, which the test does not yet rule out.
 - Unknown presence (an uncorrectable state word or a quarantined set) is not handled for DMA requests: a DMA pass decides from the lookup as if the entry were good.
 - No test injects a double-bit data-buffer error at the top level, and the random removal test injects correctable filter errors only.
-- lhn_tracker_walk and lhn_walk_select have no unit bench, only the top-level maintenance tests.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - CI takes 21.7 minutes, above the ten-minute aim, after two attempts (unit benches built in parallel, then the top-level testbench at -O1 with the tests as class methods). The first four stages now take 422 s, with the 155 top-level tests running in 131 s of wall time. make mutants takes 882 s for 49 rows: each of the 20 rows on tracker lines rebuilds the top-level testbench with one compile job and runs its tests, and the slowest (M48, against victim_state_error at 4,096 sets) took 528 s. The earlier figure of 14.2 minutes was for a smaller design, suite and table.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
