@@ -356,6 +356,27 @@ Ingress and retry
 
 Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
 
+Round-robin alone does not bound the wait of an agent whose candidate is eligible only now and then. When its set is busy most of the time, another agent on the same set can win every cycle in which the set is free, because the pointer is moved by agents on other sets in between. Ingress therefore counts, for every agent, the cycles in which P1 took another agent's candidate while this agent had one. At NUM_AGENTS such cycles the agent is starved. Round-robin serves an agent that stays a candidate in every cycle before that count is reached. An agent whose candidate comes and goes can reach it on a contested line too, and the lock then changes the order of that line's requests (fairness_retry counts 32 transfers with it and 31 without). One starved agent at a time holds a lock, and the lock holder wins every cycle in which it has a candidate, whatever the pointer says. A lock grant leaves the pointer where it was, so the agents between the pointer and the holder keep their turn. The lock goes round-robin over the starved agents, and it is released when the holder's candidate is taken or the agent has nothing left to offer. The count restarts when the agent's candidate is taken.
+
+The wait of a candidate at ingress is bounded as follows: at most NUM_AGENTS cycles lost to other agents, then at most NUM_AGENTS-1 other lock holders, each of which enters P1 at its next cycle as a candidate in which P1 takes an ingress candidate. The unit bench builds the case that round-robin alone never serves (unit_ingress, "starved head"). There the request is taken 125 cycles after it arrives.
+
+The unit is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - lhn_ingress
+     - Input register, credited buffers and resend slots, eligibility, admission, the P1 candidate, head timers and the choice of the head to retry
+   * - lhn_ingress_retry
+     - Retry queue, grants, promised trackers and the message FIFO
+   * - lhn_ingress_credit
+     - Credits each agent holds and is owed, and the round-robin return of one credit a cycle
+   * - lhn_ingress_reject
+     - CompErr for the refused requests of removing agents, and the turns of these flits with the retry messages
+
 Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
 
 The retry path is built from the following state, all of it in flops and cleared by reset:
