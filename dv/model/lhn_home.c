@@ -17,6 +17,10 @@
 #define NO_AGENT (-1)
 #define MODE_WINDOW 64 /* cycles after a MODE write in which a transaction may still be decided in the old modes */
 #define WALK_QUIET 400 /* cycles after the last answer of a removal back-invalidation before it counts as done */
+#define WAYS 16
+#define FLUSH_SLACK 10000 /* a flush ends within 16 cycles a set and this many more */
+#define VICTIM_LAG 4000    /* cycles a back-invalidation's snoop may trail the release of its read */
+#define OPEN_LINES 256
 
 /* TYPES */
 typedef struct {
@@ -38,6 +42,10 @@ typedef struct {
   int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
   int dma_either;     /* full-line writes taken without holders while a partial write waited */
   int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
+  long long freed;    /* last cycle its entry went from a held or evicting way to none */
+  int victim_wanted;  /* a read that found no entry still waits for its back-invalidation */
+  long long wanted_since; /* REQ flit of that read */
+  long long wanted_done;  /* release of that read with its entry, or 0 */
 } home_line_t;
 
 typedef struct {
@@ -133,6 +141,7 @@ typedef struct {
   int atomic_op;
   int atomic_size;
   int offset; /* addr[5:0] */
+  long long req_cycle;
 } request_t;
 
 /* COVER POINTS */
@@ -269,9 +278,13 @@ typedef struct {
   int prev_moesi;
   int prev_direct;
   long long mode_cycle;
+  long long flush_cycle; /* last flush start, or -1 */
+  int installed;         /* filter view at the CompData about to be reported: 1 holds the requester, 0 not, -1 unknown */
+  int installed_agent;
+  int installed_txn;
 } home_t;
 
-static home_t home = {.num_agents = AGENTS, .filter_sets = 4096};
+static home_t home = {.num_agents = AGENTS, .filter_sets = 4096, .flush_cycle = -1, .installed = -1};
 
 static const char *state_name[] = {"I", "S", "E", "M", "O", "?", "?", "?"};
 static const char *fstate_name[] = {"Invalid", "Shared", "Unique", "Owned"};
@@ -404,6 +417,22 @@ static entry_t make_entry(uint32_t presence, int owner, int unique, int evicting
 }
 
 static void cover(int point) { home.cover[point]++; }
+
+static int occupied(const entry_t *e) { return e->fstate != LHN_FS_INVALID || e->evicting; }
+
+static void store_entry(home_line_t *record, entry_t e) {
+  if (occupied(&record->entry) && !occupied(&e)) record->freed = home.cycle;
+  if (record->victim_wanted && holders_of(&e) && !record->wanted_done) record->wanted_done = home.cycle;
+  record->entry = e;
+}
+
+/* A read that finds no holder may need a victim. */
+static void want_victim(home_line_t *record, long long since) {
+  if (record->victim_wanted && !record->wanted_done) return;
+  record->victim_wanted = 1;
+  record->wanted_since = since;
+  record->wanted_done = 0;
+}
 
 /* UNKNOWN PRESENCE */
 /* Every request snoops U with SnpUnique and reads memory only when no data came. */
@@ -818,6 +847,10 @@ static void release(trk_t *t, int forced, const char *when) {
   if (t->dma == DMA_PARTIAL && t->dirty_answers) cover(COV_DMA_PARTIAL_DIRTY);
 
   if (t->unknown) maint_resolved(t->line);
+  /* DMA requests and atomics never allocate, so a miss of theirs wants no victim. */
+  if ((t->dma || (t->bound && t->op == LHN_REQ_ATOMIC)) && record->victim_wanted && !record->wanted_done &&
+      record->wanted_since >= t->start_cycle)
+    record->victim_wanted = 0;
   if (t->back_inval && t->walk_agents && !forced && expected.fstate != LHN_FS_INVALID) cover(COV_REMOVAL_BACK_INVAL);
   record->first_pass = expected;
   if (t->bound && !t->back_inval) {
@@ -825,7 +858,7 @@ static void release(trk_t *t, int forced, const char *when) {
     if (!entries_equal(&planned, &expected)) cover(COV_CORRECTIVE);
     record->first_pass = planned;
   }
-  record->entry = expected;
+  store_entry(record, expected);
   record->entry_optional = t->entry_optional && expected.fstate != LHN_FS_INVALID;
   record->active = -1;
   schedule_filter_check(record);
@@ -892,6 +925,60 @@ static void take_view(trk_t *t, home_line_t *record) {
   t->ahead_view = record->view;
   t->ahead_prior = record->first_pass;
   record->recheck = 0;
+}
+
+/* VICTIM CHECKS */
+/* Outside a flush and a removal walk, a back-invalidation serves one read that found no entry in a full
+ * set, and its victim is a held way. The ports do not show when the read chose it, so the set counts as
+ * full when every way may have been in use at some point since the read's REQ flit. */
+static void check_victim(trk_t *t, home_line_t *victim) {
+  int set = maint_set_of(t->line);
+  home_line_t *read = NULL;
+  uint64_t open_lines[OPEN_LINES];
+  int open_count = 0;
+  int used = maint_quarantined_ways(set);
+
+  if (home.flush_cycle >= 0 && home.cycle - home.flush_cycle <= 16LL * home.filter_sets + FLUSH_SLACK) return;
+  if (t->unknown || (holders_of(&t->start) & maint_removing())) return;
+  if (!holders_of(&t->start)) {
+    char text[64];
+    entry_text(&t->start, text, sizeof(text));
+    fail(t, "victim entry is %s, and a free way or a tombstone is never a victim", text);
+    return;
+  }
+
+  for (int i = 0; i < home.line_count; i++) {
+    home_line_t *r = home.lines[i];
+    if (r == victim || !r->victim_wanted || maint_set_of(r->line) != set) continue;
+    if (r->wanted_done && home.cycle - r->wanted_done > VICTIM_LAG) {
+      r->victim_wanted = 0;
+      continue;
+    }
+    if (!read || r->wanted_since < read->wanted_since) read = r;
+  }
+  if (!read) {
+    fail(t, "no read without an entry waits in set %d, so no victim is due", set);
+    return;
+  }
+  read->victim_wanted = 0;
+
+  /* Ways that may have been in use since the read's REQ flit */
+  for (int a = 0; a < AGENTS; a++)
+    for (int x = 0; x < TXNS; x++)
+      if (home.req[a][x].open && open_count < OPEN_LINES && maint_set_of(home.req[a][x].line) == set)
+        open_lines[open_count++] = home.req[a][x].line;
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (maint_set_of(r->line) != set) continue;
+    int busy = occupied(&r->entry) || r->active >= 0 || (r->freed && r->freed >= read->wanted_since) ||
+               r->dma_pending[0] || r->dma_pending[1] || r->dma_pending[2];
+    for (int k = 0; k < open_count && !busy; k++) busy = open_lines[k] == r->line;
+    used += busy;
+  }
+  if (used < WAYS)
+    fail(t, "set %d had at most %d of %d ways in use since the REQ flit of the read of line 0x%011llx at cycle %lld, "
+         "and a victim is taken only when no way is free", set, used, WAYS, (unsigned long long)read->line,
+         read->wanted_since);
 }
 
 /* TRANSACTION START */
@@ -961,6 +1048,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     t->response = EXPECT_NONE;
     cover(COV_BACK_INVAL_SNOOP);
     if (!t->start.evicting) cover(COV_VICTIM_MARKED);
+    check_victim(t, record);
     /* The snoop pass writes the reading transaction's entry into the way. */
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     record->entry = gone;
@@ -1189,6 +1277,8 @@ void lhn_home_reset(void) {
   home.prev_moesi = 0;
   home.prev_direct = 0;
   home.mode_cycle = 0;
+  home.flush_cycle = -1;
+  home.installed = -1;
   maint_reset();
 }
 
@@ -1214,6 +1304,11 @@ void lhn_home_mode(int moesi, int direct_transfer) {
   home.direct = direct_transfer != 0;
 }
 
+void lhn_home_flush(void) {
+  if (home.flush_cycle < 0 || home.cycle - home.flush_cycle > 16LL * home.filter_sets + FLUSH_SLACK)
+    home.flush_cycle = home.cycle;
+}
+
 /* REQUESTS */
 void lhn_home_request(int agent, int txn, int op, long long line) {
   if (agent < 0 || agent >= AGENTS || txn < 0 || txn >= TXNS) return;
@@ -1224,7 +1319,12 @@ void lhn_home_request(int agent, int txn, int op, long long line) {
   r->atomic_op = 0;
   r->atomic_size = 0;
   r->offset = 0;
+  r->req_cycle = home.cycle;
   maint_request(agent, txn, op);
+  if (op == LHN_REQ_READ_SHARED || op == LHN_REQ_READ_UNIQUE || op == LHN_REQ_UPGRADE) {
+    home_line_t *record = get_line(r->line);
+    if (!holders_of(&record->entry) && record->active < 0) want_victim(record, home.cycle);
+  }
 }
 
 void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offset) {
@@ -1456,7 +1556,7 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
 
   if (t == &instant) {
     home_line_t *record = get_line(t->line);
-    record->entry = table_entry(t);
+    store_entry(record, table_entry(t));
     record->first_pass = record->entry;
     schedule_filter_check(record);
     r->open = 0;
@@ -1466,7 +1566,15 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
 }
 
 /* CompData flits from the home. */
+void lhn_home_installed(int tgt, int txn, int installed) {
+  home.installed = installed;
+  home.installed_agent = tgt;
+  home.installed_txn = txn;
+}
+
 void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
+  int installed = home.installed_agent == tgt && home.installed_txn == txn ? home.installed : -1;
+  home.installed = -1;
   trk_t *t = start_request(htrk, tgt, txn, "CompData");
   if (!t || !t->bound) return;
 
@@ -1495,6 +1603,11 @@ void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
       if (state != due) fail(t, "CompData(%s), CompData(%s) due", state_name[state & 7], state_name[due]);
       if (t->forwarded) fail(t, "CompData from the home after the owner forwarded");
       check_answers_in(t, "CompData");
+      /* A read that took a victim sends CompData only after its own entry is in the filter. */
+      if (installed == 0 && !t->unknown && !t->entry_optional && !t->line_lost && !maint_state_error(t->line) &&
+          !maint_quarantined_ways(maint_set_of(t->line)))
+        fail(t, "CompData(%s) while the filter holds no entry of the line with agent %d", state_name[state & 7],
+             t->agent);
       if (t->read_rule == READ_ALWAYS && !t->reads) fail(t, "CompData before its memory read");
     }
     if (t->response_seen) fail(t, "second CompData");
@@ -1519,7 +1632,7 @@ void lhn_home_comp_ack(int src, int htrk) {
   try_release(t);
 }
 
-void lhn_home_write_data(int src, int htrk, int cancel) {
+void lhn_home_write_data(int src, int htrk, int cancel, int idx) {
   trk_t *t = tracker(htrk);
   if (!t) return;
   int sent = t->response == EXPECT_ATOMIC ? t->go_write : t->response == EXPECT_GO_WRITE && t->response_seen;
@@ -1529,6 +1642,10 @@ void lhn_home_write_data(int src, int htrk, int cancel) {
   }
   if (t->write_data) fail(t, "second WriteData");
   t->write_data = 1;
+  /* The operand is one flit in the half that holds the target, and is never cancelled. */
+  if (t->response == EXPECT_ATOMIC && idx != t->atomic_idx)
+    fail(t, "operand WriteData flit idx %d, idx %d due (addr[5])", idx, t->atomic_idx);
+  if (t->response == EXPECT_ATOMIC && cancel) fail(t, "operand WriteData with cancel set");
   t->cancelled = t->response == EXPECT_GO_WRITE && cancel != 0;
   if (t->cancelled) cover(COV_WRITE_CANCEL);
   check_write(t);
@@ -1540,6 +1657,8 @@ void lhn_home_mem_read(int id, long long line) {
   if (id >= 0 && id < TRACKERS) dma_reused(id, (uint64_t)line, home.trk[id].reads != 0);
   trk_t *t = touch(id, (uint64_t)line, "a memory read");
   if (!t) return;
+  /* A read that found the entry gone after its REQ flit may need a victim too. */
+  if (!t->reads && !t->back_inval && !holders_of(&t->start)) want_victim(get_line(t->line), home.cycle);
   dma_first(t, FIRST_MEM_READ);
   if (!t->reads) t->answered_at_read = t->answered;
   t->reads++;
@@ -1647,7 +1766,7 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
   }
   if (!found && record->entry_optional) {
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
-    record->entry = gone;
+    store_entry(record, gone);
     record->entry_optional = 0;
     record->recheck = 0;
     return;
@@ -1669,7 +1788,7 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
   fail(NULL, "filter entry of idle line 0x%011llx is %s, %s due%s", (unsigned long long)line, text, expected,
        entries_equal(&seen, &record->first_pass) ? " (the corrective pass never came)" : "");
   record->recheck = 0;
-  record->entry = seen;
+  store_entry(record, seen);
 }
 
 /* RESULTS */
@@ -1724,7 +1843,7 @@ void home_forget_entry(uint64_t line) {
   entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
   home_line_t *record = get_line(line);
   if (record->active >= 0) home.trk[record->active].line_lost = 1;
-  record->entry = gone;
+  store_entry(record, gone);
   record->first_pass = gone;
   record->recheck = 0;
 }

@@ -101,9 +101,11 @@ void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offse
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);
 void lhn_home_answer(int src, int htrk, int kind, int state, int dirty, int fwded);
 void lhn_home_response(int tgt, int txn, int htrk, int op, int state);
+void lhn_home_installed(int tgt, int txn, int installed);
 void lhn_home_data(int tgt, int txn, int htrk, int state, int idx);
 void lhn_home_comp_ack(int src, int htrk);
-void lhn_home_write_data(int src, int htrk, int cancel);
+void lhn_home_write_data(int src, int htrk, int cancel, int idx);
+void lhn_home_flush(void);
 void lhn_home_mem_read(int id, long long line);
 void lhn_home_mem_write(int id, long long line);
 void lhn_home_mem_b(int id);

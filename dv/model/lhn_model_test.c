@@ -546,7 +546,7 @@ static void home_legal_owner(void) {
   port();
   lhn_home_response(1, 9, 10, LHN_RSP_GO_WRITE, LHN_ST_I);
   port();
-  lhn_home_write_data(1, 10, 0);
+  lhn_home_write_data(1, 10, 0, 1);
   port();
   lhn_home_mem_write(10, line);
   port();
@@ -577,15 +577,8 @@ static void home_legal_crossing(void) {
   port();
   lhn_home_response(0, 2, 0, LHN_RSP_COMP, LHN_ST_I);
   view(line, 1, LHN_FS_SHARED, 0, 0x2);
-
-  /* A victim of another line's read: snoops from a reserved tracker */
-  port();
-  lhn_home_snoop(125, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
-  port();
-  lhn_home_answer(1, 125, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
-  view(line, 0, 0, 0, 0);
   lhn_home_final_check();
-  expect("home: WriteBack crossing, stale WriteBack, back-invalidation", 0);
+  expect("home: WriteBack crossing, stale WriteBack", 0);
 }
 
 /* MESI with direct transfer: the M owner forwards S and hands its dirty data home. */
@@ -868,7 +861,7 @@ static void atomic_finish(int agent, int txn, int htrk, long long line, int stat
   port();
   lhn_home_response(agent, txn, htrk, LHN_RSP_GO_WRITE, LHN_ST_I);
   port();
-  lhn_home_write_data(agent, htrk, 0);
+  lhn_home_write_data(agent, htrk, 0, idx);
   port();
   lhn_home_data(agent, txn, htrk, state, idx);
   if (!write) return;
@@ -1012,6 +1005,103 @@ static void home_atomic_entry_kept(void) {
 
 
 /* DMA */
+/* OPERAND FLIT */
+static void home_operand(int idx, int cancel, const char *name, int errors) {
+  long long line = 0x6a00;
+  home_start(0, 0);
+  atomic_request(1, 2, line, LHN_AOP_ADD, 3, 32);
+  port();
+  lhn_home_mem_read(4, line);
+  port();
+  lhn_home_response(1, 2, 4, LHN_RSP_GO_WRITE, LHN_ST_I);
+  port();
+  lhn_home_write_data(1, 4, cancel, idx);
+  port();
+  lhn_home_data(1, 2, 4, LHN_ST_I, 1);
+  port();
+  lhn_home_mem_write(4, line);
+  port();
+  lhn_home_mem_b(4);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* VICTIMS IN A FULL SET */
+/* Lines 0x100 apart fall in set 0 of a 16-set filter. Agent k % 4 reads line k in E. */
+static long long set0_line(int k) { return 0x100LL * k; }
+
+static void victim_start(int lines) {
+  home_start(0, 0);
+  lhn_home_configure(4, 16);
+  for (int k = 1; k <= lines; k++) home_read_miss(k % 4, k, k, set0_line(k), LHN_REQ_READ_SHARED, LHN_ST_E);
+}
+
+/* Agent 1 reads line 17 on tracker 30, and tracker 124 back-invalidates the victim line k. */
+static void victim_read(int victim, int installed, int early_data) {
+  port();
+  lhn_home_request(1, 40, LHN_REQ_READ_SHARED, set0_line(17));
+  port();
+  lhn_home_mem_read(30, set0_line(17));
+  if (early_data) {
+    lhn_home_installed(1, 40, installed);
+    comp_data(1, 40, 30, LHN_ST_E);
+  }
+  if (victim) {
+    port();
+    lhn_home_snoop(124, victim % 4, LHN_SNP_UNIQUE, set0_line(victim), 0, 0, 0);
+    port();
+    lhn_home_answer(victim % 4, 124, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  }
+  if (!early_data) {
+    lhn_home_installed(1, 40, installed);
+    comp_data(1, 40, 30, LHN_ST_E);
+  }
+}
+
+static void home_victim_legal(void) {
+  victim_start(16);
+  victim_read(5, 1, 0);
+  lhn_home_final_check();
+  expect("home: victim of a full set, CompData after its pass", 0);
+}
+
+static void home_victim_not_full(void) {
+  victim_start(3);
+  victim_read(2, 1, 0);
+  lhn_home_final_check();
+  expect("home: victim taken with free ways left", 1);
+}
+
+/* The reads of the set ended long before, longer than any snoop may trail its read. */
+static void home_victim_no_read(void) {
+  victim_start(16);
+  for (int i = 0; i < 5000; i++) port();
+  lhn_home_snoop(125, 3, LHN_SNP_UNIQUE, set0_line(7), 0, 0, 0);
+  port();
+  lhn_home_answer(3, 125, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_final_check();
+  expect("home: back-invalidation with no read waiting", 1);
+}
+
+/* Line 6 is evicted, so its way is free and cannot be a victim. The snoop is also not due. */
+static void home_victim_free_way(void) {
+  victim_start(16);
+  port();
+  lhn_home_request(2, 50, LHN_REQ_EVICT, set0_line(6));
+  port();
+  lhn_home_response(2, 50, 0, LHN_RSP_COMP, LHN_ST_I);
+  victim_read(6, 1, 0);
+  lhn_home_final_check();
+  expect("home: victim that has no holder", 2);
+}
+
+static void home_victim_early_data(void) {
+  victim_start(16);
+  victim_read(5, 0, 1);
+  lhn_home_final_check();
+  expect("home: CompData before the read's entry is in the filter", 1);
+}
+
 static void dma_same_id(int predecessor_done) {
   long long first = 0x9100;
   long long second = 0x9101;
@@ -1185,7 +1275,7 @@ static void maint_legal_removal(void) {
   port();
   lhn_home_response(1, 3, 5, LHN_RSP_GO_WRITE, LHN_ST_I);
   port();
-  lhn_home_write_data(1, 5, 0);
+  lhn_home_write_data(1, 5, 0, 1);
   lhn_home_mem_write(5, line);
   port();
   lhn_home_mem_b(5);
@@ -1395,6 +1485,14 @@ int main(void) {
   home_atomic_no_write();
   home_atomic_wrong_state();
   home_atomic_entry_kept();
+  home_operand(1, 0, "home: operand flit in the target's half", 0);
+  home_operand(0, 0, "home: operand flit in the wrong half", 1);
+  home_operand(1, 1, "home: operand flit with cancel set", 1);
+  home_victim_legal();
+  home_victim_not_full();
+  home_victim_no_read();
+  home_victim_free_way();
+  home_victim_early_data();
 
   dma_same_id(1);
   dma_same_id(0);

@@ -143,6 +143,19 @@ module lhn_inclusion_chk
     end
   endfunction
 
+  // Whether the line's entry holds the agent, at a read's CompData: 1 or 0, and -1 where a
+  // broken or quarantined way of the set leaves it open.
+  function automatic int holds(logic [LINE_W-1:0] line, int agent);
+    int set;
+    bit found;
+    lhn_fword_t word;
+    set = int'(set_index(line, SET_W));
+    if (unknown_sets.exists(set) || quarantined_ways.exists(set)) return -1;
+    for (int way = 0; way < WAYS; way++) if (bad_state_words.exists(set * WAYS + way)) return -1;
+    lookup(line, found, word);
+    return int'(found && word.presence[agent]);
+  endfunction
+
   // HOME MODEL ENTRIES
   // Lines the home model has seen released are compared with their entry once idle.
   function automatic void compare_due(bit all);

@@ -142,6 +142,7 @@ module lhn_port_monitor
   localparam int unsigned SR_W = S_AXI_ID_W + FLIT_DATA_W + 3;
   localparam logic [11:0] REG_MODE = 12'h004;
   localparam logic [11:0] REG_AGENT_EN = 12'h008;
+  localparam logic [11:0] REG_FLUSH_CTRL = 12'h03C;
   localparam int unsigned RETRY_WAIT = 64;  // cycles at the ingress head before Retry
 
   // REQUEST RECORDS
@@ -155,7 +156,7 @@ module lhn_port_monitor
     logic [LINE_W-1:0] line;
     logic [63:0]       req_cycle;
     logic [63:0]       first_cycle;    // first acceptance, kept across retries
-    logic [31:0]       transfer_base;  // ownership transfers on the line at first acceptance
+    logic [31:0]       transfer_base;  // ownership transfers on the line at the first REQ flit
     logic [TRK_W-1:0]  htrk;
     logic [1:0]        home_finals;
     logic              comp_err;
@@ -346,17 +347,22 @@ module lhn_port_monitor
 
   // REQUEST CLOSE
   function automatic void close_request(int agent, int txn);
-    request_t r;
-    r = requests[agent][txn];
-    if ((r.op == REQ_READ_UNIQUE || r.op == REQ_UPGRADE) && !r.comp_err) begin
-      int unsigned now_transfers;
-      now_transfers = transfers.exists(r.line) ? transfers[r.line] : 0;
-      if (now_transfers - r.transfer_base > worst_transfers)
-        worst_transfers = now_transfers - r.transfer_base;
-      transfers[r.line] = now_transfers + 1;
-    end
     requests[agent][txn] = '0;
     open_count[agent]--;
+  endfunction
+
+  // OWNERSHIP TRANSFERS
+  // A transfer is the home's grant of E or M: the CompData or Comp(M) it sends, or the
+  // SnpUniqueFwd that has the owner forward the line. A request counts the transfers of
+  // its line from its first REQ flit, kept across retries, to its own grant.
+  function automatic void ownership_granted(int agent, int txn);
+    logic [LINE_W-1:0] line;
+    int unsigned now_transfers;
+    line = requests[agent][txn].line;
+    now_transfers = transfers.exists(line) ? transfers[line] : 0;
+    if (now_transfers - requests[agent][txn].transfer_base > worst_transfers)
+      worst_transfers = now_transfers - requests[agent][txn].transfer_base;
+    transfers[line] = now_transfers + 1;
   endfunction
 
   // A read or upgrade ends after one final response, the CompAck and the answer of any Fwd snoop.
@@ -701,6 +707,7 @@ module lhn_port_monitor
       if (snp_flit.opcode == SNP_UNIQUE_FWD && !(requests[q][t].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}))
         fail($sformatf("SnpUniqueFwd for %s", req_name(q, t)));
       admitted(q, t, "Fwd snoop");
+      if (snp_flit.opcode == SNP_UNIQUE_FWD) ownership_granted(q, t);
       requests[q][t].fwd_possible = 1'b1;
       requests[q][t].fwd_unique = snp_flit.opcode == SNP_UNIQUE_FWD;
       requests[q][t].htrk = TRK_W'(h);
@@ -853,6 +860,7 @@ module lhn_port_monitor
             if (rsp_out_flit.state != ST_M)
               fail($sformatf("Comp(%s) to %s", rsp_out_flit.state.name(), req_name(q, t)));
             home_final(q, t, rsp_out_flit.htrk, "Comp");
+            ownership_granted(q, t);
             set_port_state(q, r.line, ST_M);
           end
           REQ_WRITE_BACK: begin
@@ -918,10 +926,13 @@ module lhn_port_monitor
       fail($sformatf("CompData answers %s", req_name(q, t)));
       return;
     end
+    // The read's own entry must be in the filter by then, also when it took a victim.
+    if (dat_out_flit.idx == 1'b0) lhn_home_installed(q, t, lhn_tb.u_incl.holds(r.line, q));
     lhn_home_data(q, t, int'(dat_out_flit.htrk), int'(dat_out_flit.state), int'(dat_out_flit.idx));
 
     if (dat_out_flit.idx == 1'b0) begin
       admitted(q, t, "CompData");
+      if (dat_out_flit.state inside {ST_E, ST_M} && !r.data_half) ownership_granted(q, t);
       if (r.data_half) fail($sformatf("two first CompData flits to %s", req_name(q, t)));
       requests[q][t].data_half  = 1'b1;
       requests[q][t].data_state = dat_out_flit.state;
@@ -1062,7 +1073,7 @@ module lhn_port_monitor
         if (!requests[x][t].write_half && requests[x][t].op != REQ_ATOMIC)
           bad_input($sformatf("WriteData second flit first for %s", req_name(x, t)));
         write_valid[x][h] = 1'b0;
-        lhn_home_write_data(x, h, int'(dat_in_flit.cancel));
+        lhn_home_write_data(x, h, int'(dat_in_flit.cancel), int'(dat_in_flit.idx));
         requests[x][t].go_write   = 1'b0;
         requests[x][t].write_half = 1'b0;
         if (requests[x][t].op == REQ_WRITE_BACK) begin
@@ -1279,6 +1290,8 @@ module lhn_port_monitor
       lhn_home_mode(int'(pwdata[0]), int'(pwdata[1]));
     if (psel && penable && pready && pwrite && paddr == REG_AGENT_EN && !pslverr)
       lhn_home_agent_enable(longint'(pwdata));
+    if (psel && penable && pready && pwrite && paddr == REG_FLUSH_CTRL && !pslverr && pwdata[0])
+      lhn_home_flush();
   endfunction
 
   function automatic void sample ();

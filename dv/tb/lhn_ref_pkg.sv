@@ -126,6 +126,11 @@ package lhn_ref_pkg;
     int op,
     int state
   );
+  import "DPI-C" function void lhn_home_installed(
+    int tgt,
+    int txn,
+    int installed
+  );
   import "DPI-C" function void lhn_home_data(
     int tgt,
     int txn,
@@ -140,8 +145,10 @@ package lhn_ref_pkg;
   import "DPI-C" function void lhn_home_write_data(
     int src,
     int htrk,
-    int cancel
+    int cancel,
+    int idx
   );
+  import "DPI-C" function void lhn_home_flush();
   import "DPI-C" function void lhn_home_mem_read(
     int id,
     longint line
