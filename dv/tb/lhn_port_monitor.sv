@@ -171,6 +171,7 @@ module lhn_port_monitor
     logic              go_write;
     logic              write_half;
     logic              snooped;
+    logic              owner_granted;  // its ownership transfer is counted
   } request_t;
 
   typedef struct packed {
@@ -358,6 +359,9 @@ module lhn_port_monitor
   function automatic void ownership_granted(int agent, int txn);
     logic [LINE_W-1:0] line;
     int unsigned now_transfers;
+    // An owner that does not forward leaves the grant to the home's CompData.
+    if (requests[agent][txn].owner_granted) return;
+    requests[agent][txn].owner_granted = 1'b1;
     line = requests[agent][txn].line;
     now_transfers = transfers.exists(line) ? transfers[line] : 0;
     if (now_transfers - requests[agent][txn].transfer_base > worst_transfers)
