@@ -799,6 +799,7 @@ task automatic run_test(string name);
     "fairness": t_fairness();
     "fairness_background": t_fairness_retry(4, 0);
     "fairness_retry": t_fairness_retry(8, 1);
+    "fairness_headroom": t_fairness_headroom();
     "retry_bandwidth": t_retry_bandwidth();
     "retry_grant_in_flight": t_retry_grant_in_flight();
     "retry_headroom": t_retry_headroom();

@@ -222,6 +222,70 @@ task automatic t_fairness_retry(int rounds, bit hot_retry_needed);
   watch_valid = 0;
 endtask
 
+// DIRECTED: LOW CLASS HELD BY THE HEADROOM ON A CONTESTED LINE
+// Agents 1 to 31 keep one high-class ReadUnique each on the hot line and ask again as soon
+// as the next owner takes the line from them. Held CompAcks keep the pool three trackers
+// short of the low-class headroom once their requests are in. Agent 0's low-class
+// ReadUnique then waits at its ingress head, and the bound must hold for it too.
+task automatic t_fairness_headroom();
+  line_t hot = plain_line(23);
+  lhn_request low;
+  lhn_request last[NUM_AGENTS];
+  bit contest = 1;
+  int waited = 0;
+  int busy;
+  int low_transfers;
+  hold_trackers(GENERAL_TRACKERS - (NUM_AGENTS - 1) - 3);
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].hold_acks = 0;
+    agents[a].snoop_delay_max = 0;
+  end
+  watch_valid = 1;
+  watch_line = hot;
+  watch_grants = 0;
+  watch_max_transfers = 0;
+  watch_max_class[0] = 0;
+  watch_max_class[1] = 0;
+  watch_requests = 0;
+  watch_retried = 0;
+  u_mon.clear_latencies();
+  for (int a = 1; a < NUM_AGENTS; a++) last[a] = issue(a, REQ_READ_UNIQUE, hot, 1);
+
+  // Ask again
+  fork
+    while (contest) begin
+      @(posedge clk);
+      for (int a = 1; a < NUM_AGENTS; a++)
+      if (contest && last[a].fill_time != 0 && agents[a].state(
+              hot
+          ) == ST_I && agents[a].can_issue(
+              hot
+          ))
+        last[a] = issue(a, REQ_READ_UNIQUE, hot, 1);
+    end
+  join_none
+
+  // Same-line requests enter the pipeline one at a time, so the contest needs a while to take its trackers.
+  wait_cycles(400);
+  read_trackers_busy(busy);
+  low = issue(0, REQ_READ_UNIQUE, hot, 0);
+  while (low.fill_time == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 20000, "fill of the low-class ReadUnique")) break;
+  end
+  contest = 0;
+  low_transfers = int'(watch_grants - low.watch_mark) - 1;
+  free_all_trackers();
+  wait_idle();
+  $display(
+      "fairness: low-class request of agent 0 saw %0d ownership transfers from its REQ flit (%0d trackers allocated before it, retried %0d times), worst of %0d requests %0d (low class %0d, high class %0d), port monitor %0d (target <= 31)",
+      low_transfers, busy, low.retries, watch_requests, watch_max_transfers, watch_max_class[0],
+      watch_max_class[1], u_mon.max_ownership_wait());
+  check(watch_max_transfers <= 31, "fairness target missed");
+  check(u_mon.max_ownership_wait() <= 31, "fairness target missed at the ports");
+  watch_valid = 0;
+endtask
+
 // DIRECTED: GRANT IN FLIGHT WHILE A TRACKER FREES (DR7 A)
 // A's grant is in flight when a second tracker frees and B's fresh request for the
 // same line arrives. B must wait for A's resend, so A owns the line first.
