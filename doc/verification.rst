@@ -31,7 +31,7 @@ From the entry at the start, the modes and the request, the model predicts:
 
 * the snoop targets, the opcode, KeepDirty and the Fwd fields;
 * the home response (CompData, Comp(M), GoWrite or Comp(I)) and the granted state, with the grant of a ReadUnique taken from the dirty answers as they arrive;
-* for an Atomic, GoWrite once the line is in the buffer, the operand WriteData, and one CompData(I) flit in the half that holds the target, or CompErr with tracker zero and nothing else when the operand is misaligned or unsupported (legality is taken from the atomic reference model);
+* for an Atomic, GoWrite once the line is in the buffer, the operand WriteData (one flit in the half that holds the target, with cancel clear), and one CompData(I) flit in the same half, or CompErr with tracker zero and nothing else when the operand is misaligned or unsupported (legality is taken from the atomic reference model);
 * whether a memory read is due, and for the rows that read after an answer without data, that the read follows the answers;
 * whether a memory write is due (dirty data that no agent keeps, WriteData that is not cancelled, or the line an Atomic has computed);
 * the entry after the answers, as the corrective pass writes it.
@@ -40,7 +40,11 @@ The agents' answers are applied as they arrive. A transaction is released in the
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
-DMA transactions are described in `DMA checks`_, and removal and unknown presence in `Removal and filter errors`_. The model takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged.
+DMA transactions are described in `DMA checks`_, and removal and unknown presence in `Removal and filter errors`_. The model takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). The model does not check which snoops a hand-over saves.
+
+Victims are checked when a back-invalidation starts, except during a flush (16 x FILTER_SETS + 10,000 cycles after the FLUSH_CTRL write), for a walk that snoops an agent in removal and for a line whose state word is broken. The victim entry must have a holder, because a free way or a tombstone is never taken. Each back-invalidation uses up one read of its set that found no entry, and there must be one. The set must also have been full: counting quarantined ways, every way is in use or may have been in use since the REQ flit of that read. A line counts when it holds an entry, is active, has a request or DMA burst waiting, or lost its entry after that REQ flit. The choice of a victim does not show at the ports, so this bound is loose. A read stays eligible for 4,000 cycles after its release, because a snoop may leave long after the pass that wrote the read's entry, and the policy's preference for a single sharer is not checked.
+
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a back-invalidation in a full 16-set filter after the read's entry is written, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged.
 
 Removal and filter errors
 -------------------------
@@ -111,6 +115,15 @@ Every top-level test prints the points it hit at its end (``LHN-HOME cover``), w
    * - unknown presence, read, Upgrade, WriteBack or Evict, Atomic
      - a request of that kind starts under unknown presence
 
+Four points cannot be hit while the agents keep the agent rules of the interface specification and the slice keeps its tables, so they stay at zero in every run:
+
+* Upgrade from Unique. Only Q's own read or Upgrade writes Unique(Q), and Q then holds E or M, while an Upgrade is sent from S or O. A snoop that takes Q down to S or O also rewrites the entry.
+* WriteBack stale, still present. Q sends a WriteBack from M or O, and no row leaves Q in the entry without ownership while Q keeps M or O.
+* Evict of the Owned owner. The owner of an Owned entry holds O and evicts with a WriteBack.
+* WriteData cancelled. A snoop that cancels a WriteBack comes from a transaction that is active before the WriteBack and is answered before that transaction ends, so the WriteBack then finds its agent gone and gets Comp(I). A GoWrite to it is reported by the port monitor as a GoWrite to a stale WriteBack.
+
+These rows are reached only by requests that break the agent rules, which no test sends.
+
 DMA checks
 ==========
 
@@ -179,6 +192,8 @@ Tests
      - 32 agents asking ownership of one line, target 31 transfers
    * - dr7_fairness_classes, fairness_retry
      - 32 agents asking ownership of one line in both classes, with background reads and a 300-cycle memory that keep the tracker pool short. Transfers are counted from each request's first acceptance, retries included, target 31. Both fail without a Retry, and fairness_retry also fails when no request for the hot line was retried
+   * - fairness_headroom
+     - the pool held three trackers short of the low-class headroom, agents 1 to 31 each with a high-class ReadUnique on one line, and agent 0 with a low-class ReadUnique on it. Each of agents 1 to 31 asks again in the high class as soon as the next owner takes the line. Target 31 for every request, agent 0's low-class request included
    * - sr3_retry_bandwidth
      - 32 agents streaming ReadShared misses in the low class with evictions, CompAck sent 100 cycles after the data so that more than 116 trackers are taken. R-channel fill target 90%, at least one Retry, and retries per 1,000 requests reported
    * - dr7_grant_in_flight
@@ -299,4 +314,4 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * a fresh request is not admitted while a retry is queued or a grant awaits its resend;
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
-Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The fairness figure counts transfers from the first REQ flit of a request. The bound in the interface specification is argued from admission, and while a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. A count above 31 is therefore possible even when every retry rule is kept, and dr7_fairness_classes saw 32 with seed 49 on an earlier version of the retry path. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound in the interface specification is argued from admission. While a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. fairness_headroom does this on purpose, and its low-class request sees more than 31 transfers (the README gives the figure). The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).

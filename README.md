@@ -85,7 +85,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
 | Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.4% (0.437 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness) |
-| Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes). fairness_retry: 31 counted by the agents, 32 by the port monitor (known issue) | make test (dr7_fairness_classes, fairness_retry) |
+| Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes), 31 with 435 Retry (fairness_retry). fairness_headroom: 32 at the ports and 33 by the agents for a low-class request held by the headroom (known issue) | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +592.5 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (+950.0 ps at 256 sets). Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design before the I/O port and the walker were added, and not yet after placement | make synth |
 | Size | none given (40,000-cell layout guide) | 547,117 cells, 109 RAM macros and 348,059 um2 at 4,096 sets; 488,967 cells, 37 macros and 114,816 um2 at 256 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9) | make synth |
 | CI time | ten minutes on 8 cores | 21.7 minutes (1,304 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 422 s, then make mutants in 882 s (known issue) | .ci/run |
@@ -122,8 +122,8 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - CI takes 21.7 minutes, above the ten-minute aim, after two attempts (unit benches built in parallel, then the top-level testbench at -O1 with the tests as class methods). The first four stages now take 422 s, with the 155 top-level tests running in 131 s of wall time. make mutants takes 882 s for 49 rows: each of the 20 rows on tracker lines rebuilds the top-level testbench with one compile job and runs its tests, and the slowest (M48, against victim_state_error at 4,096 sets) took 528 s. The earlier figure of 14.2 minutes was for a smaller design, suite and table.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
-- fairness_retry fails on the port monitor's count of 32 ownership transfers where the agents count 31, because the monitor counts a transfer at its CompAck and so includes one granted before the REQ flit. Separately, the bound of 31 is argued from admission: a low-class request held at its ingress head by the headroom can be passed by same-line high-class requests before it is admitted or retried. No test has shown more than 31 counted from the REQ flit by the agents, and the specification does not yet bound that wait.
-- The home model does not check that a victim was due or legal, that a read whose set was full sends CompData only after its entry is installed, or the operand WriteData of an atomic. Four of its cover points are not hit by the random tests (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled).
+- fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents, which count a grant where it arrives). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from admission, and the specification does not bound the wait at the ingress head. The port monitor counts a transfer at the home's grant (CompData or Comp(M) in E or M, or SnpUniqueFwd) and a request from its first REQ flit, as doc/verification.rst defines.
+- Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked.
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
