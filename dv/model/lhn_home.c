@@ -1279,6 +1279,9 @@ void lhn_home_reset(void) {
   home.mode_cycle = 0;
   home.flush_cycle = -1;
   home.installed = -1;
+  /* Queued checks point at the line records just freed. */
+  memset(&home.checks, 0, sizeof(home.checks));
+  memset(&home.rechecks, 0, sizeof(home.rechecks));
   maint_reset();
 }
 
