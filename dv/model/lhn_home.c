@@ -274,6 +274,8 @@ typedef struct {
   long long filter_checks;
   long long filter_skips;
   long long views_ahead; /* differing views taken after the next transaction's pass */
+  long long victims_checked;
+  long long entries_at_data; /* CompData flits checked against the filter view */
   int draining;
   int prev_moesi;
   int prev_direct;
@@ -961,6 +963,7 @@ static void check_victim(trk_t *t, home_line_t *victim) {
     return;
   }
   read->victim_wanted = 0;
+  home.victims_checked++;
 
   /* Ways that may have been in use since the read's REQ flit */
   for (int a = 0; a < AGENTS; a++)
@@ -1607,6 +1610,7 @@ void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
       if (t->forwarded) fail(t, "CompData from the home after the owner forwarded");
       check_answers_in(t, "CompData");
       /* A read that took a victim sends CompData only after its own entry is in the filter. */
+      if (installed >= 0) home.entries_at_data++;
       if (installed == 0 && !t->unknown && !t->entry_optional && !t->line_lost && !maint_state_error(t->line) &&
           !maint_quarantined_ways(maint_set_of(t->line)))
         fail(t, "CompData(%s) while the filter holds no entry of the line with agent %d", state_name[state & 7],
@@ -1814,8 +1818,10 @@ int lhn_home_final_check(void) {
         fail(NULL, "agent %d txn %d %s line 0x%011llx never served", a, x, op_name[home.req[a][x].op & 7],
              (unsigned long long)home.req[a][x].line);
   printf("LHN-HOME final check: %lld filter entries compared, %lld checks skipped on active lines, %lld differing "
-         "views matched the next transaction's first pass, %d errors\n",
-         home.filter_checks, home.filter_skips, home.views_ahead, home.errors - start);
+         "views matched the next transaction's first pass, %lld victims checked, %lld CompData checked against the "
+         "filter, %d errors\n",
+         home.filter_checks, home.filter_skips, home.views_ahead, home.victims_checked, home.entries_at_data,
+         home.errors - start);
   fflush(stdout);
   return home.errors - start;
 }

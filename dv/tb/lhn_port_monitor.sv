@@ -1446,7 +1446,7 @@ module lhn_port_monitor
     worst_transfers = 0;
   endfunction
 
-  // Most ownership transfers on its line that a ReadUnique or Upgrade waited for, retries included.
+  // Most ownership transfers that a request saw on its line before its own grant, retries included.
   function automatic int unsigned max_ownership_wait();
     return worst_transfers;
   endfunction
