@@ -28,7 +28,20 @@ typedef struct {
   int seq;
 } dma_tag_t;
 
+/* Strobes of the partial writes accepted on one line and not yet matched to a memory write. */
+typedef struct {
+  uint64_t line;
+  uint64_t *strobes;
+  int count;
+  int cap;
+  int merged; /* served over dirty data, so their own strobes never showed */
+} dma_strobes_t;
+
 static dma_chain_t chains[DMA_IDS];
+static dma_strobes_t *partials;
+static int partial_count;
+static int partial_cap;
+static long long strobes_matched;
 static dma_tag_t *tags;
 static int tag_count;
 static int tag_cap;
@@ -41,6 +54,12 @@ void lhn_dma_reset(void) {
     free(chains[id].writes);
     memset(&chains[id], 0, sizeof(chains[id]));
   }
+  for (int i = 0; i < partial_count; i++) free(partials[i].strobes);
+  free(partials);
+  partials = NULL;
+  partial_count = 0;
+  partial_cap = 0;
+  strobes_matched = 0;
   free(tags);
   tags = NULL;
   tag_count = 0;
@@ -126,6 +145,55 @@ void lhn_dma_observed(uint64_t line, uint32_t version) {
   }
 }
 
+/* PARTIAL-WRITE STROBES */
+static dma_strobes_t *strobes_of(uint64_t line, int make) {
+  line &= (1ULL << 42) - 1;
+  for (int i = 0; i < partial_count; i++)
+    if (partials[i].line == line) return &partials[i];
+  if (!make) return NULL;
+  if (partial_count == partial_cap) {
+    partial_cap = partial_cap ? partial_cap * 2 : 64;
+    partials = (dma_strobes_t *)realloc(partials, sizeof(dma_strobes_t) * partial_cap);
+  }
+  dma_strobes_t *record = &partials[partial_count++];
+  memset(record, 0, sizeof(*record));
+  record->line = line;
+  return record;
+}
+
+void lhn_home_dma_strobes(long long line, long long strb) {
+  dma_strobes_t *record = strobes_of((uint64_t)line, 1);
+  if (record->count == record->cap) {
+    record->cap = record->cap ? record->cap * 2 : 4;
+    record->strobes = (uint64_t *)realloc(record->strobes, sizeof(uint64_t) * record->cap);
+  }
+  record->strobes[record->count++] = (uint64_t)strb;
+}
+
+int lhn_dma_strobes_take(uint64_t line, uint64_t strb) {
+  dma_strobes_t *record = strobes_of(line, 0);
+  if (!record) return 0;
+  for (int i = 0; i < record->count; i++) {
+    if (record->strobes[i] != strb) continue;
+    record->strobes[i] = record->strobes[--record->count];
+    strobes_matched++;
+    return 1;
+  }
+  return 0;
+}
+
+int lhn_dma_strobes_only(uint64_t line, uint64_t *strb) {
+  dma_strobes_t *record = strobes_of(line, 0);
+  if (!record || record->count - record->merged != 1 || record->merged) return 0;
+  *strb = record->strobes[0];
+  return 1;
+}
+
+void lhn_dma_strobes_merged(uint64_t line) {
+  dma_strobes_t *record = strobes_of(line, 0);
+  if (record) record->merged++;
+}
+
 /* RESULTS */
 int lhn_dma_final_check(void) {
   int writes = 0;
@@ -134,9 +202,20 @@ int lhn_dma_final_check(void) {
     writes += chains[id].count;
     open += chains[id].count - chains[id].first_open;
   }
+  int unmatched = 0;
+  for (int i = 0; i < partial_count; i++) {
+    int left = partials[i].count - partials[i].merged;
+    char text[160];
+    if (left <= 0) continue;
+    unmatched += left;
+    snprintf(text, sizeof(text), "%d DMA partial writes of line 0x%011llx never reached memory with their own strobes",
+             left, (unsigned long long)partials[i].line);
+    lhn_model_error(text);
+  }
   if (writes)
-    printf("LHN-DMA final check: %d DMA writes, %d not in memory, %lld reads of DMA data checked for same-ID order\n",
-           writes, open, checked_readers);
+    printf("LHN-DMA final check: %d DMA writes, %d not in memory, %lld reads of DMA data checked for same-ID order, "
+           "%lld partial-write strobe patterns matched, %d never written\n",
+           writes, open, checked_readers, strobes_matched, unmatched);
   fflush(stdout);
-  return open;
+  return open + unmatched;
 }

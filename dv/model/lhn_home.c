@@ -37,6 +37,7 @@ typedef struct {
   int evicting_open; /* started on a tombstone whose hand-over the ports do not show */
   int dma_pending[3]; /* accepted DMA bursts not yet started: read, full-line write, partial write */
   int dma_either;     /* full-line writes taken without holders while a partial write waited */
+  int dma_unknown_either; /* dirty DMA transactions under unknown presence that a read or a partial write explains */
   int entry_optional; /* its last transaction saw the set get a quarantined way, so it may keep no entry */
 } home_line_t;
 
@@ -55,7 +56,7 @@ typedef struct {
 
 enum { EXPECT_NONE, EXPECT_DATA, EXPECT_COMP_M, EXPECT_GO_WRITE, EXPECT_COMP_I, EXPECT_ATOMIC, EXPECT_COMP_ERR };
 enum { READ_NONE, READ_ALWAYS, READ_IF_NO_DATA };
-enum { DMA_NONE, DMA_READ, DMA_FULL, DMA_PARTIAL };
+enum { DMA_NONE, DMA_READ, DMA_FULL, DMA_PARTIAL, DMA_READ_OR_PARTIAL };
 enum { FIRST_MEM_READ = 8, FIRST_MEM_WRITE = 9 }; /* first messages besides the snoop opcodes */
 
 typedef struct {
@@ -99,6 +100,7 @@ typedef struct {
   int dirty_answers;
   int forwarded;
   int reads;
+  int read_data; /* memory reads whose last R beat came */
   uint32_t answered_at_read;
   int writes;
   int write_acks;
@@ -115,6 +117,10 @@ typedef struct {
   int dma;            /* DMA_NONE or the kind of DMA request served */
   int dma_maybe;      /* kind of a waiting DMA request that could also explain the messages */
   uint32_t answered_at_write;
+  int strobes_seen;  /* the memory write's last W beat came */
+  int strobes_checked;
+  uint64_t strobes;
+  uint8_t write_poison;
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
@@ -185,6 +191,9 @@ enum {
   COV_UNKNOWN_UPGRADE,
   COV_UNKNOWN_EVICTION,
   COV_UNKNOWN_ATOMIC,
+  COV_UNKNOWN_DMA_READ,
+  COV_UNKNOWN_DMA_WRITE,
+  COV_DMA_OWN_STROBES,
   COV_COUNT
 };
 
@@ -241,6 +250,9 @@ static const char *cover_name[COV_COUNT] = {
     "unknown presence, Upgrade",
     "unknown presence, WriteBack or Evict",
     "unknown presence, Atomic",
+    "unknown presence, DMA read",
+    "unknown presence, DMA write",
+    "DMA partial write with its own strobes",
 };
 static const char *dma_name[] = {"?", "DMA read", "DMA full-line write", "DMA partial write"};
 
@@ -456,8 +468,8 @@ static int set_has_room(uint64_t line) {
 static entry_t unknown_entry(const trk_t *t) {
   int evicting = maint_quarantined_ways(maint_set_of(t->line)) ? 0 : t->start.evicting;
   int keeps = t->op == LHN_REQ_READ_SHARED || t->op == LHN_REQ_READ_UNIQUE || t->op == LHN_REQ_UPGRADE;
-  if (t->response == EXPECT_COMP_ERR) return t->start;
-  if (!keeps || (maint_quarantined_ways(maint_set_of(t->line)) && !maint_state_error(t->line) && !set_has_room(t->line)))
+  if (t->response == EXPECT_COMP_ERR && !t->dma) return t->start;
+  if (t->dma || !keeps || (maint_quarantined_ways(maint_set_of(t->line)) && !maint_state_error(t->line) && !set_has_room(t->line)))
     return make_entry(0, NO_AGENT, 0, evicting);
   return make_entry(1u << t->agent, t->agent, 1, evicting);
 }
@@ -601,6 +613,7 @@ static void predict(trk_t *t) {
 /* Entry the first pass writes, from the table. */
 static entry_t table_entry(const trk_t *t) {
   const entry_t *e = &t->start;
+  if (t->dma && t->unknown) return unknown_entry(t);
   if (t->dma == DMA_READ) return *e;
   if (t->dma) return make_entry(0, NO_AGENT, 0, e->evicting);
   uint32_t q = 1u << t->agent;
@@ -809,6 +822,8 @@ static void release(trk_t *t, int forced, const char *when) {
     else if (t->writes > t->write_acks) used += snprintf(what + used, sizeof(what) - used, " the B response");
     if (t->read_rule == READ_ALWAYS && !t->reads)
       used += snprintf(what + used, sizeof(what) - used, " a memory read");
+    if (t->dma == DMA_READ && t->reads > t->read_data)
+      used += snprintf(what + used, sizeof(what) - used, " the memory R data");
     fail(t, "not complete %s, still waiting for%s", when, what);
   }
   if (t->bound && t->read_rule == READ_IF_NO_DATA && !t->reads && !t->data_answers && !t->forwarded &&
@@ -838,7 +853,7 @@ static void try_release(trk_t *t) {
   if ((t->snooped & t->targets) != t->targets || t->answered != t->snooped) return;
   if (write_allowed(t) && t->write_acks < 1) return;
   if (t->writes > t->write_acks) return;
-  if (t->dma == DMA_READ && !t->reads && !t->data_answers) return;
+  if (t->dma == DMA_READ && (t->reads ? t->read_data < t->reads : !t->data_answers)) return;
   if (t->dma >= DMA_FULL && !t->write_acks) return;
   if (!t->back_inval && !t->dma) {
     switch (t->response) {
@@ -904,6 +919,7 @@ static trk_t *tracker(int htrk) {
 }
 
 static void dma_resolve(trk_t *t);
+static void dma_check_strobes(trk_t *t);
 
 /* The transaction of tracker h on a line, started by its first home message. */
 static trk_t *touch(int htrk, uint64_t line, const char *what) {
@@ -1006,6 +1022,7 @@ static void bind(trk_t *t, int agent, int txn, const char *what) {
   for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
   check_read(t);
   check_write(t);
+  dma_check_strobes(t);
 }
 
 /* DMA REQUESTS */
@@ -1017,6 +1034,13 @@ static void dma_predict(trk_t *t) {
   t->targets = 0;
   t->snoop_op = -1;
   t->read_rule = READ_NONE;
+  if (t->unknown) {
+    t->targets = maint_everyone();
+    t->snoop_op = t->dma == DMA_FULL ? LHN_SNP_INVALIDATE : LHN_SNP_UNIQUE;
+    t->read_rule = t->dma == DMA_READ ? READ_IF_NO_DATA : READ_NONE;
+    t->row = t->dma == DMA_READ ? COV_UNKNOWN_DMA_READ : COV_UNKNOWN_DMA_WRITE;
+    return;
+  }
   switch (t->dma) {
     case DMA_READ:
       if (e->fstate == LHN_FS_UNIQUE || e->fstate == LHN_FS_OWNED) {
@@ -1043,15 +1067,42 @@ static void dma_predict(trk_t *t) {
   if (t->dma != DMA_READ && e->evicting) cover(COV_DMA_WRITE_EVICTING);
 }
 
+/* Under unknown presence a DMA read and a partial write both open with SnpUnique to U. A
+ * memory read or a write without dirty data tells them apart. With dirty data they behave
+ * alike, so the partial write is taken and the read is kept as the other one's stand-in. */
+static int unknown_pick(trk_t *t) {
+  home_line_t *record = get_line(t->line);
+  int kind;
+  if (t->reads)
+    kind = DMA_READ;
+  else if ((t->writes || t->strobes_seen) && !t->dirty_answers)
+    kind = DMA_PARTIAL;
+  else if (t->dirty_answers && record->dma_pending[0] && record->dma_pending[2]) {
+    record->dma_unknown_either++;
+    kind = DMA_PARTIAL;
+  } else
+    kind = record->dma_pending[2] || !record->dma_pending[0] ? DMA_PARTIAL : DMA_READ;
+  return kind;
+}
+
 static void dma_bind(trk_t *t, int kind) {
   home_line_t *record = get_line(t->line);
   t->dma_maybe = DMA_NONE;
+  if (kind == DMA_READ_OR_PARTIAL) kind = unknown_pick(t);
+  /* A dirty transaction taken as a partial write may have been the read, or the other way. */
+  if ((kind == DMA_READ || kind == DMA_PARTIAL) && record->dma_pending[kind - 1] <= 0 && record->dma_unknown_either &&
+      record->dma_pending[kind == DMA_READ ? 2 : 0] > 0) {
+    record->dma_unknown_either--;
+    record->dma_pending[kind - 1]++;
+    record->dma_pending[kind == DMA_READ ? 2 : 0]--;
+  }
   if (record->dma_pending[kind - 1] <= 0) {
     fail(t, "messages of a %s, and none is waiting on the line", dma_name[kind & 3]);
     return;
   }
   record->dma_pending[kind - 1]--;
   if (!record->dma_pending[2]) record->dma_either = 0;
+  if (!record->dma_pending[0] || !record->dma_pending[2]) record->dma_unknown_either = 0;
   t->bound = 1;
   t->dma = kind;
   dma_predict(t);
@@ -1060,14 +1111,17 @@ static void dma_bind(trk_t *t, int kind) {
   for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
   check_read(t);
   check_write(t);
+  dma_check_strobes(t);
 }
 
 /* An agent request whose first home message could be this one. */
-static int agent_may_start(uint64_t line, int first) {
+static int agent_may_start(uint64_t line, int first, int unknown) {
   for (int a = 0; a < AGENTS; a++) {
     for (int x = 0; x < TXNS; x++) {
       const request_t *r = &home.req[a][x];
       if (!r->open || r->line != line) continue;
+      /* under unknown presence every agent request opens with SnpUnique to U */
+      if (unknown && first == LHN_SNP_UNIQUE) return 1;
       if (first == FIRST_MEM_READ && r->op != LHN_REQ_WRITE_BACK && r->op != LHN_REQ_EVICT) return 1;
       if (first == LHN_SNP_UNIQUE &&
           (r->op == LHN_REQ_READ_UNIQUE || r->op == LHN_REQ_UPGRADE || r->op == LHN_REQ_ATOMIC))
@@ -1091,7 +1145,7 @@ static void dma_first(trk_t *t, int first) {
   switch (first) {
     case LHN_SNP_DATA:
     case FIRST_MEM_READ:
-      kind = record->dma_pending[0] ? DMA_READ : DMA_NONE;
+      kind = record->dma_pending[0] || (record->dma_unknown_either && record->dma_pending[2]) ? DMA_READ : DMA_NONE;
       break;
     case LHN_SNP_INVALIDATE:
       /* Without holders the two writes look alike, so a full-line write taken
@@ -1104,7 +1158,12 @@ static void dma_first(trk_t *t, int first) {
       kind = record->dma_pending[1] ? DMA_FULL : DMA_NONE;
       break;
     case LHN_SNP_UNIQUE:
-      kind = record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      if (t->unknown && (record->dma_pending[0] || record->dma_pending[2]))
+        kind = (record->dma_pending[0] && record->dma_pending[2]) || record->dma_unknown_either ? DMA_READ_OR_PARTIAL
+               : record->dma_pending[0]                                                      ? DMA_READ
+                                                                                             : DMA_PARTIAL;
+      else
+        kind = record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
       break;
     case FIRST_MEM_WRITE:
       kind = record->dma_pending[1] ? DMA_FULL : record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
@@ -1122,7 +1181,8 @@ static void dma_first(trk_t *t, int first) {
     return;
   }
   if (kind == DMA_NONE) return;
-  if (first == LHN_SNP_DATA || first == FIRST_MEM_WRITE || !agent_may_start(t->line, first))
+  if ((first == LHN_SNP_DATA || first == FIRST_MEM_WRITE || !agent_may_start(t->line, first, t->unknown)) &&
+      kind != DMA_READ_OR_PARTIAL)
     dma_bind(t, kind);
   else
     t->dma_maybe = kind;
@@ -1541,6 +1601,7 @@ void lhn_home_mem_read(int id, long long line) {
   trk_t *t = touch(id, (uint64_t)line, "a memory read");
   if (!t) return;
   dma_first(t, FIRST_MEM_READ);
+  if (t->dma_maybe == DMA_READ_OR_PARTIAL) t->dma_maybe = DMA_READ;
   if (!t->reads) t->answered_at_read = t->answered;
   t->reads++;
   if (t->bound || t->back_inval) check_read(t);
@@ -1562,14 +1623,77 @@ void lhn_home_mem_write(int id, long long line) {
     if (!t) return;
     dma_first(t, FIRST_MEM_WRITE);
   }
-  /* Agent reads and upgrades never write memory, so a write settles a waiting choice. */
-  if (!t->bound && t->dma_maybe) {
+  /* Agent reads and upgrades never write memory, so a write settles a waiting choice. Under
+   * unknown presence a read with dirty data and an eviction write memory too. */
+  if (!t->bound && t->dma_maybe == DMA_READ_OR_PARTIAL && !t->dirty_answers) t->dma_maybe = DMA_PARTIAL;
+  if (!t->bound && t->dma_maybe && !(t->unknown && agent_may_start(t->line, LHN_SNP_UNIQUE, 1))) {
     t->answered_at_write = t->answered;
     dma_bind(t, t->dma_maybe);
   }
   if (!t->writes) t->answered_at_write = t->answered;
   t->writes++;
   if (t->bound || t->back_inval) check_write(t);
+}
+
+/* The last R beat of a memory read is in the data buffer. */
+void lhn_home_mem_data(int id) {
+  trk_t *t = tracker(id);
+  if (!t || !t->active || !t->reads) return;
+  t->read_data++;
+  try_release(t);
+}
+
+/* Strobes of a memory write: all ones, except a DMA partial write without dirty data, which
+ * carries its own. A word that the DMA wrote whole carries no poison. */
+static void dma_check_strobes(trk_t *t) {
+  uint64_t own = ~0ULL;
+  int known = 1;
+  if (!t->strobes_seen || t->strobes_checked || !(t->bound || t->back_inval)) return;
+  t->strobes_checked = 1;
+  if (t->dma == DMA_FULL && t->strobes != ~0ULL && !holders_of(&t->start)) {
+    /* the full-line write taken without holders was the partial one */
+    home_line_t *record = get_line(t->line);
+    if (record->dma_pending[2] > 0) {
+      record->dma_pending[2]--;
+      record->dma_pending[1]++;
+      if (record->dma_either) record->dma_either--;
+      t->dma = DMA_PARTIAL;
+    }
+  }
+  if (t->dma == DMA_PARTIAL && !t->dirty_answers) {
+    own = t->strobes;
+    if (t->strobes == ~0ULL || !lhn_dma_strobes_take(t->line, t->strobes))
+      fail(t, "memory write with strobes 0x%016llx, which no partial write waiting on the line carries",
+           (unsigned long long)t->strobes);
+    else
+      cover(COV_DMA_OWN_STROBES);
+  } else {
+    if (t->strobes != ~0ULL)
+      fail(t, "memory write with strobes 0x%016llx, a full-line write is due%s", (unsigned long long)t->strobes,
+           t->dirty_answers ? " because dirty data came" : "");
+    if (t->dma == DMA_PARTIAL) {
+      known = lhn_dma_strobes_only(t->line, &own);
+      lhn_dma_strobes_merged(t->line);
+    } else if (t->dma != DMA_FULL)
+      known = 0;
+  }
+  if (!known) return;
+  for (int w = 0; w < 8; w++)
+    if ((own >> (8 * w) & 0xFF) == 0xFF && (t->write_poison >> w & 1))
+      fail(t, "memory write poisons word %d, which the DMA wrote whole", w);
+}
+
+void lhn_home_mem_strobes(int id, long long strb, int poison) {
+  trk_t *t = tracker(id);
+  if (!t) return;
+  if (!t->active || !t->writes || t->strobes_seen) {
+    fail(t->active ? t : NULL, "last W beat of ID %d, which has no memory write waiting for data", id);
+    return;
+  }
+  t->strobes_seen = 1;
+  t->strobes = (uint64_t)strb;
+  t->write_poison = (uint8_t)poison;
+  dma_check_strobes(t);
 }
 
 void lhn_home_mem_b(int id) {

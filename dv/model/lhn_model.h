@@ -76,6 +76,10 @@ void lhn_dma_performed(uint64_t line, uint32_t version, int id, int seq);
 void lhn_dma_observed(uint64_t line, uint32_t version);
 int lhn_dma_write_performed(int id, int seq);
 int lhn_dma_final_check(void);
+void lhn_home_dma_strobes(long long line, long long strb);
+int lhn_dma_strobes_take(uint64_t line, uint64_t strb);
+int lhn_dma_strobes_only(uint64_t line, uint64_t *strb);
+void lhn_dma_strobes_merged(uint64_t line);
 
 /* RESULTS */
 void lhn_model_error(const char *what);
@@ -107,6 +111,8 @@ void lhn_home_write_data(int src, int htrk, int cancel);
 void lhn_home_mem_read(int id, long long line);
 void lhn_home_mem_write(int id, long long line);
 void lhn_home_mem_b(int id);
+void lhn_home_mem_data(int id);
+void lhn_home_mem_strobes(int id, long long strb, int poison);
 void lhn_home_dma(int kind, long long line);
 int lhn_home_tracker_dma(int htrk);
 int lhn_home_check_due(long long *line, int all);

@@ -1055,6 +1055,8 @@ static void home_dma_read_owner(int read_early) {
   port();
   lhn_home_answer(0, 6, LHN_ANSWER_RESP, LHN_ST_E, 0, 0);
   if (!read_early) lhn_home_mem_read(6, line);
+  port();
+  lhn_home_mem_data(6);
   view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
   lhn_home_final_check();
   /* an early read is reported at the read and again at the answer */
@@ -1115,6 +1117,7 @@ static void home_dma_read_after_evict(int dma) {
   if (dma) lhn_home_dma(1, line);
   port();
   lhn_home_mem_read(5, line);
+  lhn_home_mem_data(5);
   lhn_home_response(0, 2, 5, LHN_RSP_COMP, LHN_ST_I);
   port();
   lhn_home_mem_read(6, line);
@@ -1314,6 +1317,138 @@ static void unknown_writeback(int go_write, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* DMA UNDER UNKNOWN PRESENCE */
+enum { DMA_LEGAL, DMA_SNP_DATA, DMA_READ_AFTER_DATA, DMA_READ_EARLY, DMA_RELEASE_EARLY, DMA_WRONG_SNOOP, DMA_OWN_STROBES };
+
+static void snoop_everyone(int htrk, long long line, int op, int dirty_agent) {
+  port();
+  for (int a = 0; a < 4; a++) lhn_home_snoop(htrk, a, op, line, 0, 0, 0);
+  port();
+  for (int a = 0; a < 4; a++)
+    lhn_home_answer(a, htrk, a == dirty_agent ? LHN_ANSWER_DATA : LHN_ANSWER_RESP, LHN_ST_I, a == dirty_agent, 0);
+}
+
+static void memory_write(int htrk, long long line, long long strb, int poison) {
+  port();
+  lhn_home_mem_write(htrk, line);
+  port();
+  lhn_home_mem_strobes(htrk, strb, poison);
+  port();
+  lhn_home_mem_b(htrk);
+}
+
+/* DMA read of a line held M whose state word is bad: SnpUnique to U, the dirty data returned
+ * and written to memory, no memory read, entry Invalid. */
+static void unknown_dma_read_dirty(int variant, const char *name, int errors) {
+  long long line = 0x7B00;
+  maint_start(0);
+  home_read_miss(1, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  lhn_home_state_error(line);
+  lhn_home_dma(1, line);
+  if (variant == DMA_SNP_DATA) {
+    port();
+    lhn_home_snoop(6, 1, LHN_SNP_DATA, line, 0, 0, 0);
+    port();
+    lhn_home_answer(1, 6, LHN_ANSWER_DATA, LHN_ST_I, 1, 0);
+  } else {
+    snoop_everyone(6, line, LHN_SNP_UNIQUE, 1);
+  }
+  if (variant == DMA_READ_AFTER_DATA) {
+    port();
+    lhn_home_mem_read(6, line);
+    lhn_home_mem_data(6);
+  }
+  memory_write(6, line, -1, 0);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* DMA read of a line that a quarantined set lost, nobody holding it: SnpUnique to U, then the
+ * memory read. The line is released only when the R data is in. */
+static void unknown_dma_read_clean(int variant, const char *name, int errors) {
+  long long line = 0x7C00;
+  maint_start(1);
+  lhn_home_quarantine(set_of(line), 0, 0);
+  lhn_home_dma(1, line);
+  port();
+  for (int a = 0; a < 4; a++) lhn_home_snoop(6, a, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  for (int a = 0; a < 3; a++) lhn_home_answer(a, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  if (variant == DMA_READ_EARLY) lhn_home_mem_read(6, line);
+  port();
+  lhn_home_answer(3, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  if (variant != DMA_READ_EARLY) lhn_home_mem_read(6, line);
+  if (variant != DMA_RELEASE_EARLY) {
+    port();
+    lhn_home_mem_data(6);
+  }
+  /* a ReadUnique of agent 2 next on the line, which snoops U again */
+  port();
+  lhn_home_request(2, 1, LHN_REQ_READ_UNIQUE, line);
+  port();
+  for (int a = 0; a < 4; a++) lhn_home_snoop(8, a, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  for (int a = 0; a < 4; a++) lhn_home_answer(a, 8, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(8, line);
+  if (variant == DMA_RELEASE_EARLY) lhn_home_mem_data(6);
+  lhn_home_mem_data(8);
+  comp_data(2, 1, 8, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 2, 0x4);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* Full-line DMA write missing a set with a quarantined way: SnpInvalidate to U, then the write. */
+static void unknown_dma_full(int variant, const char *name, int errors) {
+  long long line = 0x7D00;
+  maint_start(0);
+  lhn_home_quarantine(set_of(line), 0, 0);
+  lhn_home_dma(2, line);
+  snoop_everyone(7, line, variant == DMA_WRONG_SNOOP ? LHN_SNP_UNIQUE : LHN_SNP_INVALIDATE, -1);
+  memory_write(7, line, -1, 0);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* Partial DMA write over dirty data under unknown presence: SnpUnique to U, a full-line write. */
+static void unknown_dma_partial(int variant, const char *name, int errors) {
+  long long line = 0x7E00;
+  long long own = 0x00000000FFFF00F0LL;
+  maint_start(1);
+  home_read_miss(3, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  lhn_home_state_error(line);
+  lhn_home_dma_strobes(line, own);
+  lhn_home_dma(3, line);
+  snoop_everyone(7, line, LHN_SNP_UNIQUE, 3);
+  memory_write(7, line, variant == DMA_OWN_STROBES ? own : -1, 0);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* STROBES OF A PARTIAL DMA WRITE */
+enum { STROBES_OWN, STROBES_FULL, STROBES_OTHER, STROBES_POISON };
+
+/* A partial write of a line no agent holds: one memory write with the DMA's strobes, and no
+ * poison on a word the DMA wrote whole. */
+static void dma_partial_strobes(int variant, const char *name, int errors) {
+  long long line = 0x9600;
+  long long own = 0x0F0000FF00000001LL;
+  long long strb = variant == STROBES_FULL ? -1 : variant == STROBES_OTHER ? 0x0F0000FF00000003LL : own;
+  home_start(0, 0);
+  lhn_home_dma_strobes(line, own);
+  lhn_home_dma(3, line);
+  /* word 4 is written whole, word 0 in one byte, which keeps its poison */
+  memory_write(7, line, strb, variant == STROBES_POISON ? 0x11 : variant == STROBES_FULL ? 0 : 0x01);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 /* A ReadShared open at a write from MOESI to MESI may still show KeepDirty, but not long after it. */
 static void mode_change_in_flight(int late, const char *name, int errors) {
   long long line = 0x7A00;
@@ -1418,6 +1553,20 @@ int main(void) {
   unknown_read(1, "home: unknown presence without the requester's snoop", 3);
   unknown_writeback(0, "home: WriteBack under unknown presence", 0);
   unknown_writeback(1, "home: GoWrite under unknown presence", 2);
+  unknown_dma_read_dirty(DMA_LEGAL, "home: DMA read of a dirty line, bad state word", 0);
+  unknown_dma_read_dirty(DMA_SNP_DATA, "home: DMA read with SnpData under unknown", 2);
+  unknown_dma_read_dirty(DMA_READ_AFTER_DATA, "home: DMA read from memory after dirty data", 1);
+  unknown_dma_read_clean(DMA_LEGAL, "home: DMA read of a lost line from memory", 0);
+  unknown_dma_read_clean(DMA_READ_EARLY, "home: DMA read from memory before the last answer", 2);
+  unknown_dma_read_clean(DMA_RELEASE_EARLY, "home: next request before the DMA read's data", 2);
+  unknown_dma_full(DMA_LEGAL, "home: full-line DMA write in a quarantined set", 0);
+  unknown_dma_full(DMA_WRONG_SNOOP, "home: full-line DMA write with SnpUnique to U", 2);
+  unknown_dma_partial(DMA_LEGAL, "home: partial DMA write over dirty data, unknown", 0);
+  unknown_dma_partial(DMA_OWN_STROBES, "home: partial write over dirty data, own strobes", 1);
+  dma_partial_strobes(STROBES_OWN, "home: partial DMA write with its own strobes", 0);
+  dma_partial_strobes(STROBES_FULL, "home: partial DMA write without dirty data, full", 1);
+  dma_partial_strobes(STROBES_OTHER, "home: partial DMA write with other strobes", 1);
+  dma_partial_strobes(STROBES_POISON, "home: poison on a word the DMA wrote whole", 1);
   mode_change_in_flight(0, "home: KeepDirty just after a change to MESI", 0);
   mode_change_in_flight(1, "home: KeepDirty long after a change to MESI", 1);
 

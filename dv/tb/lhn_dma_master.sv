@@ -73,6 +73,10 @@ module lhn_dma_master
     int kind,
     longint line
   );
+  import "DPI-C" function void lhn_home_dma_strobes(
+    longint line,
+    longint strb
+  );
 
   // KNOBS
   int masters = 4;
@@ -371,6 +375,7 @@ module lhn_dma_master
     if (!b.legal) return;
     b.seq = next_seq[b.id]++;
     lhn_model_dma_write_id(longint'(b.line), b.line_data, longint'(b.line_strb), int'(b.id), b.seq);
+    if (!b.full_line()) lhn_home_dma_strobes(longint'(b.line), longint'(b.line_strb));
     lhn_home_dma(b.full_line() ? 2 : 3, longint'(b.line));
     write_bytes += $countones(b.line_strb);
   endfunction

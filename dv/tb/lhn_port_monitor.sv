@@ -231,6 +231,11 @@ module lhn_port_monitor
   int                      input_errors;
   logic                    inputs_may_fail;
   logic                    dma_write_seen;
+  // AW IDs whose W beats are due, and the strobes and poison of finished W bursts
+  int                      w_ids            [           $];
+  longint                  w_done           [           $];
+  longint                  w_strobes;
+  int                      w_poison;
 
   // REPORTING
   function automatic void fail(string text);
@@ -299,6 +304,8 @@ module lhn_port_monitor
     writes_out = 0;
     aw_count = 0;
     w_bursts = 0;
+    w_ids.delete();
+    w_done.delete();
     w_beat = 1'b0;
     aw_wait = 1'b0;
     w_wait = 1'b0;
@@ -1076,6 +1083,12 @@ module lhn_port_monitor
 
   // AXI MASTER
   import "DPI-C" function int lhn_home_tracker_dma(int htrk);
+  import "DPI-C" function void lhn_home_mem_data(int id);
+  import "DPI-C" function void lhn_home_mem_strobes(
+    int id,
+    longint strb,
+    int poison
+  );
 
   function automatic void watch_axi();
     logic [AW_W-1:0] aw_payload;
@@ -1133,6 +1146,7 @@ module lhn_port_monitor
       write_busy[m_axi_awid] = 1'b1;
       writes_out++;
       aw_count++;
+      w_ids.push_back(int'(m_axi_awid));
     end
 
     if (m_axi_wvalid && m_axi_wready) begin
@@ -1140,8 +1154,21 @@ module lhn_port_monitor
       // Only a DMA partial write may carry strobes other than all ones.
       if (!dma_write_seen && m_axi_wstrb != '1)
         fail($sformatf("WSTRB 0x%08h with no DMA write", m_axi_wstrb));
+      w_strobes[w_beat*FLIT_BYTES+:FLIT_BYTES] = m_axi_wstrb;
+      w_poison[w_beat*WORDS_PER_FLIT+:WORDS_PER_FLIT] = m_axi_wuser;
+      if (w_beat) begin
+        w_done.push_back(longint'(w_strobes));
+        w_done.push_back(longint'(w_poison));
+      end
       if (w_beat) w_bursts++;
       w_beat = !w_beat;
+    end
+
+    // W bursts follow AW order, so each completed burst belongs to the oldest AW without data
+    while (w_ids.size() != 0 && w_done.size() != 0) begin
+      longint strobes = w_done.pop_front();
+      longint poison = w_done.pop_front();
+      lhn_home_mem_strobes(w_ids.pop_front(), strobes, int'(poison));
     end
 
     if (m_axi_bvalid && m_axi_bready) begin
@@ -1191,6 +1218,7 @@ module lhn_port_monitor
         if (read_beat[m_axi_rid]) begin
           read_busy[m_axi_rid] = 1'b0;
           reads_out--;
+          lhn_home_mem_data(int'(m_axi_rid));
         end
         read_beat[m_axi_rid] = !read_beat[m_axi_rid];
       end
