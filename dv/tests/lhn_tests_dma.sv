@@ -818,12 +818,270 @@ task automatic t_dma_throughput();
   check(read_rate > 0.0 && write_rate > 0.0, "no DMA burst completed in the window");
 endtask
 
+// DIRECTED: DMA UNDER UNKNOWN PRESENCE
+// Every enabled agent is snooped, the data comes from a dirty answer or from memory read
+// after the last answer, and no agent keeps the line.
+localparam int DMA_KIND_READ = 0;
+localparam int DMA_KIND_FULL = 1;
+localparam int DMA_KIND_PARTIAL = 2;
+
+localparam int DMA_HOLD_MODIFIED = 0;
+localparam int DMA_HOLD_OWNED = 1;
+localparam int DMA_HOLD_EXCLUSIVE = 2;
+localparam int DMA_HOLD_SHARED = 3;
+localparam int DMA_HOLD_NONE = 4;
+
+function automatic string dma_kind_name(int kind);
+  return kind == DMA_KIND_READ ? "DMA read" : kind == DMA_KIND_FULL ? "full-line write" : "partial write";
+endfunction
+
+// The line is held as asked by agents 1 to 3, and the test mode is restored after an Owned line
+task automatic dma_hold_line(int hold, line_t line);
+  bit moesi = cfg_moesi;
+  case (hold)
+    DMA_HOLD_MODIFIED: make_dirty(1, line);
+    DMA_HOLD_OWNED: begin
+      build_owned(1, 2, line);
+      set_mode(moesi, cfg_dct, cfg_policy);
+    end
+    DMA_HOLD_EXCLUSIVE: do_request(1, REQ_READ_SHARED, line);
+    DMA_HOLD_SHARED: begin
+      do_request(2, REQ_READ_SHARED, line);
+      do_request(3, REQ_READ_SHARED, line);
+    end
+    default: ;
+  endcase
+endtask
+
+// One DMA request on a line of unknown presence, checked against the unknown-presence rows
+task automatic dma_unknown_case(int kind, int hold, line_t line, string what);
+  line_data_t old_value = expected_value(line);
+  line_data_t value = dma_random_value();
+  logic [63:0] mask = kind == DMA_KIND_PARTIAL ? dma_partial_mask() : '1;
+  bit dirty = hold == DMA_HOLD_MODIFIED || hold == DMA_HOLD_OWNED;
+  bit data_answer = dirty || hold == DMA_HOLD_EXCLUSIVE;
+  int reads = kind == DMA_KIND_READ && !data_answer ? 1 : 0;
+  int writes = kind == DMA_KIND_READ ? int'(dirty) : 1;
+  longint reads0 = u_mem.ar_count;
+  longint writes0 = u_mem.aw_count;
+  lhn_dma_burst b;
+
+  // an E holder answers with its clean data, so the read needs no memory read
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].pct_e_data = 100;
+  u_mesh.clear_stats();
+  if (kind == DMA_KIND_READ) b = u_dma.read_line(0, 8'h21, line);
+  else b = u_dma.write_line(1, 8'h41, line, value, mask);
+  wait_idle();
+  dma_wait(b, what);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].pct_e_data = 50;
+
+  expect_snoops(kind == DMA_KIND_FULL ? SNP_INVALIDATE : SNP_UNIQUE, NUM_AGENTS, what);
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    check(u_mesh.snoop_to[a] == 1, $sformatf(
+          "%s: agent %0d snooped %0d times, once due", what, a, u_mesh.snoop_to[a]));
+    expect_state(a, line, ST_I, what);
+  end
+  expect_counts(reads0, writes0, reads, writes, what);
+  case (kind)
+    DMA_KIND_READ: expect_dma_data(b, old_value, what);
+    DMA_KIND_FULL:
+    check(u_mem.peek(line) == value, $sformatf("%s: memory is not the DMA line", what));
+    default:
+    check(u_mem.peek(line) == dma_merge(old_value, value, mask), $sformatf(
+          "%s: memory is not the DMA bytes over the line", what));
+  endcase
+  if (kind == DMA_KIND_READ) expect_memory(line, what);
+
+  // the next reader finds the line held by nobody, and known again unless its set is quarantined
+  u_mesh.clear_stats();
+  do_request(5, REQ_READ_SHARED, line);
+  if (!lhn_home_presence_unknown(longint'(line)))
+    check(snoop_total() == 0, $sformatf("%s: the next ReadShared snooped", what));
+  expect_state(5, line, ST_E, $sformatf("%s, next reader", what));
+  check(agents[5].data(line) == expected_value(line), $sformatf(
+        "%s: the next reader does not see the latest line", what));
+endtask
+
+task automatic t_dma_unknown();
+  int holds[$] = {DMA_HOLD_MODIFIED, DMA_HOLD_EXCLUSIVE, DMA_HOLD_SHARED};
+  int count;
+  int number = 0;
+  if (cfg_moesi) holds.push_back(DMA_HOLD_OWNED);
+
+  // a bad state word on a resident line
+  foreach (holds[h]) begin
+    for (int kind = DMA_KIND_READ; kind <= DMA_KIND_PARTIAL; kind++) begin
+      line_t line = plain_line(1200 + number++);
+      string what = $sformatf("%s, bad state word, line held %0d", dma_kind_name(kind), holds[h]);
+      dma_hold_line(holds[h], line);
+      break_state(line);
+      dma_unknown_case(kind, holds[h], line, what);
+    end
+  end
+  read_count(ERR_FLT_UE_STATE, count);
+  check(count >= number, $sformatf(
+        "ERR_CNT_FLT_UE_STATE %0d after %0d bad state words", count, number));
+
+  // misses in a set with a quarantined way, and the lost line itself
+  begin
+    int group = 6;
+    line_t lost = set_line(group, 0);
+    make_dirty(4, lost);
+    quarantine_line(lost);
+    for (int kind = DMA_KIND_READ; kind <= DMA_KIND_PARTIAL; kind++)
+    dma_unknown_case(kind, DMA_HOLD_NONE, set_line(group, 1 + kind), $sformatf(
+                     "%s, miss in a quarantined set", dma_kind_name(kind)));
+    for (int kind = DMA_KIND_READ; kind <= DMA_KIND_PARTIAL; kind++) begin
+      line_t line = set_line(group, 4 + kind);
+      dma_hold_line(DMA_HOLD_MODIFIED, line);
+      // an entry written into the quarantined set may be found again, so lose it too
+      if (way_of(line) >= 0) quarantine_line(line);
+      dma_unknown_case(kind, DMA_HOLD_MODIFIED, line, $sformatf(
+                       "%s of a lost M line in a quarantined set", dma_kind_name(kind)));
+    end
+    // the lost line is held M by agent 4, not agent 1
+    begin
+      lhn_dma_burst b;
+      line_data_t   old_value = expected_value(lost);
+      u_mesh.clear_stats();
+      b = u_dma.read_line(2, 8'h22, lost);
+      wait_idle();
+      dma_wait(b, "DMA read of the lost line");
+      expect_snoops(SNP_UNIQUE, NUM_AGENTS, "DMA read of the lost line");
+      expect_state(4, lost, ST_I, "owner of the lost line after a DMA read");
+      expect_dma_data(b, old_value, "DMA read of the lost line");
+      expect_memory(lost, "DMA read of the lost line");
+    end
+  end
+  end_errors_expected = 1;
+endtask
+
+// STRESS: PARTIAL WRITES OVER DIRTY LINES, ALL ANSWERS AT ONCE
+// Every owner holds its snoop until the last of the 32 has arrived, so the dirty answers
+// come back together and meet the DMA data of every write in the buffer.
+task automatic t_dma_merge_stress();
+  int rounds;
+  int ids = 32;
+  int masters = 4;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+  for (int round = 0; round < rounds; round++) begin
+    line_t lines[$];
+    line_data_t merged[$];
+    lhn_dma_burst bursts[$];
+    int owners[$];
+    int waited = 0;
+    int snoops = ids;
+
+    for (int i = 0; i < ids; i++) begin
+      line_t line = plain_line(1400 + round * ids + i);
+      int owner = (i + round) % NUM_AGENTS;
+      if (cfg_moesi && i % 2) begin
+        build_owned(owner, (owner + 7) % NUM_AGENTS, line);
+        set_mode(1, cfg_dct, cfg_policy);
+        snoops++;
+      end else make_dirty(owner, line);
+      lines.push_back(line);
+      owners.push_back(owner);
+    end
+    foreach (owners[i]) agents[owners[i]].hold_snoops = 1;
+    u_mesh.clear_stats();
+
+    // 32 IDs over four masters, every write partial
+    foreach (lines[i]) begin
+      line_data_t value = dma_random_value();
+      logic [63:0] mask = dma_partial_mask();
+      merged.push_back(dma_merge(expected_value(lines[i]), value, mask));
+      bursts.push_back(u_dma.write_line(
+                       i % masters, 8'((i % masters) * 32 + i / masters), lines[i], value, mask));
+    end
+    while (snoop_total() < snoops && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(snoop_total() == snoops, $sformatf(
+          "merge stress round %0d: %0d of %0d snoops sent", round, snoop_total(), snoops));
+    foreach (owners[i]) agents[owners[i]].hold_snoops = 0;
+    wait_idle();
+
+    foreach (bursts[i]) begin
+      dma_wait(bursts[i], $sformatf("merge stress round %0d", round));
+      check(bursts[i].bresp == 2'b00, $sformatf(
+            "merge stress: %s answered %0d", bursts[i].describe(), bursts[i].bresp));
+      check(u_mem.peek(lines[i]) == merged[i], $sformatf(
+            "merge stress round %0d: memory of line %h is not the DMA bytes over the dirty line",
+            round,
+            lines[i]
+            ));
+      expect_state(owners[i], lines[i], ST_I, "owner after a partial write");
+      expect_memory(lines[i], "merge stress");
+    end
+    // every line read back by an agent that did not hold it
+    foreach (lines[i]) agents[(owners[i]+3)%NUM_AGENTS].request(REQ_READ_SHARED, lines[i]);
+    wait_idle();
+    foreach (lines[i])
+    check(
+        agents[(owners[i]+3)%NUM_AGENTS].data(lines[i]) == merged[i], $sformatf(
+        "merge stress round %0d: a reader of line %h does not see the merged line", round, lines[i]
+        ));
+  end
+endtask
+
+// RANDOM: AGENTS AND DMA WITH BAD FILTER STATE WORDS
+// Traffic is paused while the words are broken, because a flip under an active transaction
+// is overwritten by its entry write and the model would still expect unknown presence.
+task automatic t_dma_state_errors();
+  line_t pool[$];
+  int cycles;
+  int broken = 0;
+  int rounds = 0;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
+  randomize_agents(pool);
+  u_dma.pool = pool;
+  u_dma.masters = $urandom_range(4, 2);
+  u_dma.activity = $urandom_range(30, 5);
+  u_dma.max_outstanding = $urandom_range(16, 2);
+  u_dma.ids_per_master = $urandom_range(8, 1);
+  u_dma.pct_write = $urandom_range(70, 30);
+  u_dma.pct_full = $urandom_range(40, 10);
+  u_dma.pct_wrap = $urandom_range(50, 10);
+  u_dma.pct_strobe = $urandom_range(100, 30);
+  u_dma.pct_illegal = 0;
+  u_dma.random_on = 1;
+  $display("random: %0d lines, %0d DMA masters with %0d IDs each", pool.size(), u_dma.masters,
+           u_dma.ids_per_master);
+
+  while (cycle < cycles) begin
+    int count = $urandom_range(4, 1);
+    wait_cycles($urandom_range(2500, 500));
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+    u_dma.random_on = 0;
+    wait_idle();
+    for (int tries = 0; tries < 40 && count > 0; tries++) begin
+      line_t line = pool[$urandom_range(pool.size()-1)];
+      if (way_of(line) < 0 || lhn_home_presence_unknown(longint'(line))) continue;
+      break_state(line);
+      broken++;
+      count--;
+    end
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 1;
+    u_dma.random_on = 1;
+    rounds++;
+  end
+  $display("random: %0d state words broken in %0d pauses, %0d requests completed", broken, rounds,
+           completions);
+  check(broken > 0, "no state word was broken");
+  end_errors_expected = 1;
+endtask
+
 // DISPATCH
 function automatic bit is_dma_test(string name);
   return name inside {"dma_partial_dirty", "dma_partial_writeback", "dr2_dmaread", "dma_read_rows",
                       "dma_write_rows", "dma_bursts", "dma_illegal", "dma_poison", "dma_write_error",
                       "hr2_dma_same_id", "dr4_dma_cycle", "sr1_dma_backinval", "dma_quota",
-                      "dma_reset", "dma_throughput"};
+                      "dma_reset", "dma_throughput", "dma_unknown", "dma_merge_stress",
+                      "dma_state_errors"};
 endfunction
 
 task automatic run_dma_test(string name);
@@ -842,6 +1100,9 @@ task automatic run_dma_test(string name);
     "sr1_dma_backinval": t_dma_cycle(4);
     "dma_quota": t_dma_quota();
     "dma_reset": t_dma_reset();
+    "dma_unknown": t_dma_unknown();
+    "dma_merge_stress": t_dma_merge_stress();
+    "dma_state_errors": t_dma_state_errors();
     default: t_dma_throughput();
   endcase
 endtask
