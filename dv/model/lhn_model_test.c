@@ -1430,6 +1430,28 @@ static void unknown_dma_partial(int variant, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* A DMA read and a partial write wait together on a lost line. Both open with SnpUnique to U,
+ * so the memory read marks the read and the write with the DMA's strobes the partial write. */
+static void unknown_dma_both(int full_strobes, const char *name, int errors) {
+  long long line = 0x7F00;
+  long long own = 0x000000000000FF0FLL;
+  maint_start(0);
+  lhn_home_quarantine(set_of(line), 0, 0);
+  lhn_home_dma(1, line);
+  lhn_home_dma_strobes(line, own);
+  lhn_home_dma(3, line);
+  snoop_everyone(6, line, LHN_SNP_UNIQUE, -1);
+  port();
+  lhn_home_mem_read(6, line);
+  port();
+  lhn_home_mem_data(6);
+  snoop_everyone(7, line, LHN_SNP_UNIQUE, -1);
+  memory_write(7, line, full_strobes ? -1 : own, 0);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 /* STROBES OF A PARTIAL DMA WRITE */
 enum { STROBES_OWN, STROBES_FULL, STROBES_OTHER, STROBES_POISON };
 
@@ -1563,6 +1585,8 @@ int main(void) {
   unknown_dma_full(DMA_WRONG_SNOOP, "home: full-line DMA write with SnpUnique to U", 2);
   unknown_dma_partial(DMA_LEGAL, "home: partial DMA write over dirty data, unknown", 0);
   unknown_dma_partial(DMA_OWN_STROBES, "home: partial write over dirty data, own strobes", 1);
+  unknown_dma_both(0, "home: DMA read and partial write on a lost line", 0);
+  unknown_dma_both(1, "home: lost-line partial write with full strobes", 1);
   dma_partial_strobes(STROBES_OWN, "home: partial DMA write with its own strobes", 0);
   dma_partial_strobes(STROBES_FULL, "home: partial DMA write without dirty data, full", 1);
   dma_partial_strobes(STROBES_OTHER, "home: partial DMA write with other strobes", 1);
