@@ -1329,7 +1329,14 @@ static void dma_reused(int htrk, uint64_t line, int again) {
 }
 
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn) {
-  if (htrk >= 0 && htrk < TRACKERS) dma_reused(htrk, (uint64_t)line, (home.trk[htrk].snooped >> (tgt & 31)) & 1);
+  /* An agent request that reads memory never sends SnpInvalidate, so after a memory read that
+   * a DMA read may own, SnpInvalidate opens the tracker's next transaction. */
+  if (htrk >= 0 && htrk < TRACKERS) {
+    const trk_t *old = &home.trk[htrk];
+    int invalidate_after_read = op == LHN_SNP_INVALIDATE && old->active && !old->bound && old->reads &&
+                                old->dma_maybe == DMA_READ;
+    dma_reused(htrk, (uint64_t)line, ((old->snooped >> (tgt & 31)) & 1) || invalidate_after_read);
+  }
   trk_t *t = touch(htrk, (uint64_t)line, snoop_name[op & 7]);
   if (!t) return;
   snoop_seen_t s = {tgt, op, keep_dirty, fwd_agent, fwd_txn};

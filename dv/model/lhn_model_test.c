@@ -1155,6 +1155,34 @@ static void home_dma_writes_alike(int both) {
          both ? 0 : 2);
 }
 
+/* A DMA read served from memory by tracker 6 while agent 1 has an Upgrade open on the Shared
+ * line, then the Upgrade on the same tracker. Its SnpInvalidate shows that the memory read was
+ * the DMA read's. Without the DMA read the read belongs to no request and is flagged. */
+static void home_dma_read_then_upgrade(int dma) {
+  long long line = 0x9700;
+  home_start(0, 0);
+  dma_shared_line(line);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_UPGRADE, line);
+  if (dma) lhn_home_dma(1, line);
+  port();
+  lhn_home_mem_read(6, line);
+  port();
+  lhn_home_mem_data(6);
+  port();
+  lhn_home_snoop(6, 0, LHN_SNP_INVALIDATE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_response(1, 2, 6, LHN_RSP_COMP, LHN_ST_M);
+  port();
+  lhn_home_comp_ack(1, 6);
+  view(line, 1, LHN_FS_UNIQUE, 1, 0x2);
+  lhn_home_final_check();
+  expect(dma ? "home: DMA read, then an Upgrade on its tracker" : "home: memory read before an Upgrade's SnpInvalidate",
+         dma ? 0 : 1);
+}
+
 /* AGENT REMOVAL AND UNKNOWN PRESENCE */
 static void maint_start(int moesi) {
   lhn_home_configure(4, 4096);
@@ -1565,6 +1593,8 @@ int main(void) {
   home_dma_read_after_evict(0);
   home_dma_writes_alike(1);
   home_dma_writes_alike(0);
+  home_dma_read_then_upgrade(1);
+  home_dma_read_then_upgrade(0);
   maint_legal_removal();
   maint_served_in_removal();
   maint_evict_refused();

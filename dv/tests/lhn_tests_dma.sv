@@ -956,9 +956,10 @@ task automatic t_dma_unknown();
   end_errors_expected = 1;
 endtask
 
-// STRESS: PARTIAL WRITES OVER DIRTY LINES, ALL ANSWERS AT ONCE
-// Every owner holds its snoop until the last of the 32 has arrived, so the dirty answers
-// come back together and meet the DMA data of every write in the buffer.
+// STRESS: PARTIAL WRITES OVER DIRTY LINES, ANSWERS IN BURSTS
+// The owners hold their snoops until no new snoop has come for a while, and then answer all
+// at once, so the dirty answers meet the DMA data of every write decided so far. The slice
+// may cap the partial writes it snoops at once, so this repeats until every snoop is answered.
 task automatic t_dma_merge_stress();
   int rounds;
   int ids = 32;
@@ -971,6 +972,8 @@ task automatic t_dma_merge_stress();
     int owners[$];
     int waited = 0;
     int snoops = ids;
+    int released = 0;
+    int largest = 0;
 
     for (int i = 0; i < ids; i++) begin
       line_t line = plain_line(1400 + round * ids + i);
@@ -994,13 +997,28 @@ task automatic t_dma_merge_stress();
       bursts.push_back(u_dma.write_line(
                        i % masters, 8'((i % masters) * 32 + i / masters), lines[i], value, mask));
     end
-    while (snoop_total() < snoops && waited < 20000) begin
-      @(posedge clk);
-      waited++;
+    while (released < snoops && waited < 40000) begin
+      int seen = snoop_total();
+      int quiet = 0;
+      foreach (owners[i]) agents[owners[i]].hold_snoops = 1;
+      while (quiet < 300 && snoop_total() < snoops) begin
+        @(posedge clk);
+        waited++;
+        if (snoop_total() != seen) begin
+          seen  = snoop_total();
+          quiet = 0;
+        end else quiet++;
+      end
+      if (snoop_total() - released > largest) largest = snoop_total() - released;
+      foreach (owners[i]) agents[owners[i]].hold_snoops = 0;
+      wait_cycles(50);
+      waited += 50;
+      released = snoop_total();
     end
-    check(snoop_total() == snoops, $sformatf(
-          "merge stress round %0d: %0d of %0d snoops sent", round, snoop_total(), snoops));
-    foreach (owners[i]) agents[owners[i]].hold_snoops = 0;
+    check(released == snoops, $sformatf(
+          "merge stress round %0d: %0d of %0d snoops sent", round, released, snoops));
+    $display("merge stress round %0d: %0d snoops, at most %0d answered together", round, snoops,
+             largest);
     wait_idle();
 
     foreach (bursts[i]) begin
