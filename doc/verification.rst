@@ -127,7 +127,7 @@ Stable B and R payloads under backpressure are checked by the port monitor.
 
 Each legal write enters the reference model at its last W beat with its line bytes, its AXI ID and its number in the ID's issue order, and it is performed in the store order at its memory write, once no agent holds the line. The SV copy of the latest line value is refreshed at that point. Every legal read is checked at its last beat against the versions from the one current at its AR handshake to the latest, on the bytes it covers. A reader that sees a DMA write, an agent fill or load or a DMA read, must also find every earlier write of that ID performed, because each write of an ID becomes visible only after its predecessor did. A B response must follow the memory write of its data.
 
-The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the rows of that table instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike.
+The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the rows of that table instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate.
 
 A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. The order in which same-ID writes release their lines is checked only through what readers see.
 
@@ -258,7 +258,7 @@ Tests
    * - dma_unknown_*
      - DMA reads, full-line writes and partial writes to lines with an uncorrectable state word, held M, held E by an agent that answers with data, held S by two agents and, in MOESI, Owned with a sharer, then to misses and to lost M lines in a set with a quarantined way: SnpUnique (SnpInvalidate for a full-line write) to each of the 32 agents, every copy invalidated, the memory reads and writes of the unknown-presence rows, the DMA data or the memory contents, and a later ReadShared that sees the line
    * - dma_merge_stress_*
-     - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with every agent holding its snoops until all have arrived, so the dirty answers come back together: each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
+     - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with the owners holding their snoops until no new snoop has come for 300 cycles and then answering together, repeated until every snoop is answered (the largest batch is printed): each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
    * - random_dma_state_errors_*
      - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write
    * - register_map
