@@ -40,7 +40,7 @@ The agents' answers are applied as they arrive. A transaction is released in the
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
-DMA transactions are described in `DMA checks`_, and removal and unknown presence in `Removal and filter errors`_. The model takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, and a read and a partial write waiting together on a lost line, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
+DMA transactions are described in `DMA checks`_, and removal and unknown presence in `Removal and filter errors`_. The model takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). It does not check that a victim was due (a full set) or legal, that a read whose set was full sends CompData only after its own entry is in the filter, or which snoops a hand-over saves. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, and an entry left valid. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
 
 Removal and filter errors
 -------------------------
@@ -127,7 +127,7 @@ Stable B and R payloads under backpressure are checked by the port monitor.
 
 Each legal write enters the reference model at its last W beat with its line bytes, its AXI ID and its number in the ID's issue order, and it is performed in the store order at its memory write, once no agent holds the line. The SV copy of the latest line value is refreshed at that point. Every legal read is checked at its last beat against the versions from the one current at its AR handshake to the latest, on the bytes it covers. A reader that sees a DMA write, an agent fill or load or a DMA read, must also find every earlier write of that ID performed, because each write of an ID becomes visible only after its predecessor did. A B response must follow the memory write of its data.
 
-The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the rows of that table instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate.
+The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the rows of that table instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate. Likewise a Comp(I) to a WriteBack or Evict ends an open unknown-presence transaction only when it comes from that transaction's tracker. From another tracker it is a stale one served afterwards, and the open transaction is taken as the waiting DMA read.
 
 A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. The order in which same-ID writes release their lines is checked only through what readers see.
 

@@ -1102,7 +1102,7 @@ static void dma_bind(trk_t *t, int kind) {
   }
   record->dma_pending[kind - 1]--;
   if (!record->dma_pending[2]) record->dma_either = 0;
-  if (!record->dma_pending[0] || !record->dma_pending[2]) record->dma_unknown_either = 0;
+  if (!record->dma_pending[0] && !record->dma_pending[2]) record->dma_unknown_either = 0;
   t->bound = 1;
   t->dma = kind;
   dma_predict(t);
@@ -1163,10 +1163,12 @@ static void dma_first(trk_t *t, int first) {
                : record->dma_pending[0]                                                      ? DMA_READ
                                                                                              : DMA_PARTIAL;
       else
-        kind = record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+        kind = record->dma_pending[2] || (record->dma_unknown_either && record->dma_pending[0]) ? DMA_PARTIAL : DMA_NONE;
       break;
     case FIRST_MEM_WRITE:
-      kind = record->dma_pending[1] ? DMA_FULL : record->dma_pending[2] ? DMA_PARTIAL : DMA_NONE;
+      kind = record->dma_pending[1] ? DMA_FULL
+             : record->dma_pending[2] || (record->dma_unknown_either && record->dma_pending[0]) ? DMA_PARTIAL
+                                                                                               : DMA_NONE;
       if (kind == DMA_FULL && record->dma_pending[2] && !holders_of(&t->start)) record->dma_either++;
       break;
     default:
@@ -1441,10 +1443,11 @@ void lhn_home_response(int tgt, int txn, int htrk, int op, int state) {
     return;
   }
 
-  /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction. */
+  /* Under unknown presence a WriteBack or Evict snoops first, so its Comp(I) ends that transaction.
+   * A Comp from another tracker is a stale one served after it, and the open transaction was a DMA read's. */
   if (r && r->open && op == LHN_RSP_COMP && r->op != LHN_REQ_UPGRADE) {
     home_line_t *record = find_line(r->line);
-    if (record && record->active >= 0 && may_be_eviction(&home.trk[record->active])) {
+    if (record && record->active >= 0 && record->active == htrk && may_be_eviction(&home.trk[record->active])) {
       htrk = record->active;
       r = NULL;
     }

@@ -1480,6 +1480,27 @@ static void unknown_dma_both(int full_strobes, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* A DMA read and a WriteBack wait on a line with a bad state word. The DMA read snoops U and
+ * takes the writeback data, then the WriteBack is stale and gets Comp(I) from another tracker.
+ * With the Comp from the snooping tracker the transaction was the WriteBack's, and the DMA
+ * read is never served. */
+static void unknown_dma_read_writeback(int same_tracker, const char *name, int errors) {
+  long long line = 0x7A80;
+  maint_start(0);
+  home_read_miss(1, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  lhn_home_state_error(line);
+  lhn_home_dma(1, line);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_WRITE_BACK, line);
+  snoop_everyone(6, line, LHN_SNP_UNIQUE, 1);
+  memory_write(6, line, -1, 0);
+  port();
+  lhn_home_response(1, 2, same_tracker ? 6 : 9, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 /* STROBES OF A PARTIAL DMA WRITE */
 enum { STROBES_OWN, STROBES_FULL, STROBES_OTHER, STROBES_POISON };
 
@@ -1615,6 +1636,8 @@ int main(void) {
   unknown_dma_full(DMA_WRONG_SNOOP, "home: full-line DMA write with SnpUnique to U", 2);
   unknown_dma_partial(DMA_LEGAL, "home: partial DMA write over dirty data, unknown", 0);
   unknown_dma_partial(DMA_OWN_STROBES, "home: partial write over dirty data, own strobes", 1);
+  unknown_dma_read_writeback(0, "home: DMA read takes a WriteBack's data, unknown", 0);
+  unknown_dma_read_writeback(1, "home: WriteBack under unknown, DMA read unserved", 1);
   unknown_dma_both(0, "home: DMA read and partial write on a lost line", 0);
   unknown_dma_both(1, "home: lost-line partial write with full strobes", 1);
   dma_partial_strobes(STROBES_OWN, "home: partial DMA write with its own strobes", 0);
