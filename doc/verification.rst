@@ -44,7 +44,7 @@ DMA transactions are described in `DMA checks`_, and removal and unknown presenc
 
 Victims are checked when a back-invalidation starts, except during a flush (16 x FILTER_SETS + 10,000 cycles after the FLUSH_CTRL write), for a walk that snoops an agent in removal and for a line whose state word is broken. The victim entry must have a holder, because a free way or a tombstone is never taken. Each back-invalidation uses up one read of its set that found no entry, and there must be one. The set must also have been full: counting quarantined ways, every way is in use or may have been in use since the REQ flit of that read. A line counts when it holds an entry, is active, has a request or DMA burst waiting, or lost its entry after that REQ flit. The choice of a victim does not show at the ports, so this bound is loose. A read stays eligible for 4,000 cycles after its release, because a snoop may leave long after the pass that wrote the read's entry, and the policy's preference for a single sharer is not checked.
 
-At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged.
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a ReadShared and a WriteBack under unknown presence, and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, a snoop to an agent that is out, an unknown-presence snoop set without the requester and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
 
 Removal and filter errors
 -------------------------
@@ -107,12 +107,14 @@ Every top-level test prints the points it hit at its end (``LHN-HOME cover``), w
      - an answer to a DMA partial write hands dirty data
    * - DMA write on an evicting entry
      - a DMA write starts on an entry the model knows as evicting
+   * - DMA partial write with its own strobes
+     - a partial write without dirty data reaches memory with the strobes of a waiting partial write
 
    * - CompErr during removal
      - a request of an agent in removal gets CompErr
    * - removal back-invalidation
      - a walk for a removal leaves an entry with other holders
-   * - unknown presence, read, Upgrade, WriteBack or Evict, Atomic
+   * - unknown presence, read, Upgrade, WriteBack or Evict, Atomic, DMA read, DMA write
      - a request of that kind starts under unknown presence
 
 Four points cannot be hit while the agents keep the agent rules of the interface specification and the slice keeps its tables, so they stay at zero in every run:
@@ -138,7 +140,9 @@ Stable B and R payloads under backpressure are checked by the port monitor.
 
 Each legal write enters the reference model at its last W beat with its line bytes, its AXI ID and its number in the ID's issue order, and it is performed in the store order at its memory write, once no agent holds the line. The SV copy of the latest line value is refreshed at that point. Every legal read is checked at its last beat against the versions from the one current at its AR handshake to the latest, on the bytes it covers. A reader that sees a DMA write, an agent fill or load or a DMA read, must also find every earlier write of that ID performed, because each write of an ID becomes visible only after its predecessor did. A B response must follow the memory write of its data.
 
-The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Several limits remain. The model releases a DMA read at its memory read or data answer, because it does not see the memory R data, so a later transaction on the line that starts before that data arrives is not reported. It does not check which strobes a partial write's memory write carries, which is left to the store-order check of the data. The order in which same-ID writes release their lines is checked only through what readers see.
+The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the DMA rows of the unknown-presence table of the interface specification instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate. Likewise a Comp(I) to a WriteBack or Evict ends an open unknown-presence transaction only when it comes from that transaction's tracker. From another tracker it is a stale one served afterwards, and the open transaction is taken as the waiting DMA read.
+
+A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. A partial write served over dirty data removes no strobe pattern, and the patterns left at the end must number the partial writes served that way. When a dirty unknown-presence transaction is taken as a partial write although it was a read, that count can hide a partial write of the same line that never reached memory. The order in which same-ID writes release their lines is checked only through what readers see.
 
 
 Tests
@@ -270,6 +274,12 @@ Tests
      - DMA reads, then full-line writes, of distinct lines from 32 IDs with one burst outstanding per ID and the 120-cycle memory. The figures are printed, with no target
    * - random_dma_*
      - the random test with two to four DMA masters on the agents' address pool (``+dma=1``), in MESI and MOESI with direct transfer on and off, with reset in mid-traffic, with the tracker pool short, and on the 4,096-set filter
+   * - dma_unknown_*
+     - DMA reads, full-line writes and partial writes to lines with an uncorrectable state word, held M, held E by an agent that answers with data, held S by two agents and, in MOESI, Owned with a sharer, then to misses and to lost M lines in a set with a quarantined way: SnpUnique (SnpInvalidate for a full-line write) to each of the 32 agents, every copy invalidated, the memory reads and writes of the unknown-presence rows, the DMA data or the memory contents, and a later ReadShared that sees the line
+   * - dma_merge_stress_*
+     - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with the owners holding their snoops until no new snoop has come for 300 cycles and then answering together, repeated until every snoop is answered (the largest batch is printed): each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
+   * - random_dma_state_errors_*
+     - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write
    * - register_map
      - every register of the map: reset value, read-only writes with PSLVERR and no change, write-only reads as zero, read-write read-back, unmapped and misaligned offsets, the error log with its first-event capture, overflow, W1C clear, per-code counters, ERR_CLEAR, IRQ_STATUS.err and the interrupt enable
    * - filter_window_*
