@@ -1710,9 +1710,12 @@ void lhn_home_cover_report(void) {
 int lhn_home_errors(void) { return home.errors; }
 
 /* FOR THE MAINTENANCE PART */
+/* A WriteBack or Evict that reaches the home after the agent drained is served during the walk, and the agent can
+ * be out before it completes. */
 int home_agent_busy(int agent) {
   for (int x = 0; x < TXNS; x++) {
     if (!home.req[agent][x].open) continue;
+    if (home.req[agent][x].op == LHN_REQ_WRITE_BACK || home.req[agent][x].op == LHN_REQ_EVICT) continue;
     fail(NULL, "agent %d txn %d %s line 0x%011llx still open", agent, x, op_name[home.req[agent][x].op & 7],
          (unsigned long long)home.req[agent][x].line);
     return 1;

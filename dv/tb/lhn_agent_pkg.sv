@@ -175,6 +175,9 @@ package lhn_agent_pkg;
     longint atomics_done;
     longint atomic_errors;  // CompErr
     longint removal_errors;  // CompErr while the agent is being removed
+    bit requests_stopped;  // no new ReadShared, ReadUnique, Upgrade or Atomic
+    longint withdrawn;  // unsent requests given up at the stop
+    longint dropped;  // evictions dropped at the port after the agent went out
     longint counter_added;
     logic [FLIT_DATA_W-1:0] last_atomic_old;
     logic [WORDS_PER_FLIT-1:0] last_atomic_poison;
@@ -251,6 +254,7 @@ package lhn_agent_pkg;
       last_snoop_answer = 0;
       last_fill = 0;
       last_poison = '0;
+      requests_stopped = 0;
     endfunction
 
     // QUERIES
@@ -277,6 +281,16 @@ package lhn_agent_pkg;
           req_out.size() != 0 || rsp_out.size() != 0 || dat_out.size() != 0 ||
           held_acks.size() != 0 || delayed_acks.size() != 0 || inject_q.size() != 0 ||
           timed_acks.size() != 0;
+    endfunction
+
+    // Nothing of the agent in the mesh or the slice, apart from requests that never left
+    function bit settled();
+      int unsent = 0;
+      foreach (send_q[i]) if (!send_q[i].resend) unsent++;
+      return pend.num() == unsent && slots_draining == 0 && directed_q.size() == 0 &&
+          snoop_q.size() == 0 && req_out.size() == 0 && rsp_out.size() == 0 &&
+          dat_out.size() == 0 && held_acks.size() == 0 && delayed_acks.size() == 0 &&
+          inject_q.size() == 0 && timed_acks.size() == 0;
     endfunction
 
     function int resident();
@@ -462,6 +476,86 @@ package lhn_agent_pkg;
       end
     endfunction
 
+    // REMOVAL
+    // Software stops the agent's new reads, Upgrades and Atomics before it clears
+    // AGENT_EN. Requests still waiting for a credit have not left the agent and are
+    // given up. Sent and retried requests complete, and evictions go on.
+    function void stop_requests();
+      lhn_request keep[$];
+      requests_stopped = 1;
+      foreach (send_q[i]) begin
+        lhn_request req = send_q[i];
+        if (req.resend || req.op == REQ_WRITE_BACK || req.op == REQ_EVICT) begin
+          keep.push_back(req);
+          continue;
+        end
+        if (req.op != REQ_ATOMIC) lhn_model_agent_comp_err(id, req.line);
+        if (req.op == REQ_READ_SHARED || req.op == REQ_READ_UNIQUE) fills_pending--;
+        pend.delete(req.line);
+        by_txn.delete(int'(req.txn));
+        withdrawn++;
+      end
+      send_q = keep;
+    endfunction
+
+    function void resume_requests();
+      requests_stopped = 0;
+    endfunction
+
+    // Out: the slice holds nothing of the agent. Its request state is cleared before
+    // AGENT_EN is set again.
+    // Evictions that never left for want of a credit are dropped like those in the mesh.
+    function void reset_requests();
+      foreach (send_q[i]) if (!send_q[i].resend) dropped_at_port(send_q[i]);
+      send_q.delete();
+      if (pend.num() != 0 || retry_q[0].size() != 0 || retry_q[1].size() != 0)
+        tb_error($sformatf(
+                 "agent %0d out with %0d requests open and %0d retried",
+                 id,
+                 pend.num(),
+                 retry_q[0].size() + retry_q[1].size()
+                 ));
+      if (grants_banked[0] != 0 || grants_banked[1] != 0)
+        tb_error($sformatf(
+                 "agent %0d out holding %0d unused grants", id, grants_banked[0] + grants_banked[1]
+                 ));
+      pend.delete();
+      by_txn.delete();
+      send_q.delete();
+      retry_q[0].delete();
+      retry_q[1].delete();
+      grants_banked[0] = 0;
+      grants_banked[1] = 0;
+      fills_pending = 0;
+      credits = 0;
+      next_txn = 0;
+    endfunction
+
+    // A REQ flit that reaches the port after the agent is out is dropped without a
+    // response. Only an eviction may still be in the mesh then, and a WriteBack must
+    // have handed its data to the walker's snoop already.
+    function void dropped_at_port(lhn_request req);
+      if (req.op != REQ_WRITE_BACK && req.op != REQ_EVICT)
+        tb_error($sformatf(
+                 "agent %0d %s of line %h reached the port after the agent was out",
+                 id,
+                 op_name(
+                     req.op
+                 ),
+                 req.line
+                 ));
+      else if (req.op == REQ_WRITE_BACK && !req.cancelled)
+        tb_error($sformatf(
+                 "agent %0d WriteBack of line %h with its data dropped after the agent was out",
+                 id,
+                 req.line
+                 ));
+      if (req.op == REQ_READ_SHARED || req.op == REQ_READ_UNIQUE) fills_pending--;
+      pend.delete(req.line);
+      by_txn.delete(int'(req.txn));
+      dropped++;
+    endfunction
+
     // ATOMICS
     function logic [FLIT_DATA_W-1:0] random_flit();
       logic [FLIT_DATA_W-1:0] flit;
@@ -549,6 +643,10 @@ package lhn_agent_pkg;
       if (pool.size() == 0 || $urandom_range(99) >= activity) return;
       line = pool[$urandom_range(pool.size()-1)];
       if (pend.exists(line)) return;
+      if (requests_stopped) begin
+        run_stopped(line);
+        return;
+      end
       if (pct_atomic != 0 && $urandom_range(99) < pct_atomic) begin
         if (outstanding() < MAX_OUTSTANDING) random_atomic(line);
         return;
@@ -594,6 +692,20 @@ package lhn_agent_pkg;
       endcase
     endfunction
 
+    // Loads, stores and evictions of resident lines go on after the stop
+    function void run_stopped(line_t line);
+      lhn_state_e st = state(line);
+      int roll = $urandom_range(99);
+      if (st == ST_I) return;
+      if (roll < pct_evict) begin
+        if (outstanding() < MAX_OUTSTANDING) void'(start_eviction(line));
+      end else if (is_unique(st) && roll < pct_evict + pct_store) begin
+        do_store(line);
+      end else begin
+        do_load(line);
+      end
+    endfunction
+
     function void make_room();
       line_t lines  [$];
       line_t victim;
@@ -606,7 +718,7 @@ package lhn_agent_pkg;
 
     // ReadShared misses to new lines, evicting to make room
     function void run_stream();
-      if (outstanding() >= MAX_OUTSTANDING) return;
+      if (requests_stopped || outstanding() >= MAX_OUTSTANDING) return;
       if (resident() + fills_pending >= capacity) begin
         make_room();
         return;
@@ -679,6 +791,10 @@ package lhn_agent_pkg;
     // request starts here and is kept through its retries.
     function void at_port(lhn_request req, longint cycle);
       if (req == null) return;
+      if (lhn_home_agent_status(id) == 2) begin
+        dropped_at_port(req);
+        return;
+      end
       if (req.resend) req.resend_time = cycle;
       if (req.port_time >= 0) return;
       req.port_time = cycle;

@@ -54,3 +54,35 @@ always @(posedge clk) begin
     last_go_write_trk <= rsp_out_flit.htrk;
   end
 end
+
+// GoWrite trackers in the order they leave
+logic [TRK_W-1:0] go_write_trks[$];
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE)
+    go_write_trks.push_back(rsp_out_flit.htrk);
+end
+
+// AGENT_EN WRITES AND THE REQUEST CREDITS OF ONE AGENT
+int credit_agent = -1;
+longint enable_access_at;  // access cycle of the last AGENT_EN write
+longint credit_at[$];
+always @(posedge clk) begin
+  if (rst_n && psel && penable && pwrite && paddr == REG_AGENT_EN) enable_access_at = cycle;
+  if (rst_n && credit_agent >= 0 && req_crd_valid && int'(req_crd_agent) == credit_agent)
+    credit_at.push_back(cycle);
+end
+
+// MEMORY READ OF ONE LINE: its tracker and the R beats taken
+line_t read_watch_line;
+int read_watch_trk = -1;
+int read_watch_beats;
+always @(posedge clk) begin
+  if (rst_n && m_axi_arvalid && m_axi_arready && addr_to_line(
+          m_axi_araddr
+      ) == read_watch_line) begin
+    read_watch_trk   = int'(m_axi_arid);
+    read_watch_beats = 0;
+  end
+  if (rst_n && m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == read_watch_trk)
+    read_watch_beats++;
+end

@@ -1152,12 +1152,83 @@ task automatic t_maint_reset(bit flush);
   for (int a = 0; a < 8; a++) do_request(a, REQ_READ_SHARED, plain_line(950 + a));
 endtask
 
-// RANDOM: REMOVAL AND RE-ENABLE OF RANDOM AGENTS, CORRECTABLE FILTER ERRORS
-task automatic t_removal_random();
+// RANDOM: REMOVAL AND RE-ENABLE OF RANDOM AGENTS UNDER FILTER ERRORS
+// The agents in removal may still evict, so AGENT_OUT is polled while they finish.
+// An agent whose walk ends with a quarantined way gets the software flush and
+// AGENT_FLUSH_DONE.
+task automatic settle_removal(logic [31:0] victims, int limit = 20 * FILTER_SETS + 20000);
+  logic [31:0] out_seen = '0;
+  logic [31:0] flushed = '0;
+  logic [31:0] value;
+  longint since = cycle;
+  forever begin
+    bit done = 1;
+    apb_read(REG_AGENT_OUT, value);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (!victims[a] || out_seen[a] || !value[a]) continue;
+      out_seen[a] = 1'b1;
+      $display("removal: agent %0d out at cycle %0d", a, cycle);
+      agents[a].credits = 0;
+      u_mon.agent_out(a);
+    end
+
+    apb_read(REG_AGENT_FLUSH_WAIT, value);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (!victims[a] || out_seen[a] || flushed[a] || !value[a]) continue;
+      $display("removal: agent %0d waits for AGENT_FLUSH_DONE at cycle %0d, %0d lines to flush", a,
+               cycle, agents[a].resident());
+      foreach (agents[a].state_of[l]) agents[a].evict(l);
+      wait_agent_idle(a);
+      apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << a);
+      flushed[a] = 1'b1;
+    end
+
+    for (int a = 0; a < NUM_AGENTS; a++)
+    if (victims[a] && !(out_seen[a] && agents[a].settled())) done = 0;
+    if (done) break;
+    if (cycle - since > limit) begin
+      tb_error($sformatf(
+               "agents %h not out and settled within %0d cycles (out %h)", victims, limit, out_seen
+               ));
+      break;
+    end
+  end
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    if (!victims[a]) continue;
+    agents[a].reset_requests();
+    check(agents[a].resident() == 0, $sformatf("agent %0d out holding lines", a));
+  end
+endtask
+
+// An uncorrectable tag or state word in the way of a random resident line, poked
+// while the slice is idle
+task automatic inject_uncorrectable(ref line_t pool[$], ref int tag_errors, ref int state_errors);
+  line_t held [$];
+  line_t line;
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+  wait_idle();
+  foreach (pool[i])
+    if (way_of(pool[i]) >= 0 && !lhn_home_presence_unknown(longint'(pool[i])))
+      held.push_back(pool[i]);
+  if (held.size() != 0) begin
+    line = held[$urandom_range(held.size()-1)];
+    if (tag_errors < 4 && $urandom_range(1)) begin
+      quarantine_line(line);
+      tag_errors++;
+    end else begin
+      break_state(line);
+      state_errors++;
+    end
+  end
+endtask
+
+task automatic t_removal_random(bit uncorrectable);
   line_t pool[$];
   int cycles;
   int rounds;
   int flips = 0;
+  int tag_errors = 0;
+  int state_errors = 0;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
   for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
   for (int k = 0; k < 32; k++) pool.push_back(plain_line(1100 + k));
@@ -1180,17 +1251,25 @@ task automatic t_removal_random();
       flips++;
     end
 
+    if (uncorrectable) begin
+      inject_uncorrectable(pool, tag_errors, state_errors);
+      for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 1;
+      wait_cycles($urandom_range(300, 20));
+    end
+
+    for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) agents[a].stop_requests();
     remove_agents(victims);
     wait_cycles($urandom_range(600, 50));
     for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) agents[a].random_on = 0;
-    for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) wait_agent_idle(a);
-    for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) wait_agent_out(a);
-    for (int a = 0; a < NUM_AGENTS; a++)
-    if (victims[a]) check(agents[a].resident() == 0, $sformatf("agent %0d out holding lines", a));
+    settle_removal(victims);
     wait_cycles($urandom_range(300));
     enable_agents(victims);
     for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) wait_returned_credits(a);
-    for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) agents[a].random_on = 1;
+    for (int a = 0; a < NUM_AGENTS; a++)
+    if (victims[a]) begin
+      agents[a].resume_requests();
+      agents[a].random_on = 1;
+    end
     rounds++;
   end
 
@@ -1207,9 +1286,17 @@ task automatic t_removal_random();
     wait_scrub_rounds(first + 2, 8 * FILTER_SETS + 20000);
   end
   apb_write(REG_SCRUB_CTRL, 32'h0);
-  $display(
-      "random removal: %0d rounds of removal and re-enable, %0d correctable flips, %0d requests completed",
-      rounds, flips, completions);
+  begin
+    longint withdrawn = 0;
+    longint dropped = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      withdrawn += agents[a].withdrawn;
+      dropped += agents[a].dropped;
+    end
+    $display(
+        "random removal: %0d rounds of removal and re-enable, %0d correctable flips, %0d tag and %0d state words broken, %0d requests completed, %0d unsent requests withdrawn at the stop, %0d evictions dropped after out",
+        rounds, flips, tag_errors, state_errors, completions, withdrawn, dropped);
+  end
   end_errors_expected = 1;
 endtask
 
@@ -1301,45 +1388,292 @@ task automatic buffer_poke(int bank, int row, logic [4*BUF_CELL_W-1:0] value);
   @(posedge clk);
 endtask
 
-// WriteData of a WriteBack waits in the buffer while memory holds W not ready
-task automatic t_buffer_correctable();
-  line_t lines[2];
-  int count;
-  lines[0] = plain_line(980);
-  lines[1] = plain_line(981);
-  for (int i = 0; i < 2; i++) make_dirty(i + 1, lines[i]);
+// DATA BUFFER: ERRORS IN LINES THAT ARE KNOWN TO WAIT
+// Check bits only are flipped, so the data that leaves is the stored value and
+// only the error flag and the poison tell the errors apart.
+localparam int BUF_CHECK_BIT = 64;
+localparam int MESH_DAT = 2;  // DAT channel of the mesh credit counts
+
+function automatic int buffer_bank(int trk, int idx);
+  return 2 * (trk % 2) + idx;
+endfunction
+
+// The word must hold its expected value before it is broken
+task automatic buffer_flip(int trk, int idx, int word, line_data_t value, int first, int second,
+                           string what);
+  int bank = buffer_bank(trk, idx);
+  logic [4*BUF_CELL_W-1:0] row = buffer_peek(bank, trk >> 1);
+  logic [63:0] expected = value[64*(4*idx+word)+:64];
+  check(row[word*BUF_CELL_W+:64] == expected, $sformatf(
+        "%s: data buffer bank %0d row %0d word %0d holds %h before the flip, %h expected",
+        what,
+        bank,
+        trk >> 1,
+        word,
+        row[word*BUF_CELL_W+:64],
+        expected
+        ));
+  row[word*BUF_CELL_W+first] ^= 1'b1;
+  if (second >= 0) row[word*BUF_CELL_W+second] ^= 1'b1;
+  buffer_poke(bank, trk >> 1, row);
+endtask
+
+// The log of a data buffer event names the transaction and no line. The agent field
+// is not specified for these events and is not compared.
+task automatic expect_buffer_log(int code, int trk, string what);
+  expect_reg(REG_ERR_STATUS, 32'h1, 32'h1, what);
+  expect_reg(REG_ERR_INFO0, 32'hFE0F, {16'd0, 7'(trk), 5'd0, 4'(code)}, what);
+  expect_reg(REG_ERR_LINE_LO, 32'hFFFF_FFFF, 32'h0, what);
+  expect_reg(REG_ERR_LINE_HI, 32'hFFFF_FFFF, 32'h0, what);
+endtask
+
+// Four WriteBacks wait for a memory that holds AW and W. The W path can have read
+// the head write already, so only the last two are broken.
+task automatic queue_writebacks(ref line_t lines[4], ref int trks[4]);
+  for (int i = 0; i < 4; i++) make_dirty(i + 1, lines[i]);
   clear_error_log();
-  for (int i = 0; i < 2; i++) begin
-    int trk;
-    u_mem.ready_pct = 0;
+  u_mem.ready_pct = 0;
+  go_write_trks.delete();
+  for (int i = 0; i < 4; i++) begin
     agents[i+1].evict(lines[i]);
     wait_agent_idle(i + 1);
-    wait_cycles(20);
-    trk = int'(last_go_write_trk);
-    for (int idx = 0; idx < FLITS_PER_LINE; idx++) begin
-      int bank = 2 * (trk % 2) + idx;
-      int slot = i + 2 * idx;
-      logic [4*BUF_CELL_W-1:0] row = buffer_peek(bank, trk >> 1);
-      logic [63:0] word = expected_value(lines[i]) >> (64 * (4 * idx + slot));
-      check(row[slot*BUF_CELL_W+:64] == word, $sformatf(
-            "data buffer bank %0d row %0d word %0d holds %h, the WriteData word is %h",
-            bank,
-            trk >> 1,
-            slot,
-            row[slot*BUF_CELL_W+:64],
-            word
-            ));
-      row[slot*BUF_CELL_W+3+20*i] ^= 1'b1;
-      buffer_poke(bank, trk >> 1, row);
-    end
-    u_mem.ready_pct = 100;
-    wait_idle();
-    expect_memory(lines[i], "WriteBack corrected in the data buffer");
   end
+  wait_cycles(40);
+  check(go_write_trks.size() == 4, $sformatf("%0d GoWrite for four WriteBacks", go_write_trks.size()
+        ));
+  for (int i = 0; i < 4 && i < go_write_trks.size(); i++) trks[i] = int'(go_write_trks[i]);
+endtask
+
+// The W path reads the head write of the queue ahead of the handshake, so the flips
+// go into the last two of four waiting WriteBacks.
+task automatic t_buffer_correctable();
+  line_t lines[4];
+  int trks[4];
+  int count;
+  for (int i = 0; i < 4; i++) lines[i] = plain_line(984 + i);
+  queue_writebacks(lines, trks);
+  for (int i = 2; i < 4; i++)
+    for (int idx = 0; idx < FLITS_PER_LINE; idx++)
+      buffer_flip(trks[i], idx, i, expected_value(lines[i]), 5 + 7 * idx, -1,
+                  "WriteData behind two held writes");
+  u_mem.ready_pct = 100;
+  wait_idle();
+  for (int i = 0; i < 4; i++) expect_memory(lines[i], "WriteBack corrected in the data buffer");
   read_count(ERR_BUF_CE, count);
-  check(count == 4, $sformatf("ERR_CNT_BUF_CE %0d after four words with one flip", count));
+  check(count == 4, $sformatf("ERR_CNT_BUF_CE %0d after four waiting words with one flip", count));
   read_count(ERR_BUF_UE, count);
   check(count == 0, $sformatf("ERR_CNT_BUF_UE %0d after single flips", count));
+  if (count == 0) expect_buffer_log(ERR_BUF_CE, trks[2], "corrected WriteData");
+  end_errors_expected = 1;
+endtask
+
+// Poison of a double flip: on WUSER to memory, then on the CompData of a later read
+task automatic t_buffer_ue_memory();
+  line_t lines[4];
+  int trks[4];
+  int count;
+  int word = 2;
+  logic [2*WORDS_PER_FLIT-1:0] poison = '0;
+  for (int i = 0; i < 4; i++) lines[i] = plain_line(990 + i);
+  queue_writebacks(lines, trks);
+  buffer_flip(trks[3], 1, word, expected_value(lines[3]), BUF_CHECK_BIT, BUF_CHECK_BIT + 1,
+              "WriteData behind three held writes");
+  poison[WORDS_PER_FLIT+word] = 1'b1;
+  u_mem.ready_pct = 100;
+  wait_idle();
+  for (int i = 0; i < 4; i++) expect_memory(lines[i], "WriteBack beside a poisoned word");
+  check(u_mem.poisoned.exists(lines[3]) && u_mem.poisoned[lines[3]] == poison, $sformatf(
+        "memory holds poison %h for the line with a double flip, %h expected",
+        u_mem.poisoned.exists(
+            lines[3]
+        ) ? u_mem.poisoned[lines[3]] : '0,
+        poison
+        ));
+  for (int i = 0; i < 3; i++)
+    check(!u_mem.poisoned.exists(lines[i]) || u_mem.poisoned[lines[i]] == 0, $sformatf(
+          "memory holds poison for line %h, which had no flip", lines[i]));
+  read_count(ERR_BUF_UE, count);
+  check(count == 1, $sformatf("ERR_CNT_BUF_UE %0d after one double flip", count));
+  read_count(ERR_BUF_CE, count);
+  check(count == 0, $sformatf("ERR_CNT_BUF_CE %0d after a double flip", count));
+  expect_buffer_log(ERR_BUF_UE, trks[3], "poisoned WriteData");
+
+  // the poison comes back from memory, and a full WriteBack clears it
+  expect_poison = 1;
+  do_request(9, REQ_READ_SHARED, lines[3]);
+  check(agents[9].last_poison == poison, $sformatf(
+        "fill of the poisoned line has poison %h, %h expected", agents[9].last_poison, poison));
+  make_dirty(10, lines[3]);
+  expect_poison = 0;
+  agents[10].evict(lines[3]);
+  wait_idle();
+  check(!u_mem.poisoned.exists(lines[3]) || u_mem.poisoned[lines[3]] == 0,
+        "a WriteBack of the whole line left the poison in memory");
+  expect_memory(lines[3], "WriteBack over the poisoned word");
+  end_errors_expected = 1;
+endtask
+
+// Poison on CompData. Link credits are held until the home has none for DAT out, and
+// four more reads queue ahead of the broken line.
+task automatic t_buffer_ue_compdata();
+  line_t target = plain_line(1000);
+  int reader = 12;
+  int filler = 0;
+  int word = 1;
+  int count;
+  int trk;
+  longint since;
+  logic [2*WORDS_PER_FLIT-1:0] poison = '0;
+  clear_error_log();
+  u_mesh.lcrd_hold_pct = 100;
+  while (u_mesh.credit_held[MESH_DAT] > 0 && filler < 12) begin
+    agents[16+filler].request(REQ_READ_SHARED, plain_line(1001 + filler));
+    filler++;
+    wait_cycles(u_mem.read_latency + 60);
+  end
+  check(u_mesh.credit_held[MESH_DAT] == 0, "the home still holds DAT link credits");
+  for (int k = 0; k < 4; k++) begin
+    agents[16+filler].request(REQ_READ_SHARED, plain_line(1001 + filler));
+    filler++;
+  end
+  wait_cycles(u_mem.read_latency + 60);
+
+  read_watch_line = target;
+  read_watch_trk  = -1;
+  agents[reader].request(REQ_READ_SHARED, target);
+  since = cycle;
+  while (read_watch_beats < FLITS_PER_LINE || read_watch_trk < 0) begin
+    @(posedge clk);
+    if (cycle - since > 2000) break;
+  end
+  wait_cycles(20);
+  check(read_watch_trk >= 0 && read_watch_beats == FLITS_PER_LINE,
+        "memory read of the target line not seen");
+  check(agents[reader].data_flits == 0, "CompData left although the home holds no DAT credit");
+  trk = read_watch_trk;
+  buffer_flip(trk, 1, word, expected_value(target), BUF_CHECK_BIT + 2, BUF_CHECK_BIT + 5,
+              "read data waiting for a DAT credit");
+  poison[WORDS_PER_FLIT+word] = 1'b1;
+  expect_poison = 1;
+  u_mesh.lcrd_hold_pct = 0;
+  wait_idle();
+  expect_poison = 0;
+  check(agents[reader].state(target) != ST_I, "the reader did not get the line");
+  check(agents[reader].last_poison == poison, $sformatf(
+        "CompData poison %h, %h expected for the double flip", agents[reader].last_poison, poison));
+  for (int f = 0; f < filler; f++)
+    check(agents[16+f].last_poison == 0, $sformatf(
+          "agent %0d got poison on a line with no flip", 16 + f));
+  read_count(ERR_BUF_UE, count);
+  check(count == 1, $sformatf("ERR_CNT_BUF_UE %0d after one double flip", count));
+  expect_buffer_log(ERR_BUF_UE, trk, "poisoned CompData");
+  end_errors_expected = 1;
+endtask
+
+// SLVERR on the DMA read beat that covers the broken word. Five reads wait for RREADY,
+// and the last is broken.
+task automatic t_buffer_ue_dma();
+  line_t target = plain_line(1029);
+  lhn_dma_burst heads[4];
+  lhn_dma_burst b;
+  int word = 3;
+  int count;
+  int trk;
+  longint since;
+  clear_error_log();
+  u_dma.rready_pct = 0;
+  for (int i = 0; i < 4; i++) heads[i] = u_dma.read_line(0, 8'h21 + 8'(i), plain_line(1020 + i));
+  wait_cycles(u_mem.read_latency + 60);
+  read_watch_line = target;
+  read_watch_trk = -1;
+  u_dma.poisoned_lines[target] = 8'h1 << (WORDS_PER_FLIT + word);
+  b = u_dma.read_line(0, 8'h25, target);
+  since = cycle;
+  while (read_watch_beats < FLITS_PER_LINE || read_watch_trk < 0) begin
+    @(posedge clk);
+    if (cycle - since > 2000) break;
+  end
+  wait_cycles(20);
+  check(read_watch_trk >= 0 && read_watch_beats == FLITS_PER_LINE,
+        "memory read of the target line not seen");
+  trk = read_watch_trk;
+  buffer_flip(trk, 1, word, expected_value(target), BUF_CHECK_BIT + 3, BUF_CHECK_BIT + 7,
+              "DMA read data waiting for RREADY");
+  u_dma.rready_pct = 100;
+  wait_idle();
+  foreach (heads[i]) dma_wait(heads[i], "DMA read ahead of the broken line");
+  dma_wait(b, "DMA read of the broken line");
+  u_dma.poisoned_lines.delete(target);
+  foreach (heads[i])
+    check(heads[i].error_beats == 0, $sformatf(
+          "%0d SLVERR beats on a read with no flip", heads[i].error_beats));
+  check(b.error_beats == 1, $sformatf(
+        "%0d SLVERR beats on the read with one broken word", b.error_beats));
+  read_count(ERR_BUF_UE, count);
+  check(count == 1, $sformatf("ERR_CNT_BUF_UE %0d after one double flip", count));
+  expect_buffer_log(ERR_BUF_UE, trk, "poisoned DMA read");
+  end_errors_expected = 1;
+endtask
+
+// RE-ENABLED AGENT: CYCLES FROM THE AGENT_EN WRITE TO ITS TWO REQUEST CREDITS
+// The other agents keep the credit port busy. The specification gives the two credits
+// one a cycle in the cycles after the write.
+localparam int REENABLE_CREDIT_BOUND = 3;
+
+task automatic t_reenable_credits();
+  int victims[5] = '{15, 3, 9, 22, 15};
+  logic [31:0] mask = '0;
+  longint worst_first = 0;
+  longint worst_second = 0;
+  foreach (victims[i]) mask[victims[i]] = 1'b1;
+  background_on(mask, 2400, 64);
+  for (int a = NUM_AGENTS / 2; a < NUM_AGENTS; a++) agents[a].activity = 60;
+  wait_cycles(500);
+  foreach (victims[i]) begin
+    int a = victims[i];
+    longint first;
+    longint second;
+    longint since;
+    agents[a].stop_requests();
+    remove_agents(32'h1 << a);
+    settle_removal(32'h1 << a);
+    wait_cycles($urandom_range(80, 20));
+    credit_agent = a;
+    credit_at.delete();
+    enable_agents(32'h1 << a);
+    since = cycle;
+    while (credit_at.size() < REQ_CREDITS && cycle - since < 2000) @(posedge clk);
+    credit_agent = -1;
+    if (credit_at.size() < REQ_CREDITS) begin
+      tb_error($sformatf(
+               "agent %0d got %0d request credits in 2,000 cycles after it was enabled",
+               a,
+               credit_at.size()
+               ));
+      continue;
+    end
+    first  = credit_at[0] - enable_access_at;
+    second = credit_at[1] - enable_access_at;
+    $display("re-enable: agent %0d credits %0d and %0d cycles after the access cycle", a, first,
+             second);
+    if (first > worst_first) worst_first = first;
+    if (second > worst_second) worst_second = second;
+    check(second <= REENABLE_CREDIT_BOUND, $sformatf(
+          "agent %0d second credit %0d cycles after the AGENT_EN write, bound %0d",
+          a,
+          second,
+          REENABLE_CREDIT_BOUND
+          ));
+    wait_cycles(8);
+    check(agents[a].credits == REQ_CREDITS, $sformatf(
+          "agent %0d holds %0d request credits after it was enabled", a, agents[a].credits));
+    agents[a].resume_requests();
+    agents[a].request(REQ_READ_SHARED, plain_line(1040 + i));
+    wait_agent_idle(a);
+  end
+  $display("re-enable: worst %0d cycles to the first credit and %0d to the second", worst_first,
+           worst_second);
+  background_off();
   end_errors_expected = 1;
 endtask
 
@@ -1381,10 +1715,15 @@ task automatic run_maint_test(string name);
     "scrub": t_scrub();
     "removal_reset": t_maint_reset(0);
     "flush_reset": t_maint_reset(1);
-    "removal_random": t_removal_random();
+    "removal_random": t_removal_random(0);
+    "removal_random_ue": t_removal_random(1);
     "mode_change": t_mode_change();
     "victim_state_error": t_victim_error(0);
     "buffer_correctable": t_buffer_correctable();
+    "buffer_ue_memory": t_buffer_ue_memory();
+    "buffer_ue_compdata": t_buffer_ue_compdata();
+    "buffer_ue_dma": t_buffer_ue_dma();
+    "reenable_credits": t_reenable_credits();
     "victim_tag_error": t_victim_error(1);
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
