@@ -45,11 +45,11 @@ DMA transactions are described in `DMA checks`_, and removal and unknown presenc
 Removal and filter errors
 -------------------------
 
-The removal and unknown-presence part of the home model is in ``dv/model/lhn_maint.c``. It follows AGENT_EN from the APB writes that the port monitor sees. A cleared bit puts the agent in removal, and from then on its ReadShared, ReadUnique, Upgrade and Atomic requests must get CompErr with tracker zero and nothing else. A request whose REQ flit came less than three cycles after the write, or that was open at the write, may be served or refused. WriteBack and Evict must be served. The testbench tells the model when it sees AGENT_OUT, and the model then checks that the agent holds no line in the reference model and has no request open at the home. From then on a snoop to the agent is an error, the port monitor drops its REQ flits as the slice must (ERR_AGENT_OFF) and expects it to hold no request credit until two return after AGENT_EN is set again.
+The removal and unknown-presence part of the home model is in ``dv/model/lhn_maint.c``. It follows AGENT_EN from the APB writes that the port monitor sees. A cleared bit puts the agent in removal, and from then on its ReadShared, ReadUnique, Upgrade and Atomic requests must get CompErr with tracker zero and nothing else. A request whose REQ flit came less than three cycles after the write, or that was open at the write, may be served or refused. WriteBack and Evict must be served. The testbench tells the model when it sees AGENT_OUT, and the model then checks that the agent holds no line in the reference model and has no request other than a WriteBack or Evict open at the home. An eviction that arrives after the agent drained is served during the walk and may still be open when the agent is out. From then on a snoop to the agent is an error, the port monitor drops its REQ flits as the slice must (ERR_AGENT_OFF) and expects it to hold no request credit until two return after AGENT_EN is set again.
 
 A back-invalidation that snoops only agents in removal, and not every holder, is taken as a walk for the removal. It ends when its answers and any memory write are in and the line is needed by another transaction, or after 400 quiet cycles, and it leaves the entry with the snooped agents' bits cleared (an Owned entry whose owner left becomes Shared). Any other back-invalidation, including those of a flush, must snoop every holder and leave no entry.
 
-Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. Elsewhere inclusion and precision are checked as before.
+Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal when the transaction starts, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. Elsewhere inclusion and precision are checked as before.
 
 We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
 
@@ -278,11 +278,17 @@ Tests
    * - removal_reset, flush_reset
      - reset in the middle of a removal or a flush under traffic, an APB read and a request in the first cycles after reset, the removal and flush state cleared
    * - random_removal_*
-     - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds
+     - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds. The agents follow the removal rules: their new reads, Upgrades and Atomics stop before AGENT_EN is cleared (requests still waiting for a credit are given up), evictions, loads and stores go on for 50 to 600 cycles, snoops and retried requests are answered and completed, and the request state is reset when the agent is out. An eviction that reaches the port after the agent is out must be dropped, and a WriteBack dropped that way must have handed its data to a snoop
+   * - random_removal_ue_*
+     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words). Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
+   * - reenable_credits
+     - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle of the AGENT_EN write to its two request credits are printed and checked against the two cycles after AGENT_OUT clears
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable
-     - one flipped data bit in each of four buffered words, two WriteBacks whose WriteData waits in the data buffer while memory holds W not ready: memory gets the corrected lines and ERR_CNT_BUF_CE counts four. Double flips (poisoned words) are not injected at the top level yet, because the reference model would read the poisoned word's value as a stale memory write
+     - one flipped data bit in each of four buffered words of the last two of four WriteBacks whose WriteData waits while memory holds AW and W not ready: memory gets the corrected lines, ERR_CNT_BUF_CE counts four and the log names the tracker with a zero line. The W path reads the head write ahead of the handshake, so words of the head write are not broken
+   * - buffer_ue_memory, buffer_ue_compdata, buffer_ue_dma
+     - two flipped check bits in one buffered word, so that the data stays the stored value and the reference model checks it as usual. The word waits behind other transactions: the fourth of four held WriteBacks (poison on WUSER, memory holds it, a later fill carries it, and a full WriteBack clears it), a read miss whose CompData waits behind four others for DAT link credits (poison on that word of the CompData), and the fifth of five DMA reads held by RREADY (SLVERR on the beat that covers the word only). Each counts one ERR_BUF_UE and logs code 5 with the tracker and a zero line
    * - victim_state_error, victim_tag_error
      - a full set where a read takes as its victim the way of a line whose ReadUnique waits for a held snoop answer, and the state word (tag word) of that way is broken meanwhile. The back-invalidation snoops U (is dropped, and the line is found again by unknown presence), the dirty data reaches memory and the error is counted. The victim choice is the policy's, so the test steers it in up to four attempts and fails when it cannot
 

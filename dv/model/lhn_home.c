@@ -408,7 +408,7 @@ static void cover(int point) { home.cover[point]++; }
 /* UNKNOWN PRESENCE */
 /* Every request snoops U with SnpUnique and reads memory only when no data came. */
 static void predict_unknown(trk_t *t) {
-  t->targets = maint_everyone();
+  t->targets = maint_everyone_at(t->start_cycle);
   t->snoop_op = LHN_SNP_UNIQUE;
   t->keep_dirty = 0;
   t->grant_shared = 0;
@@ -864,16 +864,33 @@ static void try_release(trk_t *t) {
   release(t, 0, NULL);
 }
 
-/* A view that differed while the line looked idle must be the row the next transaction's first pass wrote. */
+/* The entry without the agents that a removal walk snoops, as its pass writes it. */
+static entry_t entry_without(const entry_t *e, uint32_t gone) {
+  uint32_t left = holders_of(e) & ~gone;
+  int owner = e->fstate == LHN_FS_OWNED && (left >> e->owner & 1) ? e->owner : NO_AGENT;
+  int unique = e->fstate == LHN_FS_UNIQUE && (left >> e->owner & 1);
+  return make_entry(left, unique ? e->owner : owner, unique, e->evicting);
+}
+
+/* A view that differed while the line looked idle must be the row the next transaction's first pass wrote. For a
+ * back-invalidation that may be a removal walk, whose pass leaves the other holders. The walk covers the agents that
+ * had drained when its round began, which may be some of those in removal. */
 static void check_ahead(trk_t *t) {
   if (!t->ahead) return;
   entry_t planned = t->back_inval ? final_entry(t) : table_entry(t);
   entry_t seen = t->ahead_view;
   entry_t prior = t->ahead_prior;
+  uint32_t gone = holders_of(&t->start) & ~holders_of(&seen);
+  entry_t walked = entry_without(&t->start, gone);
   planned.evicting = 0;
   seen.evicting = 0;
   prior.evicting = 0;
+  walked.evicting = 0;
   home.views_ahead++;
+  if (t->back_inval && gone && !(gone & ~t->walk_agents) && entries_equal(&seen, &walked)) {
+    t->ahead = 0;
+    return;
+  }
   if (!entries_equal(&seen, &planned) && !entries_equal(&seen, &prior)) {
     char expected[64];
     char text[64];
@@ -956,7 +973,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     if (maint_state_error(line)) {
       t->unknown = 1;
       t->walk_agents = 0;
-      t->targets = maint_everyone();
+      t->targets = maint_everyone_at(t->start_cycle);
     }
     t->response = EXPECT_NONE;
     cover(COV_BACK_INVAL_SNOOP);

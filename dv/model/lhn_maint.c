@@ -21,6 +21,9 @@ typedef struct {
   int state[AGENTS];
   int enable_pending[AGENTS]; /* the bit was set again before the agent was out */
   long long removal_cycle[AGENTS];
+  int was_out[AGENTS];      /* the agent has been out since reset */
+  long long out_cycle[AGENTS]; /* the testbench last saw AGENT_OUT */
+  long long on_cycle[AGENTS];  /* enabled again after that */
   uint8_t refuse[AGENTS][TXNS];
   uint8_t quarantined[MAX_SETS]; /* ways of the set with an uncorrectable tag word */
   uint64_t state_errors[MAX_LINES]; /* lines whose state word is uncorrectable */
@@ -59,6 +62,23 @@ uint32_t maint_everyone(void) {
   return set;
 }
 
+/* U as it was at an earlier cycle. A transaction of unknown presence takes U when it starts, and the agents may
+ * have gone out or been enabled again by the time the model predicts it. */
+uint32_t maint_everyone_at(long long cycle) {
+  uint32_t set = 0;
+  for (int a = 0; a < maint.num_agents; a++) {
+    int out_then = 0;
+    if (maint.was_out[a]) {
+      if (maint.state[a] == MAINT_AGENT_OUT)
+        out_then = cycle >= maint.out_cycle[a];
+      else
+        out_then = maint.on_cycle[a] >= maint.out_cycle[a] && cycle >= maint.out_cycle[a] && cycle < maint.on_cycle[a];
+    }
+    if (!out_then) set |= 1u << a;
+  }
+  return set;
+}
+
 uint32_t maint_removing(void) {
   uint32_t set = 0;
   for (int a = 0; a < maint.num_agents; a++)
@@ -87,7 +107,9 @@ void lhn_home_agent_enable(long long mask) {
         maint.enable_pending[a] = on;
         break;
       default:
-        if (on) maint.state[a] = MAINT_AGENT_ON;
+        if (!on) break;
+        maint.state[a] = MAINT_AGENT_ON;
+        maint.on_cycle[a] = maint.cycle;
         break;
     }
   }
@@ -112,8 +134,11 @@ int lhn_home_agent_out(int agent) {
   if (home_agent_busy(agent)) home_error("agent %d shown as out with a request still open at the home", agent);
   maint.state[agent] = MAINT_AGENT_OUT;
   maint.outs++;
+  maint.was_out[agent] = 1;
+  maint.out_cycle[agent] = maint.cycle;
   if (maint.enable_pending[agent]) {
     maint.state[agent] = MAINT_AGENT_ON;
+    maint.on_cycle[agent] = maint.cycle;
     maint.enable_pending[agent] = 0;
     return 1;
   }

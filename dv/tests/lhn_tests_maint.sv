@@ -1200,19 +1200,42 @@ task automatic settle_removal(logic [31:0] victims, int limit = 20 * FILTER_SETS
   end
 endtask
 
+// The three sets of the random pool's line groups
+function automatic bit crowded_set(int set);
+  for (int g = 0; g < 3; g++) if (set == set_of(set_line(g, 0))) return 1;
+  return 0;
+endfunction
+
 // An uncorrectable tag or state word in the way of a random resident line, poked
-// while the slice is idle
+// while the slice is idle. Tag words are broken only in sets that the traffic cannot
+// fill, because the home model cannot tell whether a full quarantined set still has a
+// free way for Unique(Q).
 task automatic inject_uncorrectable(ref line_t pool[$], ref int tag_errors, ref int state_errors);
-  line_t held [$];
+  line_t held[$];
   line_t line;
+  bit tag;
   for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
   wait_idle();
-  foreach (pool[i])
-    if (way_of(pool[i]) >= 0 && !lhn_home_presence_unknown(longint'(pool[i])))
-      held.push_back(pool[i]);
+  tag = tag_errors < 4 && $urandom_range(1);
+  foreach (pool[i]) begin
+    int set = set_of(pool[i]);
+    if (way_of(pool[i]) < 0 || lhn_home_presence_unknown(longint'(pool[i]))) continue;
+    if (tag && crowded_set(set)) continue;
+    held.push_back(pool[i]);
+  end
   if (held.size() != 0) begin
     line = held[$urandom_range(held.size()-1)];
-    if (tag_errors < 4 && $urandom_range(1)) begin
+    begin
+      filter_row_t row = row_peek(set_of(line));
+      int used = 0;
+      for (int way = 0; way < WAYS; way++) begin
+        lhn_fword_t word = word_of(entry_of(row, way));
+        if (word.fstate != FS_INVALID || word.evicting) used++;
+      end
+      $display("inject: set %0d has %0d valid or evicting ways before the error", set_of(line),
+               used);
+    end
+    if (tag) begin
       quarantine_line(line);
       tag_errors++;
     end else begin
@@ -1248,6 +1271,7 @@ task automatic t_removal_random(bit uncorrectable);
       int way = $urandom_range(WAYS - 1);
       if ($urandom_range(1)) flip_tag(set, way, FILTER_TAG_W + $urandom_range(6));
       else flip_state(set, way, FWORD_W + $urandom_range(6));
+      $display("inject: check bit of set %0d way %0d flipped at cycle %0d", set, way, cycle);
       flips++;
     end
 
