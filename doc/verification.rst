@@ -282,7 +282,7 @@ Tests
    * - random_removal_ue_*
      - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words). Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
    * - reenable_credits
-     - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle of the AGENT_EN write to its two request credits are printed and checked against the two cycles after AGENT_OUT clears
+     - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle A of the AGENT_EN write to its two request credits are printed and checked against the bound of the register description: the first in A+4 to A+4+(NUM_AGENTS-1), the second at most NUM_AGENTS cycles after the first
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable

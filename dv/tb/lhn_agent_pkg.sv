@@ -228,7 +228,6 @@ package lhn_agent_pkg;
       data_of.delete();
       pend.delete();
       by_txn.delete();
-      send_q.delete();
       retry_q[0].delete();
       retry_q[1].delete();
       grants_banked[0] = 0;
@@ -502,9 +501,8 @@ package lhn_agent_pkg;
       requests_stopped = 0;
     endfunction
 
-    // Out: the slice holds nothing of the agent. Its request state is cleared before
-    // AGENT_EN is set again.
-    // Evictions that never left for want of a credit are dropped like those in the mesh.
+    // The agent is out, and its request state is cleared before AGENT_EN is set again.
+    // Evictions that never left for want of a credit count as dropped, like those in the mesh.
     function void reset_requests();
       foreach (send_q[i]) if (!send_q[i].resend) dropped_at_port(send_q[i]);
       send_q.delete();
@@ -521,7 +519,6 @@ package lhn_agent_pkg;
                  ));
       pend.delete();
       by_txn.delete();
-      send_q.delete();
       retry_q[0].delete();
       retry_q[1].delete();
       grants_banked[0] = 0;
