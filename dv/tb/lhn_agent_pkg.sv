@@ -228,6 +228,7 @@ package lhn_agent_pkg;
       data_of.delete();
       pend.delete();
       by_txn.delete();
+      send_q.delete();
       retry_q[0].delete();
       retry_q[1].delete();
       grants_banked[0] = 0;
