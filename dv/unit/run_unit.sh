@@ -26,6 +26,8 @@ tests=(
   "unit_databuf_dma|tb_databuf_dma|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf_dma.sv|+seed=1"
   "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"
   "unit_ioport|tb_ioport|$common $(echo rtl/ioport/lhn_ioport_pkg.sv rtl/ioport/lhn_ioport_order.sv rtl/ioport/lhn_ioport_wr.sv rtl/ioport/lhn_ioport_rd.sv rtl/ioport/lhn_ioport.sv rtl/ioport/lhn_ioport_chk.sv rtl/ioport/lhn_ioport_bind.sv) dv/unit/ioport/tb_ioport.sv|+seed=1"
+  "unit_walkpath|tb_walkpath|$common rtl/tracker/lhn_tracker_pkg.sv rtl/maint/lhn_walk_select.sv rtl/tracker/lhn_tracker_walk.sv dv/unit/walkpath/tb_walkpath.sv|+seed=1"
+  "unit_walkpath_256|tb_walkpath|$common rtl/tracker/lhn_tracker_pkg.sv rtl/maint/lhn_walk_select.sv rtl/tracker/lhn_tracker_walk.sv dv/unit/walkpath/tb_walkpath.sv -GFILTER_SETS=256 -GNUM_AGENTS=24|+seed=2"
   "unit_walker|tb_walker|$common rtl/maint/lhn_walker.sv rtl/maint/lhn_walker_chk.sv rtl/maint/lhn_walker_bind.sv dv/unit/walker/tb_walker.sv|+seed=1"
   "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/model/lhn_maint.c dv/unit/atomic/tb_atomic.sv|+seed=1"
 )
