@@ -543,7 +543,7 @@ The slice relies on these rules. The agent models of the testbench keep them, an
 
 * An agent has at most one outstanding request per line at this slice.
 * Every snoop is answered, whatever the agent has pending, with the answers in the table below.
-* A snoop that finds a WriteBack pending is answered from the writeback buffer with SnpRespData (state I, dirty = 1, no forwarding), except SnpInvalidate, which gets SnpResp (I). In both cases the WriteBack is cancelled: if GoWrite still arrives, the agent sends WriteData (two flits) with cancel = 1.
+* A snoop that finds a WriteBack pending is answered from the writeback buffer with SnpRespData (state I, dirty = 1, no forwarding), except SnpInvalidate, which gets SnpResp (I). In both cases the WriteBack is cancelled: if GoWrite still arrives, the agent sends WriteData (two flits) with cancel = 1. A cancelled WriteBack holds no data, so a later snoop of the line finds the agent in I and gets SnpResp (I).
 * CompAck is sent after both flits of a CompData (from the home or forwarded) have arrived, and after Comp for an Upgrade. No CompAck follows an Atomic, a Comp for WriteBack or Evict, or CompErr.
 * An agent accepts CompData as the completion of an Upgrade.
 * Every eviction is reported: WriteBack for M and O, Evict for S and E. A copy is never dropped silently, though E may become M silently.
