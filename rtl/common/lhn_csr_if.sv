@@ -12,6 +12,8 @@ interface lhn_csr_if;
   logic         [MAX_AGENTS-1:0] agent_out;
   logic         [MAX_AGENTS-1:0] agent_ingress_busy;  // buffered, retried or granted requests
   logic         [MAX_AGENTS-1:0] agent_trk_busy;  // holds a general tracker
+  logic         [MAX_AGENTS-1:0] agent_unknown;  // snooped on unknown presence
+  logic         [MAX_AGENTS-1:0] agent_snp_owed;  // snoop flits offered or queued, not sent yet
 
   // ERROR EVENTS, ONE PORT A UNIT
   lhn_err_evt_t                  err_ingress;
@@ -39,7 +41,9 @@ interface lhn_csr_if;
       output agent_removing,
       output agent_out,
       input agent_ingress_busy,
-      input agent_trk_busy
+      input agent_trk_busy,
+      output agent_unknown,
+      input agent_snp_owed
   );
 
   modport ingress(
@@ -54,12 +58,12 @@ interface lhn_csr_if;
   modport tracker(
       input mode,
       input init_done,
-      input agent_removing,
+      input agent_unknown,
       output trk_busy,
       output agent_trk_busy,
       output err_tracker
   );
-  modport snoop(input mode, output err_snoop);
+  modport snoop(input mode, input agent_out, output agent_snp_owed, output err_snoop);
   modport databuf(output err_databuf);
   modport memport(output err_memport);
 endinterface

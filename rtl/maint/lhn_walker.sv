@@ -35,6 +35,7 @@ module lhn_walker
   agent_vec_t drained_q;  // waits for a walk round
   agent_vec_t walking_q;  // in the round under way
   agent_vec_t flush_wait_q;
+  agent_vec_t out_wait_q;  // done, snoop flits still owed
   agent_vec_t out_q;
   logic [QUIET_W-1:0] quiet_q[MAX_AGENTS];
 
@@ -74,6 +75,7 @@ module lhn_walker
   logic cand_walk;
   logic cand_scrub;
   logic cand_window;
+  agent_vec_t removal_done;
   agent_vec_t make_out;
   agent_vec_t enable_again;
 
@@ -126,7 +128,8 @@ module lhn_walker
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         quiet_q[a] <= '0;
-      end else if (!removing_q[a] || drained_q[a] || walking_q[a] || flush_wait_q[a] || !quiet[a]) begin
+      end else if (!removing_q[a] || drained_q[a] || walking_q[a] || flush_wait_q[a] ||
+                   out_wait_q[a] || !quiet[a]) begin
         quiet_q[a] <= '0;
       end else if (quiet_q[a] != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q[a] <= quiet_q[a] + QUIET_W'(1);
@@ -139,7 +142,7 @@ module lhn_walker
   always_comb begin
     for (int a = 0; a < int'(MAX_AGENTS); a++) begin
       now_drained[a] = removing_q[a] && !drained_q[a] && !walking_q[a] && !flush_wait_q[a] &&
-          quiet[a] && quiet_q[a] == QUIET_W'(QUIET_CYCLES);
+          !out_wait_q[a] && quiet[a] && quiet_q[a] == QUIET_W'(QUIET_CYCLES);
     end
   end
 
@@ -217,16 +220,20 @@ module lhn_walker
   assign maint.removal_busy = |walking_q;
 
   // AGENT STATES
-  // The agent is out after its round when no way is quarantined, and
-  // otherwise when software confirms the flush of its cache.
+  // The removal is done after the round when no way is quarantined, and
+  // otherwise when software confirms the flush of its cache. The agent then
+  // leaves the unknown-presence snoop set and goes out once the snoop unit
+  // owes it no flit. A job chosen at P5 in the cycle of the change is offered
+  // to the snoop unit a cycle later, which the owed view already includes.
   logic safe;
 
   assign safe = !csr.flt_quarantined;
 
   always_comb begin
-    make_out = '0;
-    if (tail_done) make_out = safe ? walking_q : '0;
-    make_out = make_out | (flush_wait_q & maint.flush_done_wr);
+    removal_done = '0;
+    if (tail_done) removal_done = safe ? walking_q : '0;
+    removal_done = removal_done | (flush_wait_q & ~out_wait_q & maint.flush_done_wr);
+    make_out = out_wait_q & ~csr.agent_snp_owed;
     enable_again = out_q & maint.agent_en & AGENT_MASK;
   end
 
@@ -236,6 +243,7 @@ module lhn_walker
       drained_q    <= '0;
       walking_q    <= '0;
       flush_wait_q <= '0;
+      out_wait_q   <= '0;
       out_q        <= '0;
     end else begin
       removing_q <= (removing_q & ~make_out) |
@@ -243,12 +251,14 @@ module lhn_walker
       drained_q <= (drained_q & ~(round_start ? drained_q : '0)) | now_drained;
       walking_q <= (walking_q & ~(tail_done ? walking_q : '0)) | (round_start ? drained_q : '0);
       flush_wait_q <= (flush_wait_q & ~make_out) | ((tail_done && !safe) ? walking_q : '0);
+      out_wait_q <= (out_wait_q & ~make_out) | removal_done;
       out_q <= (out_q & ~enable_again) | make_out;
     end
   end
 
   assign csr.agent_removing = removing_q;
   assign csr.agent_out = out_q;
+  assign csr.agent_unknown = removing_q & ~out_wait_q;
   assign maint.agent_removing = removing_q;
   assign maint.agent_flush_wait = flush_wait_q;
   assign maint.agent_out = out_q;

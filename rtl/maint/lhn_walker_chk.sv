@@ -17,6 +17,9 @@ module lhn_walker_chk
     input logic [MAX_AGENTS-1:0] drained_q,
     input logic [MAX_AGENTS-1:0] walking_q,
     input logic [MAX_AGENTS-1:0] flush_wait_q,
+    input logic [MAX_AGENTS-1:0] out_wait_q,
+    input logic [MAX_AGENTS-1:0] make_out,
+    input logic [MAX_AGENTS-1:0] snp_owed,
     input logic [MAX_AGENTS-1:0] out_q,
     input logic                  round_q,
     input logic                  tail_q,
@@ -44,19 +47,24 @@ module lhn_walker_chk
   // AGENT STATES
   a_agents_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((removing_q | out_q | drained_q | walking_q | flush_wait_q) & ~AGENT_MASK) == '0);
+      ((removing_q | out_q | drained_q | walking_q | flush_wait_q | out_wait_q) & ~AGENT_MASK) ==
+      '0);
 
   a_out_not_removing :
   assert property (@(posedge clk) disable iff (!rst_n) (out_q & removing_q) == '0);
 
   a_steps_in_removal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((drained_q | walking_q | flush_wait_q) & ~removing_q) == '0);
+      ((drained_q | walking_q | flush_wait_q | out_wait_q) & ~removing_q) == '0);
 
   a_steps_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       (drained_q & walking_q) == '0 && (walking_q & flush_wait_q) == '0 &&
-      (drained_q & flush_wait_q) == '0);
+      (drained_q & flush_wait_q) == '0 &&
+      (out_wait_q & (drained_q | walking_q)) == '0);
+
+  a_out_owes_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) (make_out & snp_owed) == '0);
 
   a_walking_in_round :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,6 +28,7 @@ module lhn_snoop
 
   localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
+  localparam int unsigned OWED_W = $clog2(NUM_TRACKERS + 1);
 
   // Job fields kept for the flits that cannot go in the P6 cycle.
   typedef struct packed {
@@ -188,7 +189,10 @@ module lhn_snoop
   end
 
   // SNP OUTPUT REGISTER
+  logic [AGENT_W-1:0] send_tgt;
+
   assign send = new_send || cand_send;
+  assign send_tgt = new_send ? new_tgt : cand_tgt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,6 +208,31 @@ module lhn_snoop
     end else if (cand_send) begin
       snp_flit <= make_flit(cand_job.head, cand_tgt, cand_trk);
     end
+  end
+
+  // FLITS OWED TO EACH AGENT
+  // The walker holds an agent back from out while it has flits queued here or
+  // in the job offered this cycle. A job has at most one flit per agent and a
+  // tracker has one job at a time, so a count stays at or below NUM_TRACKERS.
+  logic [    OWED_W-1:0] owed     [MAX_AGENTS];
+  logic [MAX_AGENTS-1:0] owed_add;
+  logic [MAX_AGENTS-1:0] owed_sub;
+
+  assign owed_add = snp.job_valid ? snp.job_targets : '0;
+  assign owed_sub = send ? (MAX_AGENTS'(1) << send_tgt) : '0;
+
+  for (genvar a = 0; a < int'(MAX_AGENTS); a++) begin : g_owed
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed[a] <= '0;
+      end else if (owed_add[a] && !owed_sub[a]) begin
+        owed[a] <= owed[a] + OWED_W'(1);
+      end else if (!owed_add[a] && owed_sub[a]) begin
+        owed[a] <= owed[a] - OWED_W'(1);
+      end
+    end
+
+    assign csr.agent_snp_owed[a] = owed[a] != '0 || owed_add[a];
   end
 
   // ANSWER REGISTERS

@@ -16,5 +16,11 @@ bind lhn_snoop lhn_snoop_chk #(
     .cand_valid      (cand_valid),
     .cand_targets    (cand_job.targets),
     .done_valid      (snp.done_valid),
-    .done_trk        (snp.done_trk)
+    .done_trk        (snp.done_trk),
+    .snp_valid       (snp_valid),
+    .snp_tgt         (snp_flit.tgt),
+    .agent_out       (csr.agent_out),
+    .owed_add        (owed_add),
+    .owed_sub        (owed_sub),
+    .owed            (owed)
 );

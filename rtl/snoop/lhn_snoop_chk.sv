@@ -4,24 +4,31 @@ module lhn_snoop_chk
 #(
     parameter int unsigned NUM_TRACKERS = 128
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_valid,
-    input logic [       TRK_W-1:0] job_trk,
-    input logic [  MAX_AGENTS-1:0] job_targets,
-    input logic [NUM_TRACKERS-1:0] active,
-    input logic [  LINK_CRD_W-1:0] credits,
-    input logic                    snp_lcrd,
-    input logic                    send,
-    input logic                    queue_push,
-    input logic                    queue_push_ready,
-    input logic                    cand_valid,
-    input logic [  MAX_AGENTS-1:0] cand_targets,
-    input logic                    done_valid,
-    input logic [       TRK_W-1:0] done_trk
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              job_valid,
+    input logic [                 TRK_W-1:0] job_trk,
+    input logic [            MAX_AGENTS-1:0] job_targets,
+    input logic [          NUM_TRACKERS-1:0] active,
+    input logic [            LINK_CRD_W-1:0] credits,
+    input logic                              snp_lcrd,
+    input logic                              send,
+    input logic                              queue_push,
+    input logic                              queue_push_ready,
+    input logic                              cand_valid,
+    input logic [            MAX_AGENTS-1:0] cand_targets,
+    input logic                              done_valid,
+    input logic [                 TRK_W-1:0] done_trk,
+    input logic                              snp_valid,
+    input logic [               AGENT_W-1:0] snp_tgt,
+    input logic [            MAX_AGENTS-1:0] agent_out,
+    input logic [            MAX_AGENTS-1:0] owed_add,
+    input logic [            MAX_AGENTS-1:0] owed_sub,
+    input logic [$clog2(NUM_TRACKERS+1)-1:0] owed            [MAX_AGENTS]
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
+  localparam int unsigned OWED_W = $clog2(NUM_TRACKERS + 1);
 
   // JOBS
   a_one_job_per_tracker :
@@ -50,5 +57,20 @@ module lhn_snoop_chk
 
   a_done_was_active :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> active_q[done_trk]);
+
+  // AGENTS THAT ARE OUT
+  a_no_snoop_to_out :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> !agent_out[snp_tgt]);
+
+  // OWED FLIT COUNTS
+  for (genvar a = 0; a < int'(MAX_AGENTS); a++) begin : g_owed
+    a_owed_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owed_sub[a] && !owed_add[a] |-> owed[a] != '0);
+
+    a_owed_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owed_add[a] && !owed_sub[a] |-> owed[a] < OWED_W'(NUM_TRACKERS));
+  end
 
 endmodule

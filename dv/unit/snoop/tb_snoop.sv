@@ -395,6 +395,7 @@ module tb_snoop;
     errors = 0;
     cycle = 0;
     dut_credits = 0;
+    csr.agent_out = '0;
     credits_out = 0;
     lcrd_driven = 1'b0;
     expect_first = 1'b0;

@@ -228,6 +228,7 @@ module tb_walker;
     maint.win_way = '0;
     csr.agent_ingress_busy = '0;
     csr.agent_trk_busy = '0;
+    csr.agent_snp_owed = '0;
     csr.flt_quarantined = 1'b0;
     win_answer = '0;
   endtask
@@ -312,6 +313,50 @@ module tb_walker;
     maint.agent_en = '1;
     repeat (2) @(negedge clk);
     if (maint.agent_out[agent]) fail("AGENT_OUT still set after the enable");
+    csr.flt_quarantined = 1'b0;
+  endtask
+
+  // OUT HELD BY OWED SNOOP FLITS
+  task automatic removal_snoop_owed(input int agent, input logic quarantine);
+    int unsigned n;
+    logic [MAX_AGENTS-1:0] bit_a;
+
+    bit_a = MAX_AGENTS'(1) << agent;
+    fill_filter(30);
+    csr.flt_quarantined = quarantine;
+    csr.agent_snp_owed = bit_a;
+    maint.agent_en = ~bit_a;
+    repeat (3) @(negedge clk);
+    if (!csr.agent_unknown[agent]) fail("removing agent left out of the unknown-presence set");
+
+    n = 0;
+    while (csr.agent_unknown[agent] && !maint.agent_flush_wait[agent] && n < 50000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (quarantine) begin
+      if (!maint.agent_flush_wait[agent]) fail("quarantined filter: no AGENT_FLUSH_WAIT");
+      maint.flush_done_wr = bit_a;
+      @(negedge clk);
+      maint.flush_done_wr = '0;
+      @(negedge clk);
+    end
+    if (csr.agent_unknown[agent]) fail("done agent still in the unknown-presence set");
+
+    // Out waits for the snoop unit.
+    repeat (30) begin
+      @(negedge clk);
+      if (maint.agent_out[agent]) fail("out while snoop flits are owed");
+      if (!maint.agent_removing[agent]) fail("AGENT_REMOVING cleared before out");
+    end
+    csr.agent_snp_owed = '0;
+    repeat (2) @(negedge clk);
+    if (!maint.agent_out[agent]) fail("not out after the owed flits were sent");
+    if (maint.agent_removing[agent] || maint.agent_flush_wait[agent])
+      fail("removal bits still set when out");
+
+    maint.agent_en = '1;
+    repeat (2) @(negedge clk);
     csr.flt_quarantined = 1'b0;
   endtask
 
@@ -434,6 +479,8 @@ module tb_walker;
     removal_basic(3, 1'b0);
     removal_basic(5, 1'b1);
     removal_enable_early(1);
+    removal_snoop_owed(6, 1'b0);
+    removal_snoop_owed(7, 1'b1);
     removal_several();
     flush();
     window();
