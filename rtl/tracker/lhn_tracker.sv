@@ -122,7 +122,7 @@ module lhn_tracker
       .rst_n            (rst_n),
       .init_done        (csr.init_done),
       .mode             (csr.mode),
-      .agent_removing   (csr.agent_unknown),
+      .agent_unknown    (csr.agent_unknown),
       .cand_valid       (p1.cand_valid),
       .cand             (p1.cand),
       .cand_take        (p1.cand_take),

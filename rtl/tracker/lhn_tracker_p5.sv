@@ -9,7 +9,7 @@ module lhn_tracker_p5
     input logic                       clk,
     input logic                       rst_n,
     input lhn_mode_t                  mode,
-    input logic      [MAX_AGENTS-1:0] agent_removing,
+    input logic      [MAX_AGENTS-1:0] agent_unknown,
     input lhn_pass_t                  p5,
 
     // LOOKUP RESULT
@@ -104,7 +104,7 @@ module lhn_tracker_p5
   );
 
   // UNKNOWN PRESENCE
-  assign unknown_agents = mode.agent_enable | agent_removing;
+  assign unknown_agents = mode.agent_enable | agent_unknown;
 
   lhn_tracker_unknown #(
       .NUM_AGENTS(NUM_AGENTS)

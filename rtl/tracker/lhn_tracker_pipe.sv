@@ -11,7 +11,7 @@ module lhn_tracker_pipe
     input logic                       rst_n,
     input logic                       init_done,
     input lhn_mode_t                  mode,
-    input logic      [MAX_AGENTS-1:0] agent_removing,
+    input logic      [MAX_AGENTS-1:0] agent_unknown,
 
     // INGRESS CANDIDATE
     input  logic                                        cand_valid,
@@ -422,7 +422,7 @@ module lhn_tracker_pipe
       .clk            (clk),
       .rst_n          (rst_n),
       .mode           (mode),
-      .agent_removing (agent_removing),
+      .agent_unknown  (agent_unknown),
       .p5             (p5),
       .lk_valid       (lk_valid),
       .lk_hit         (lk_hit),

@@ -83,11 +83,11 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 |---|---|---|---|
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
-| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.4% (0.437 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
+| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.5% (0.438 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness) |
-| Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 144 Retry (dr7_fairness_classes), 31 with 435 Retry (fairness_retry). fairness_headroom: 32 at the ports and 33 by the agents for a low-class request held by the headroom (known issue) | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
-| Clock | 333 MHz on ASAP7 | worst setup slack +592.5 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (+950.0 ps at 256 sets). Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design before the I/O port and the walker were added, and not yet after placement | make synth |
-| Size | none given (40,000-cell layout guide) | 547,117 cells, 109 RAM macros and 348,059 um2 at 4,096 sets; 488,967 cells, 37 macros and 114,816 um2 at 256 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9) | make synth |
+| Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 177 requests counted (dr7_fairness_classes). fairness_retry: 32 (known issue). fairness_headroom: 32 at the ports and 33 by the agents for a low-class request held by the headroom (known issue) | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
+| Clock | 333 MHz on ASAP7 | worst setup slack +628.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires. Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design at commit 09575bb (with the I/O port and the walker, before the DMA merge queue), and not yet after placement | make synth |
+| Size | none given (40,000-cell layout guide) | 782,966 cells, 109 RAM macros and 376,239 um2 at 4,096 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9). The 256-set figure (488,967 cells) is from the design before the I/O port and the walker | make synth |
 | CI time | ten minutes on 8 cores | 21.7 minutes (1,304 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 422 s, then make mutants in 882 s (known issue) | .ci/run |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
@@ -105,28 +105,23 @@ The testbench figures below were taken while the -O1 build was introduced, on a 
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model with the hazard result carried from P4), with the state counts in doc/protocol_check.rst.
 
-The planted-fault table (dv/mutants/table.tsv) holds 55 deliberate test bugs, 29 of them in control logic. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, and M49 to M51 in the walker and the register block. M52 to M57 were picked rather than drawn, one for each step of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake) and two on the DMA rows of unknown presence. M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests.
+The planted-fault table (dv/mutants/table.tsv) holds 65 deliberate test bugs, 33 of them in control logic. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 ## Known issues
 
-- The synthesis figures are from the design before the I/O port, the walker and the filter error handling were added, and they are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer. The synthesis of the present design was not finished when this was written.
-- The slice is far above the 40,000-cell layout guide (547,117 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots alone are 18,506 flops and are not in register-file macros, because every head is read in the same cycle.
-- random_removal_1 and random_removal_2 fail. The removal rules let an agent that keeps sending after its AGENT_EN bit is cleared look drained in the gaps between its CompErrs and go out, and its later requests are then dropped as ERR_AGENT_OFF without any response, as step 5 says. The random test keeps the agents sending and waits for every answer. Software must stop an agent's requests when it clears the agent's AGENT_EN bit, and the specification does not yet say so. In random_removal_2 an agent enabled again also gets its second request credit only after about 200 cycles, which is not explained.
-- Snooped data for a DMA partial write is merged by read-modify-write, one flit at a time at about three bank cycles a flit, while DAT in can bring one flit a cycle, so many dirty answers to DMA partial writes at once can overflow the DAT-in FIFO and lose data. random_dma_moesi_3 tripped the data buffer's a_din_no_overflow assertion on an earlier version of the testbench, and it passes with today's random stream, so no test shows the overflow now. A merge path with several flits in flight is not built.
-- buffer_correctable fails: four single-bit flips in buffered WriteData words are corrected in the data written to memory, but the ERR_BUF_CE counter stays at 0. The flips may land after the memory port has already read the words, which the test does not yet rule out.
-- Unknown presence (an uncorrectable state word or a quarantined set) is not handled for DMA requests: a DMA pass decides from the lookup as if the entry were good.
-- No test injects a double-bit data-buffer error at the top level, and the random removal test injects correctable filter errors only.
-- lhn_tracker_walk and lhn_walk_select have no unit bench, only the top-level maintenance tests.
+- The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not the DMA merge queue and merge credits, the starved-agent lock in ingress and the snoop counters that hold an agent's out were added. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
+- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- random_removal_2, random_removal_ue_2 and random_removal_ue_3 end on home-model errors where the filter view of a line lacks an evicting flag that the model holds from the transaction before (for example agent 8's ReadUnique of line 0x704 at cycle 14547 in random_removal_ue_3). Whether the slice or the model is wrong has not been worked out. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
+- fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
+- sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
+CI_ITEM
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
-- CI takes 21.7 minutes, above the ten-minute aim, after two attempts (unit benches built in parallel, then the top-level testbench at -O1 with the tests as class methods). The first four stages now take 422 s, with the 155 top-level tests running in 131 s of wall time. make mutants takes 882 s for 49 rows: each of the 20 rows on tracker lines rebuilds the top-level testbench with one compile job and runs its tests, and the slowest (M48, against victim_state_error at 4,096 sets) took 528 s. The earlier figure of 14.2 minutes was for a smaller design, suite and table.
-- sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.4%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
-- fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents, which count a grant where it arrives). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from admission, and the specification does not bound the wait at the ingress head. The port monitor counts a transfer at the home's grant (CompData or Comp(M) in E or M, or SnpUniqueFwd) and a request from its first REQ flit, as doc/verification.rst defines.
-- Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked.
-- make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4.
+- Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
+- make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_databuf.sv is about 640 lines and lhn_tracker_table.sv about 650, above the 600-line guide for one module, although the CompData path, the line and error events and the DMA path of the buffer now sit in modules of their own. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in.
+- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
