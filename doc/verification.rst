@@ -36,7 +36,7 @@ From the entry at the start, the modes and the request, the model predicts:
 * whether a memory write is due (dirty data that no agent keeps, WriteData that is not cancelled, or the line an Atomic has computed);
 * the entry after the answers, as the corrective pass writes it.
 
-The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB. Plain snoops must send the Fwd fields as zero.
+The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB. A transaction that starts within 64 cycles of a MODE write may have been decided in the old modes, and its first snoop tells which, so the snoops seen before it was bound are checked before a differing view is compared with its first-pass entry. Plain snoops must send the Fwd fields as zero.
 
 When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
@@ -140,9 +140,9 @@ Stable B and R payloads under backpressure are checked by the port monitor.
 
 Each legal write enters the reference model at its last W beat with its line bytes, its AXI ID and its number in the ID's issue order, and it is performed in the store order at its memory write, once no agent holds the line. The SV copy of the latest line value is refreshed at that point. Every legal read is checked at its last beat against the versions from the one current at its AR handshake to the latest, on the bytes it covers. A reader that sees a DMA write, an agent fill or load or a DMA read, must also find every earlier write of that ID performed, because each write of an ID becomes visible only after its predecessor did. A B response must follow the memory write of its data.
 
-The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the DMA rows of the unknown-presence table of the interface specification instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate. Likewise a Comp(I) to a WriteBack or Evict ends an open unknown-presence transaction only when it comes from that transaction's tracker. From another tracker it is a stale one served afterwards, and the open transaction is taken as the waiting DMA read.
+The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the DMA rows of the unknown-presence table of the interface specification instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate. A memory write without dirty data on such a transaction's line does the same, because neither a DMA read nor an agent read writes memory without dirty data. Likewise a Comp(I) to a WriteBack or Evict ends an open unknown-presence transaction only when it comes from that transaction's tracker. From another tracker it is a stale one served afterwards, and the open transaction is taken as the waiting DMA read.
 
-A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. A partial write served over dirty data removes no strobe pattern, and the patterns left at the end must number the partial writes served that way. When a dirty unknown-presence transaction is taken as a partial write although it was a read, that count can hide a partial write of the same line that never reached memory. The order in which same-ID writes release their lines is checked only through what readers see.
+A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. A partial write served over dirty data removes no strobe pattern, and the patterns left at the end must number the partial writes served that way. When a dirty unknown-presence transaction is taken as a partial write although it was a read, that count can hide a partial write of the same line that never reached memory. The order in which same-ID writes release their lines is checked only through what readers see. A DMA read whose bytes match several versions between its issue and its data is taken to have seen the oldest of them, because a write that changed none of the bytes read can have performed after the read's memory read.
 
 
 Tests

@@ -1126,8 +1126,9 @@ static void bind(trk_t *t, int agent, int txn, const char *what) {
   r->open = 0;
   predict(t);
   cover(t->row);
-  check_ahead(t);
+  /* The early snoops go first, because they tell a transaction decided in the old modes. */
   for (int i = 0; i < t->early_count; i++) check_snoop(t, &t->early[i]);
+  check_ahead(t);
   check_read(t);
   check_write(t);
   dma_check_strobes(t);
@@ -1765,6 +1766,11 @@ void lhn_home_mem_write(int id, long long line) {
   trk_t *t = tracker(id);
   if (!t) return;
   line = (long long)((uint64_t)line & ((1ULL << 42) - 1));
+  /* Neither a DMA read nor an agent read writes memory without dirty data, so such a write on the line of a
+   * read still waiting for its choice comes from the tracker's next transaction, and the read was the DMA one. */
+  if (t->active && t->line == (uint64_t)line && !t->bound && !t->back_inval && !t->unknown &&
+      t->dma_maybe == DMA_READ && t->reads && !t->dirty_answers)
+    dma_resolve(t);
   if (!t->active || t->line != (uint64_t)line) {
     home_line_t *record = get_line((uint64_t)line);
     if (!record->dma_pending[1] && !record->dma_pending[2]) {

@@ -566,11 +566,14 @@ void lhn_model_dma_write_id(long long line, const uint32_t *value, long long str
   dma->seq = seq;
 }
 
-/* A DMA read may return any version from the one current at issue to the latest. */
+/* A DMA read may return any version from the one current at issue to the latest. When several of them agree
+ * in the bytes read, the read is taken to have seen the oldest, because its data proves no more than that. */
 void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, long long issue_cycle) {
   line_t *record = get_line((uint64_t)line);
   uint64_t seen[WORDS];
   uint64_t scratch[WORDS];
+  int matched = 0;
+  uint32_t oldest = 0;
   unpack(value, seen);
 
   for (uint32_t v = record->stores + 1; v-- > 0;) {
@@ -578,10 +581,14 @@ void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, l
     const uint64_t *old = version_value(record, v, &cycle, scratch);
     if (!old) break;
     if (first_difference(old, seen, (uint64_t)strb) < 0) {
-      lhn_dma_observed(record->line, v);
-      return;
+      matched = 1;
+      oldest = v;
     }
     if (cycle <= issue_cycle) break;
+  }
+  if (matched) {
+    lhn_dma_observed(record->line, oldest);
+    return;
   }
   check_value(-1, record, record->latest, seen, (uint64_t)strb, "DMA read is older than its issue");
 }
