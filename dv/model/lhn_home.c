@@ -47,6 +47,7 @@ typedef struct {
   int victim_wanted;  /* a read that found no entry still waits for its back-invalidation */
   long long wanted_since; /* REQ flit of that read */
   long long wanted_done;  /* release of that read with its entry, or 0 */
+  int walk_mark;          /* the evicting flag was learned while a walk may have been running */
 } home_line_t;
 
 typedef struct {
@@ -404,6 +405,11 @@ static uint32_t holders_of(const entry_t *e) { return e->fstate == LHN_FS_INVALI
 
 static int owned_by_other(const entry_t *e, int agent) {
   return (e->fstate == LHN_FS_UNIQUE || e->fstate == LHN_FS_OWNED) && e->owner != agent;
+}
+
+/* A flush walks every set within 16 cycles a set. */
+static int flush_running(void) {
+  return home.flush_cycle >= 0 && home.cycle - home.flush_cycle <= 16LL * home.filter_sets + FLUSH_SLACK;
 }
 
 static int entries_equal(const entry_t *a, const entry_t *b) {
@@ -972,7 +978,7 @@ static void check_victim(trk_t *t, home_line_t *victim) {
   int open_count = 0;
   int used = maint_quarantined_ways(set);
 
-  if (home.flush_cycle >= 0 && home.cycle - home.flush_cycle <= 16LL * home.filter_sets + FLUSH_SLACK) return;
+  if (flush_running()) return;
   if (t->unknown || (holders_of(&t->start) & maint_removing())) return;
   if (!holders_of(&t->start)) {
     char text[64];
@@ -1914,7 +1920,20 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
   }
   if (seen.evicting && !record->entry.evicting) {
     record->entry.evicting = 1;
+    record->walk_mark = maint_removing() != 0 || flush_running();
     cover(COV_VICTIM_MARKED);
+  }
+
+  /* A walk marks its way evicting as a read marks a victim, and its back-invalidation rewrites the entry without
+   * the mark. When an earlier transaction already took the walked agents' copies it sends no snoop, so the flag
+   * goes without a message. */
+  if (found && !seen.evicting && record->entry.evicting && record->walk_mark && seen.fstate != LHN_FS_INVALID) {
+    entry_t unmarked = record->entry;
+    unmarked.evicting = 0;
+    if (entries_equal(&seen, &unmarked)) {
+      record->entry.evicting = 0;
+      record->walk_mark = 0;
+    }
   }
   if (seen.evicting && seen.fstate == LHN_FS_INVALID) cover(COV_TOMBSTONE);
 

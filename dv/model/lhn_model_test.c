@@ -1315,6 +1315,23 @@ static void maint_legal_removal(void) {
   expect("home: CompErr in removal, WriteBack served", 0);
 }
 
+/* A walk marks the way evicting, and its back-invalidation clears the mark without a snoop when the line has
+ * none of the walked agents left. Outside a removal the flag may not go without a message. */
+static void maint_walk_mark(int removing) {
+  long long line = 0x7a00;
+  maint_start(0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  if (removing) remove_agent(2);
+  show_evicting(line, 0, 1, LHN_FS_UNIQUE, 0, 0x1);
+  port();
+  lhn_home_request(3, 2, LHN_REQ_EVICT, line);
+  port();
+  lhn_home_response(3, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
+  lhn_home_final_check();
+  expect(removing ? "home: walk mark cleared without a snoop" : "home: evicting flag lost outside a walk", removing ? 0 : 1);
+}
+
 static void maint_served_in_removal(void) {
   maint_start(0);
   remove_agent(2);
@@ -1716,6 +1733,8 @@ int main(void) {
   home_dma_read_then_upgrade(0);
   maint_legal_removal();
   maint_served_in_removal();
+  maint_walk_mark(1);
+  maint_walk_mark(0);
   maint_evict_refused();
   maint_legal_walk();
   maint_out_holding();
