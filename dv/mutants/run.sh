@@ -116,6 +116,13 @@ PY
   esac
   printf '%s\t%s\t%s\n' "$id" "$outcome" "$test_name" >"$copy/outcome"
   echo $((SECONDS - start)) >"$copy/seconds"
+
+  # Each copy's testbench takes some hundred megabytes. Only the logs are kept.
+  if [[ -d $copy/build ]]; then
+    mkdir -p "$copy/logs"
+    find "$copy/build" -name '*.log' -exec cp {} "$copy/logs/" \;
+    rm -rf "$copy/build"
+  fi
 }
 
 # SELECTED ROWS
