@@ -33,7 +33,7 @@ Louiseville-HN is one home-node slice of a 32-cluster server processor. It is th
 
 ## Features
 
-Built and tested today:
+Built and tested:
 
 - Inclusive snoop filter of FILTER_SETS sets by 16 ways (4,096 sets and 65,536 entries at full size) in four one-port banks, with a precise 32-agent presence vector, SECDED on the tag and state words, single-error correction with write-back, a reset sweep, and two victim policies. An uncorrectable tag word quarantines its way until reset, an uncorrectable state word is rewritten by the next transaction on its line, and both give unknown presence: every request type, DMA reads and writes included, snoops every agent that is enabled or in removal, the requester included.
 - 128 trackers, four of them reserved for back-invalidations, with one active transaction per line, per-line wait lists in arrival order kept by a three-stage hazard pipeline, and the six-stage coherence pipeline that picks a candidate whose bank and set are free.
@@ -75,7 +75,7 @@ make mutants
 
 The top-level testbench is built once per filter size, and every test of that size runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
-The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
 
 ## Measured results
 
@@ -88,10 +88,10 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 177 requests counted (dr7_fairness_classes). fairness_retry: 32 (known issue). fairness_headroom: 32 at the ports and 33 by the agents for a low-class request held by the headroom (known issue) | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +628.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires. Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design at commit 09575bb (with the I/O port and the walker, before the DMA merge queue), and not yet after placement | make synth |
 | Size | none given (40,000-cell layout guide) | 782,966 cells, 109 RAM macros and 376,239 um2 at 4,096 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9). The 256-set figure (488,967 cells) is from the design before the I/O port and the walker | make synth |
-| CI time | ten minutes on 8 cores | 21.7 minutes (1,304 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 422 s, then make mutants in 882 s (known issue) | .ci/run |
+| CI time | ten minutes on 8 cores | 16.7 minutes (1,003 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 514 s, then make mutants in 489 s (known issue) | .ci/run |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
-| Planted faults | every fault killed, at most two waived | 47 of 49 rows killed, M23 and M25 waived. In the last CI run M15 and M19 were not decided because their lines had moved (into lhn_databuf_out.sv, and to the wider IRQ enable reset); their rows were updated and both were killed when run alone | make mutants |
+| Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
 
@@ -116,7 +116,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
-CI_ITEM
+- CI takes 16.7 minutes (1,003 s) from a clean clone, above the ten-minute aim, after three attempts (unit benches built in parallel, the top-level testbench at -O1 with the tests as class methods, then the testbench built without Verilator's DFG pass). The DFG pass numbered its temporaries across the whole design, so a mutant on one unit changed most of the generated C++ and a row on tracker lines rebuilt the testbench in about 550 s. Without it a mutant copy differs in one or two files, a tracker row takes about 40 s, and make mutants went from 882 s for 49 rows to 489 s for 65 rows, led by the unit_filter rows (about 170 s each, unit bench builds). The price is about 10% more simulation time. The first four stages take 514 s, of which 369 s is the testbench build and 140 s the 169 top-level tests.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
