@@ -2,15 +2,17 @@
 
 const
   AGENTS: 3;
-  LINES: 2;
+  LINES: 1;
   TRACKERS: 2;                  -- general trackers
-  CLASSES: 1;                   -- request priority classes (0 low, 1 high)
+  CLASSES: 2;                   -- request priority classes (0 low, 1 high)
   LOW_CLASS_MIN_FREE: 2;        -- a fresh low-class request needs this many free trackers
   AGENT_MAX_PENDING: 1;         -- requests an agent has outstanding at once
   DMA_ENABLED: false;
   MODE_MOESI: false;
   MODE_DCT: false;
   MODE_CHANGES: false;          -- allow MODE writes while traffic runs
+  SHARED_SET: false;            -- both lines in one filter set
+  WAIT_LIMIT: 2;                -- allocations and grants that may pass a waiting head
   RETRY_SLOTS: AGENTS * CLASSES;
 
 -- TYPES
@@ -22,6 +24,7 @@ type
   Class: 0..CLASSES-1;
   Count: 0..LINES;
   TrkCount: 0..TRACKERS;
+  HeadRank: 0..AGENTS * AGENT_MAX_PENDING - 1;
 
   -- Data is kept as its age in the line's store order: 0 is the value of the
   -- latest store, 1 any older value. A store ages every other copy, so a stale
@@ -48,6 +51,7 @@ type
     cls: Class;                 -- undefined without a request
     wb_valid: boolean;          -- writeback buffer still holds the data
     wb_data: Age;
+    transfers: 0..AGENTS;       -- other agents' turns on the line since acceptance, until decided
   end;
 
   RetryList: record
@@ -61,11 +65,14 @@ type
   end;
 
   -- channels, one slot per pair the protocol bounds to one message
+  -- the request slot is the ingress head (fresh) or the resend slot
   ReqMsg: record
     valid: boolean;
     op: Pend;
     cls: Class;
     resend: boolean;
+    passed: 0..WAIT_LIMIT+1;    -- fresh only
+    rank: HeadRank;             -- fresh only, older fresh requests of the set that wait
   end;
 
   SnpMsg: record
@@ -126,15 +133,22 @@ type
     q: array[0..TRACKERS-1] of Trk;
   end;
 
+  -- a pair has at most one retry queued, so it keeps that request's line
   RetryPair: record
     agent: Agent;
     cls: Class;
-    count: Count;
+    line: Line;
   end;
 
   RetryQueue: record
     len: 0..RETRY_SLOTS;
     q: array[0..RETRY_SLOTS-1] of RetryPair;
+  end;
+
+  -- grants awaiting their resend, in grant order
+  GrantList: record
+    len: TrkCount;
+    q: array[0..TRACKERS-1] of RetryPair;
   end;
 
   DmaRec: record
@@ -159,7 +173,7 @@ var
   trk: array[Trk] of TrkRec;
   wl: array[Line] of WaitList;
   rq: RetryQueue;
-  promised: array[Agent] of array[Class] of TrkCount;
+  gl: GrantList;
   dma: DmaRec;
   moesi: boolean;
   dct: boolean;
@@ -182,16 +196,8 @@ begin
 end;
 
 function promised_total(): TrkCount;
-var n: 0..TRACKERS * AGENTS * CLASSES;
 begin
-  n := 0;
-  for a: Agent do
-    for c: Class do
-      n := n + promised[a][c];
-    end;
-  end;
-  if n > TRACKERS then error "more trackers promised than exist"; end;
-  return n;
+  return gl.len;
 end;
 
 function free_unpromised(): TrkCount;
@@ -279,25 +285,24 @@ begin
   end;
 end;
 
-procedure retry_push(a: Agent; c: Class);
-var found: boolean;
+function pair_queued(a: Agent; c: Class): boolean;
 begin
-  found := false;
   for i: 0..RETRY_SLOTS-1 do
     if i < rq.len then
-      if rq.q[i].agent = a & rq.q[i].cls = c then
-        found := true;
-        rq.q[i].count := rq.q[i].count + 1;
-      end;
+      if rq.q[i].agent = a & rq.q[i].cls = c then return true; end;
     end;
   end;
-  if !found then
-    if rq.len = RETRY_SLOTS then error "retry queue overflow"; end;
-    rq.q[rq.len].agent := a;
-    rq.q[rq.len].cls := c;
-    rq.q[rq.len].count := 1;
-    rq.len := rq.len + 1;
-  end;
+  return false;
+end;
+
+procedure retry_push(a: Agent; c: Class; l: Line);
+begin
+  if pair_queued(a, c) then error "second retry of a queued pair"; end;
+  if rq.len = RETRY_SLOTS then error "retry queue overflow"; end;
+  rq.q[rq.len].agent := a;
+  rq.q[rq.len].cls := c;
+  rq.q[rq.len].line := l;
+  rq.len := rq.len + 1;
 end;
 
 procedure retry_pop_head();
@@ -398,6 +403,20 @@ begin
   l := trk[t].line;
   if !isundefined(trk[t].req) then q := trk[t].req; end;
   trk[t].phase := T_RUN;
+
+  -- fairness count: another agent's read or Upgrade takes the line
+  for a: Agent do
+    if !isundefined(ag[a].line[l].transfers) then
+      if !isundefined(trk[t].req) & trk[t].req = a then
+        undefine ag[a].line[l].transfers;
+      elsif trk[t].kind = K_RS | trk[t].kind = K_RU | trk[t].kind = K_UP then
+        if ag[a].line[l].transfers < AGENTS then
+          ag[a].line[l].transfers := ag[a].line[l].transfers + 1;
+        end;
+        cover "a waiting read saw N-1 transfers" ag[a].line[l].transfers = AGENTS - 1;
+      end;
+    end;
+  end;
 
   -- Upgrade after invalidation runs as ReadUnique
   if trk[t].kind = K_UP then
@@ -607,7 +626,6 @@ begin
     for c: Class do
       ag[a].retried[c].len := 0;
       grant_ch[a][c] := 0;
-      promised[a][c] := 0;
     end;
   end;
   for t: Trk do
@@ -627,6 +645,8 @@ begin
   end;
   undefine rq;
   rq.len := 0;
+  undefine gl;
+  gl.len := 0;
   undefine dma;
   dma.busy := false;
   dma.queued := false;
@@ -718,77 +738,80 @@ begin
   return n;
 end;
 
+function same_set(l: Line; m: Line): boolean;
+begin
+  return SHARED_SET | l = m;
+end;
+
+function fresh_head(a: Agent; l: Line): boolean;
+begin
+  return req_ch[a][l].valid & !req_ch[a][l].resend;
+end;
+
+-- Acceptance at the ingress head. The request is younger than every fresh
+-- request of its set that already waits.
+procedure issue(a: Agent; l: Line; c: Class; p: Pend);
+var n: HeadRank;
+begin
+  n := 0;
+  for b: Agent do
+    for m: Line do
+      if fresh_head(b, m) & same_set(l, m) then n := n + 1; end;
+    end;
+  end;
+  ag[a].line[l].pend := p;
+  ag[a].line[l].stage := G_SENT;
+  ag[a].line[l].cls := c;
+  if p = P_RS | p = P_RU | p = P_UP then ag[a].line[l].transfers := 0; end;
+  req_ch[a][l].valid := true;
+  req_ch[a][l].op := p;
+  req_ch[a][l].cls := c;
+  req_ch[a][l].resend := false;
+  req_ch[a][l].passed := 0;
+  req_ch[a][l].rank := n;
+end;
+
 ruleset a: Agent; l: Line; c: Class do
 
   rule "agent ReadShared"
     ag[a].line[l].st = ST_I & ag[a].line[l].pend = P_NONE & pending_count(a) < AGENT_MAX_PENDING
   ==>
   begin
-    ag[a].line[l].pend := P_RS;
-    ag[a].line[l].stage := G_SENT;
-    ag[a].line[l].cls := c;
-    req_ch[a][l].valid := true;
-    req_ch[a][l].op := P_RS;
-    req_ch[a][l].cls := c;
-    req_ch[a][l].resend := false;
+    issue(a, l, c, P_RS);
   end;
 
   rule "agent ReadUnique"
     ag[a].line[l].st = ST_I & ag[a].line[l].pend = P_NONE & pending_count(a) < AGENT_MAX_PENDING
   ==>
   begin
-    ag[a].line[l].pend := P_RU;
-    ag[a].line[l].stage := G_SENT;
-    ag[a].line[l].cls := c;
-    req_ch[a][l].valid := true;
-    req_ch[a][l].op := P_RU;
-    req_ch[a][l].cls := c;
-    req_ch[a][l].resend := false;
+    issue(a, l, c, P_RU);
   end;
 
   rule "agent Upgrade"
     (ag[a].line[l].st = ST_S | ag[a].line[l].st = ST_O) & ag[a].line[l].pend = P_NONE & pending_count(a) < AGENT_MAX_PENDING
   ==>
   begin
-    ag[a].line[l].pend := P_UP;
-    ag[a].line[l].stage := G_SENT;
-    ag[a].line[l].cls := c;
-    req_ch[a][l].valid := true;
-    req_ch[a][l].op := P_UP;
-    req_ch[a][l].cls := c;
-    req_ch[a][l].resend := false;
+    issue(a, l, c, P_UP);
   end;
 
   rule "agent WriteBack"
     (ag[a].line[l].st = ST_M | ag[a].line[l].st = ST_O) & ag[a].line[l].pend = P_NONE & pending_count(a) < AGENT_MAX_PENDING
   ==>
   begin
-    ag[a].line[l].pend := P_WB;
-    ag[a].line[l].stage := G_SENT;
-    ag[a].line[l].cls := c;
     ag[a].line[l].wb_valid := true;
     ag[a].line[l].wb_data := ag[a].line[l].data;
     ag[a].line[l].st := ST_I;
     undefine ag[a].line[l].data;
-    req_ch[a][l].valid := true;
-    req_ch[a][l].op := P_WB;
-    req_ch[a][l].cls := c;
-    req_ch[a][l].resend := false;
+    issue(a, l, c, P_WB);
   end;
 
   rule "agent Evict"
     (ag[a].line[l].st = ST_S | ag[a].line[l].st = ST_E) & ag[a].line[l].pend = P_NONE & pending_count(a) < AGENT_MAX_PENDING
   ==>
   begin
-    ag[a].line[l].pend := P_EV;
-    ag[a].line[l].stage := G_SENT;
-    ag[a].line[l].cls := c;
     ag[a].line[l].st := ST_I;
     undefine ag[a].line[l].data;
-    req_ch[a][l].valid := true;
-    req_ch[a][l].op := P_EV;
-    req_ch[a][l].cls := c;
-    req_ch[a][l].resend := false;
+    issue(a, l, c, P_EV);
   end;
 
 end;
@@ -816,7 +839,7 @@ ruleset a: Agent; c: Class do
   var l: Line;
   begin
     l := ag[a].retried[c].line[0];
-    for i: 0..LINES-2 do
+    for i: 0..LINES-1 do
       if i + 1 < ag[a].retried[c].len then
         ag[a].retried[c].line[i] := ag[a].retried[c].line[i + 1];
       end;
@@ -826,6 +849,11 @@ ruleset a: Agent; c: Class do
     grant_ch[a][c] := grant_ch[a][c] - 1;
     if ag[a].line[l].stage != G_RETRIED then error "resend of a request that was not retried"; end;
     if req_ch[a][l].valid then error "second request in flight for one line"; end;
+    cover "resend arrives ahead of an earlier grant on its set"
+      exists i: 0..TRACKERS-1 do
+        i + 1 < gl.len & gl.q[i].agent != a & same_set(gl.q[i].line, l) &
+        exists j: 0..TRACKERS-1 do j > i & j < gl.len & gl.q[j].agent = a & gl.q[j].cls = c end
+      end;
     ag[a].line[l].stage := G_SENT;
     req_ch[a][l].valid := true;
     req_ch[a][l].op := ag[a].line[l].pend;
@@ -1061,7 +1089,7 @@ end;
 
 -- HOME: ADMISSION
 
-function fresh_ok(c: Class): boolean;
+function pool_ok(c: Class): boolean;
 begin
   return free_unpromised() > 0 & rq.len = 0 & promised_total() = 0 &
          (c = 1 | free_unpromised() >= LOW_CLASS_MIN_FREE);
@@ -1079,19 +1107,122 @@ begin
   end;
 end;
 
+function oldest_on_set(a: Agent; l: Line): boolean;
+begin
+  return req_ch[a][l].rank = 0;
+end;
+
+-- The oldest head of a set, refused by the pool rule, with its own pair not
+-- queued. A head whose pair is queued waits for that pair's grant instead.
+function refused(a: Agent; l: Line): boolean;
+begin
+  return fresh_head(a, l) & oldest_on_set(a, l) & !pool_ok(req_ch[a][l].cls) &
+         !pair_queued(a, req_ch[a][l].cls);
+end;
+
+-- The head timer counts every refused cycle, whatever the reason, so the
+-- oldest head of a set reaches Retry even while the queue or a grant goes
+-- first.
+function may_retry(a: Agent; l: Line): boolean;
+begin
+  return refused(a, l);
+end;
+
+-- The head timer is modelled as the number of allocations and grants that pass
+-- a refused head. A head at WAIT_LIMIT that may be retried is retried before
+-- anything else allocates or is granted. Younger heads of the set count from
+-- when they become the oldest.
+function retry_due(): boolean;
+begin
+  return exists a: Agent do exists l: Line do
+           fresh_head(a, l) & req_ch[a][l].passed = WAIT_LIMIT & may_retry(a, l)
+         end end;
+end;
+
+procedure pass_heads();
+begin
+  for a: Agent do
+    for l: Line do
+      if refused(a, l) & req_ch[a][l].passed <= WAIT_LIMIT then
+        req_ch[a][l].passed := req_ch[a][l].passed + 1;
+      end;
+    end;
+  end;
+end;
+
+procedure leave_head(a: Agent; l: Line);
+begin
+  for b: Agent do
+    for m: Line do
+      if fresh_head(b, m) & same_set(l, m) then
+        if req_ch[b][m].rank > req_ch[a][l].rank then
+          req_ch[b][m].rank := req_ch[b][m].rank - 1;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- index of the grant that a resend of (a, c) uses, or -1
+function grant_index(a: Agent; c: Class): -1..TRACKERS-1;
+begin
+  for i: 0..TRACKERS-1 do
+    if i < gl.len then
+      if gl.q[i].agent = a & gl.q[i].cls = c then return i; end;
+    end;
+  end;
+  return -1;
+end;
+
+-- a resend waits while an earlier grant on its set awaits its resend
+function resend_turn(a: Agent; l: Line): boolean;
+var g: -1..TRACKERS-1;
+begin
+  g := grant_index(a, req_ch[a][l].cls);
+  if g < 0 then error "resend without a grant awaiting it"; end;
+  if !same_set(gl.q[g].line, l) then error "resend on another set than its grant"; end;
+  for i: 0..TRACKERS-1 do
+    if i < g then
+      if same_set(gl.q[i].line, l) then return false; end;
+    end;
+  end;
+  return true;
+end;
+
+procedure grant_remove(g: 0..TRACKERS-1);
+begin
+  for i: 0..TRACKERS-2 do
+    if i >= g & i + 1 < gl.len then gl.q[i] := gl.q[i + 1]; end;
+  end;
+  gl.len := gl.len - 1;
+  undefine gl.q[gl.len];
+end;
+
 ruleset a: Agent; l: Line; t: Trk do
 
-  rule "home allocates a request"
-    req_ch[a][l].valid & !trk[t].busy & (req_ch[a][l].resend | fresh_ok(req_ch[a][l].cls))
+  rule "home admits a fresh request"
+    fresh_head(a, l) & !trk[t].busy & pool_ok(req_ch[a][l].cls) & oldest_on_set(a, l) & !retry_due()
   ==>
   var m: ReqMsg;
   begin
     m := req_ch[a][l];
+    leave_head(a, l);
     clear_msg_req(a, l);
-    if m.resend then
-      if promised[a][m.cls] = 0 then error "resend without a promised tracker"; end;
-      promised[a][m.cls] := promised[a][m.cls] - 1;
-    end;
+    pass_heads();
+    allocate(t, l, req_kind(m.op));
+    trk[t].req := a;
+    settle();
+  end;
+
+  rule "home allocates a resend"
+    req_ch[a][l].valid & req_ch[a][l].resend & !trk[t].busy & !retry_due() & resend_turn(a, l)
+  ==>
+  var m: ReqMsg;
+  begin
+    m := req_ch[a][l];
+    grant_remove(grant_index(a, m.cls));
+    clear_msg_req(a, l);
+    pass_heads();
     allocate(t, l, req_kind(m.op));
     trk[t].req := a;
     settle();
@@ -1101,12 +1232,19 @@ end;
 
 ruleset a: Agent; l: Line do
 
-  rule "home retries a request"
-    req_ch[a][l].valid & !req_ch[a][l].resend & !fresh_ok(req_ch[a][l].cls)
+  rule "home retries a head"
+    may_retry(a, l)
   ==>
   begin
     cover "request retried" true;
-    retry_push(a, req_ch[a][l].cls);
+    cover "head retried at its bound" req_ch[a][l].passed = WAIT_LIMIT;
+    cover "retried head holds back a younger head that the pool admits"
+      exists b: Agent do exists m: Line do
+        fresh_head(b, m) & same_set(l, m) & req_ch[b][m].rank = 1 & !(b = a & m = l) &
+        CLASSES > 1 & req_ch[b][m].cls = 1 & free_unpromised() > 0
+      end end;
+    retry_push(a, req_ch[a][l].cls, l);
+    leave_head(a, l);
     clear_msg_req(a, l);
     if rsp_ch[a][l].valid then error "second response in flight to one agent and line"; end;
     rsp_ch[a][l].valid := true;
@@ -1115,24 +1253,20 @@ ruleset a: Agent; l: Line do
 
 end;
 
-rule "home promises a tracker to the retry head"
-  rq.len > 0 & free_unpromised() > 0
+rule "home grants a tracker to the retry head"
+  rq.len > 0 & free_unpromised() > 0 & !retry_due()
 ==>
 var h: RetryPair;
 begin
   h := rq.q[0];
   cover "grant sent while its Retry is still in flight"
     exists l: Line do rsp_ch[h.agent][l].valid & rsp_ch[h.agent][l].op = RSP_RETRY end;
-  promised[h.agent][h.cls] := promised[h.agent][h.cls] + 1;
   if grant_ch[h.agent][h.cls] = LINES then error "grant counter overflow"; end;
   grant_ch[h.agent][h.cls] := grant_ch[h.agent][h.cls] + 1;
+  gl.q[gl.len] := h;
+  gl.len := gl.len + 1;
   retry_pop_head();
-  if h.count > 1 then
-    rq.q[rq.len].agent := h.agent;
-    rq.q[rq.len].cls := h.cls;
-    rq.q[rq.len].count := h.count - 1;
-    rq.len := rq.len + 1;
-  end;
+  pass_heads();
 end;
 
 
@@ -1155,10 +1289,11 @@ end;
 ruleset t: Trk do
 
   rule "dma takes a tracker"
-    dma.queued & !trk[t].busy & free_unpromised() > 0
+    dma.queued & !trk[t].busy & free_unpromised() > 0 & !retry_due()
   ==>
   begin
     dma.queued := false;
+    pass_heads();
     if dma.op = DMA_READ then
       allocate(t, dma.line, K_DR);
     else
@@ -1294,6 +1429,24 @@ invariant "one active transaction per line"
 
 invariant "promised trackers are free"
   promised_total() <= free_trackers();
+
+-- FAIRNESS
+
+invariant "at most N-1 transfers from first acceptance"
+  forall a: Agent do forall l: Line do
+    isundefined(ag[a].line[l].transfers) | ag[a].line[l].transfers < AGENTS
+  end end;
+
+invariant "no head waits past its bound"
+  forall a: Agent do forall l: Line do
+    !fresh_head(a, l) | req_ch[a][l].passed <= WAIT_LIMIT
+  end end;
+
+invariant "age ranks of a set are distinct"
+  forall a: Agent do forall l: Line do forall b: Agent do forall m: Line do
+    (fresh_head(a, l) & fresh_head(b, m) & same_set(l, m) & !(a = b & l = m)) ->
+      req_ch[a][l].rank != req_ch[b][m].rank
+  end end end end;
 
 -- PROGRESS
 

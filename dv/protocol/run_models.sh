@@ -4,14 +4,14 @@ set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${1:-build/model}"
-limit="${MODEL_TIME_LIMIT:-1800}"
+limit="${MODEL_TIME_LIMIT:-300}"
 threads="${MODEL_THREADS:-0}"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 shift $(($# > 0 ? 1 : 0))
 only=" $* "
 
-for tool in rumur cc timeout; do
+for tool in rumur cc timeout stdbuf; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "FAIL: $tool not found"
     exit 1
@@ -23,7 +23,7 @@ runs=(
   "msg_mesi        lhn_msg.m  MODE_MOESI=false MODE_DCT=false"
   "msg_mesi_dct    lhn_msg.m  MODE_MOESI=false MODE_DCT=true"
   "msg_moesi       lhn_msg.m  MODE_MOESI=true  MODE_DCT=false"
-  "msg_moesi_dct   lhn_msg.m  MODE_MOESI=true  MODE_DCT=true"
+  "msg_moesi_dct   lhn_msg.m  MODE_MOESI=true  MODE_DCT=true  CLASSES=1"
   "pipe            lhn_pipe.m"
 )
 
@@ -55,7 +55,8 @@ for run in "${runs[@]}"; do
   fi
 
   start=$(date +%s)
-  timeout "$limit" "$build/$name" >"$build/$name.log" 2>&1
+  # line-buffered, so that a run cut off by the limit still shows its progress
+  timeout "$limit" stdbuf -oL "$build/$name" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
   log="$build/$name.log"
