@@ -1240,8 +1240,7 @@ ruleset a: Agent; l: Line do
     cover "head retried at its bound" req_ch[a][l].passed = WAIT_LIMIT;
     cover "retried head holds back a younger head that the pool admits"
       exists b: Agent do exists m: Line do
-        fresh_head(b, m) & same_set(l, m) & req_ch[b][m].rank = 1 & !(b = a & m = l) &
-        CLASSES > 1 & req_ch[b][m].cls = 1 & free_unpromised() > 0
+        fresh_head(b, m) & same_set(l, m) & req_ch[b][m].rank = 1 & pool_ok(req_ch[b][m].cls)
       end end;
     retry_push(a, req_ch[a][l].cls, l);
     leave_head(a, l);
