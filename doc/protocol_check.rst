@@ -15,7 +15,10 @@ result, the number of states and rules and the run time, followed by the
 model's cover points. It fails when rumur or the compiler is missing, when a
 model does not build, when a verifier reports an invariant, assertion,
 deadlock or liveness failure, when no summary can be read from its output, and
-when a run exceeds ``MODEL_TIME_LIMIT`` seconds (1,800 by default).
+when a run exceeds ``MODEL_TIME_LIMIT`` seconds. The limit is 300 by default,
+because a model that runs past five minutes must be cut down. The verifier
+output is line-buffered, so the log of a run that was cut off still shows how
+far it got.
 
 An unhit cover point is listed but does not fail the run, because some paths
 are unreachable by design (see the findings below).
@@ -30,8 +33,11 @@ The message-level model is run once per mode. The mode bits are constants
 Message-level model
 -------------------
 
-``dv/protocol/lhn_msg.m`` models three caching agents, two lines and the home
-as one serialization point per line.
+``dv/protocol/lhn_msg.m`` models three caching agents, one line, two general
+trackers, two request classes and the home as one serialization point per
+line. The line count is a
+constant, and the model also builds for two lines in one or two filter sets
+(``SHARED_SET``), but the runs use one line (see what the models leave out).
 
 * Agents hold each line in I, S, E, M or O. They issue ReadShared and
   ReadUnique from I, Upgrade from S or O, WriteBack from M or O and Evict from
@@ -42,18 +48,43 @@ as one serialization point per line.
 * Every channel is unordered. The protocol allows at most one message in
   flight per agent and line on the request, snoop and response channels, so
   each is a set of single slots. Credit grants are counted per agent and
-  class.
-* The home has two general trackers, a per-line wait list in arrival order,
-  the retry queue of (agent, class) pairs in first-retry order, and promised
-  trackers for grants awaiting their resend. A resend always allocates. A
-  fresh request allocates only when a tracker is free, the retry queue is
-  empty and no grant awaits its resend.
+  class. The request slot of an agent and line is its ingress head for a
+  fresh request and its resend slot for a resend. A request is accepted when
+  the agent issues it.
+* The home has a per-line wait list in arrival order, the retry queue of
+  (agent, class) pairs and the list of grants awaiting their resend, in grant
+  order.
 * The home follows the decision table of the design specification, including
   direct transfer, KeepDirty, Upgrade after invalidation handled as
   ReadUnique, the corrective entry update from snoop answers and the memory
   write of dirty data that nobody keeps (design review DR2).
 * Every message that its receiver does not expect in its current state is an
   error.
+
+Admission follows the specification's retry rules and the admission order:
+
+* The pool admits a fresh request when a tracker is free and not promised, the
+  retry queue is empty, no grant awaits its resend, and for the low class both
+  trackers are free and not promised. Both trackers stand for the eight-tracker
+  headroom, so a low-class head is held while the high class can still
+  allocate.
+* Every fresh request keeps its rank among the fresh requests of its set that
+  wait (0 for the oldest). The rank is set at acceptance to the number of such
+  requests and drops by one when an older one leaves. Only a head of rank 0 is
+  admitted, whatever the classes.
+* A head of rank 0 that the pool refuses may get Retry at any step, unless its
+  (agent, class) pair is in the retry queue (AO1, AO3). This covers every value
+  of the head timer, and the timer counts every refused cycle, whatever the
+  reason (AO5).
+* The 64-cycle timer is modelled as a count of passes. Every allocation and
+  every grant while a head is of rank 0, refused and not held by its own
+  queued pair counts one pass. A head that may be retried after
+  ``WAIT_LIMIT`` (2) passes is retried before anything else allocates or is
+  granted.
+* A pair is in the retry queue at most once and keeps the line of its retried
+  request. A grant moves it to the grant list. A resend allocates when no
+  earlier grant of its set awaits its resend (AO4), and it checks that its
+  grant is the one of its own set.
 
 Data is kept as its age in the line's store order. The value of the latest
 store has age 0 and anything older has age 1. A store ages every other copy
@@ -75,6 +106,12 @@ The model checks these properties:
   Owned means an O owner with S sharers, Shared means S holders and current
   memory;
 * one active transaction per line, and promised trackers are free;
+* the fairness bound: a ReadShared, ReadUnique or Upgrade sees at most N-1
+  (two) decisions of other agents' reads and Upgrades on its line, counted
+  from its acceptance to its own decision, retries included;
+* the head bound (AO5): a head of rank 0 that the pool refuses is passed at
+  most ``WAIT_LIMIT`` times before it is admitted or retried;
+* the ranks of the waiting fresh requests of one set are distinct;
 * deadlock (rumur's stuttering check) and the liveness property that from
   every reachable state the slice can drain (no request, retry, grant or
   tracker left).
@@ -124,66 +161,93 @@ because the model leaves it undefined until the link.
 Results
 -------
 
-The figures below were measured by ``make model`` on a shared, heavily loaded
-host. The state counts are exact, the times depend on the load. Only the
-MESI direct-transfer run and the pipeline run met the five-minute budget for
-one model run. The other message runs are a known issue until the message
-model is cut down further.
-
-The pipeline run is the one with the hazard result carried from P4, measured
-by ``make model MODELS=pipe`` with ``MODEL_THREADS=1``. Before that change the
-same model explored 764,131 states. The message runs were not repeated,
-because their model did not change.
+The figures below were measured by ``make model MODEL_THREADS=1`` on a shared
+host under heavy load (a load average of 30 to 52 on eight cores). The state
+counts are exact and the times depend on the load. The time is that of the
+verifier alone. Translation and compilation took one to three minutes a run
+on this host and are not counted. Every run passes, and every run meets the
+five-minute limit. The margin depends on the load: an earlier run of the
+same MOESI model took 214 seconds.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Lines
+     - Classes
      - Result
      - States
      - Rules fired
      - Time (s)
    * - msg_mesi
+     - 1
+     - 2
      - pass
-     - 4,111,771
-     - 16,924,478
-     - 362
+     - 580,665
+     - 1,788,393
+     - 120
    * - msg_mesi_dct
+     - 1
+     - 2
      - pass
-     - 4,213,036
-     - 17,184,572
-     - 194
+     - 593,767
+     - 1,823,805
+     - 69
    * - msg_moesi
+     - 1
+     - 2
      - pass
-     - 18,554,812
-     - 69,527,699
-     - 337
+     - 1,120,491
+     - 3,425,775
+     - 131
    * - msg_moesi_dct
+     - 1
+     - 2
      - pass
-     - 19,246,234
-     - 71,539,369
-     - 895
+     - 1,147,721
+     - 3,499,929
+     - 131
    * - pipe
+     - 3
+     - n/a
      - pass
      - 1,206,619
      - 3,160,972
-     - 272
+     - 171
+
+Before the admission order was added, the message runs had two lines and one
+class and explored 4.1 to 19.2 million states, and three of them took longer
+than five minutes. With the head wait and the admission order, a MESI run at
+two lines and one class had explored 900,000 states after 411 seconds
+without an error, with its queue still growing, and was stopped. Two lines in
+one filter set were never run. The runs were therefore cut to one line.
 
 What the models leave out
 -------------------------
 
-The models were cut down until each run finished in minutes. They leave out:
+The models were cut down until each run finished within five minutes. They
+leave out:
 
+* in the message runs, the second line. The filter-set rule across lines
+  (``SHARED_SET``), a held set while another set goes on, tracker contention
+  between lines and a retried list with more than one entry are therefore not
+  checked. The fairness bound is about one line, and both trackers can still
+  serve one line (one active, one waiting);
 * in the message model, more than one outstanding request per agent (the
   agent issues its next request after the last home message of the previous
-  one), the second priority class, the DMA requester and mode register writes
-  during traffic. The model contains all four (``AGENT_MAX_PENDING``,
-  ``CLASSES``, ``DMA_ENABLED``, ``MODE_CHANGES``), but with them the state
-  space does not finish in the time limit. A partial run with two classes and
-  the DMA requester explored 22 million states without an error and was
-  stopped;
+  one), the DMA requester and mode register writes during traffic. The model
+  contains them (``AGENT_MAX_PENDING``, ``DMA_ENABLED``, ``MODE_CHANGES``), but
+  with them the state space does not finish in the time limit. With one
+  request per agent there is no second ingress slot, so the age of a second
+  slot (AO2) is not reached, and no agent has a fresh head while its own pair
+  is queued, so the hold of AO3 is not reached either;
 * request credits and the outstanding-request limit, which never bind with one
   request per agent;
+* the cycle timing of ingress. The head timer is counted in passes (see
+  above), Retry and grants are not limited to one a cycle, and the
+  round-robin among admissible heads is a free choice. A head that the pool
+  would admit but that loses to another head is not counted, so the
+  round-robin itself is not checked;
 * the pipeline timing of the home in the message model: the decision,
   response, completion and the successor's decision run in one step, and the
   home takes a snoop answer, CompAck or WriteData in the step that sends it;
@@ -192,9 +256,9 @@ The models were cut down until each run finished in minutes. They leave out:
   responses arrive at any cycle, and there is one agent with one request
   outstanding at a time (``AGENT_MAX_PENDING``). With two outstanding requests
   the run passed 5.4 million states without an error and was stopped;
-* the second filter set, so the bank conflict rule is never exercised apart
-  from the set rule, and the walker, atomics, partial DMA writes, agent
-  removal and filter errors.
+* the second filter set of the pipeline model, so the bank conflict rule is
+  never exercised apart from the set rule, and the walker, atomics, partial
+  DMA writes, agent removal and filter errors.
 
 Findings
 --------
@@ -217,8 +281,53 @@ right and the model's property too strict. Both are kept as directed tests.
   latest store when the read completed. The read is now checked when the
   owner answers, which is where it is performed.
 
-To show that the properties can fail, two faults of design review DR1 and DR2
-were applied to copies of the message model (these are deliberate test bugs
+The admission order added no counterexample: every message run passes with
+the fairness bound and the head bound. The cover points show that a read
+reaches N-1 transfers, that heads are retried at their bound, that a retried
+low-class head holds back a younger high-class head that the pool would
+admit, and that a resend arrives ahead of an earlier grant of its set.
+
+To show that the new properties can fail, four faults were applied to copies
+of the message model at one line and one class (these are deliberate test
+bugs and not part of the project). Each trace starts with agents 1, 2 and 0
+issuing ReadShared to the line in that order, and the pool is short because a
+low-class request needs both trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Fault
+     - Fails
+     - Trace
+   * - Admission order removed (any head may be admitted or retried)
+     - fairness bound, 10 rules
+     - Agent 1 gets E, agent 2 reads (agent 1 goes to S), and agent 1 then
+       sends an Upgrade that is admitted ahead of agent 0's older ReadShared,
+       which sees three transfers.
+   * - Retry of the oldest head only (AO1) removed
+     - fairness bound, 14 rules
+     - Agent 1's Upgrade, younger than agent 0's ReadShared, is retried while
+       agent 0 still waits at its head, is granted and allocates ahead of it.
+       Agent 0 sees three transfers.
+   * - Resends in grant order (AO4) removed
+     - fairness bound, 16 rules
+     - Agent 0 is retried, then agent 1's younger Upgrade. The grants go to
+       agent 0 and then agent 1, agent 1 resends first and allocates ahead of
+       agent 0, which sees three transfers.
+   * - Head timer counts only shortage cycles (AO5)
+     - head bound, 13 rules
+     - Agent 1 gets E, agents 2 and 0 are retried, and agent 1 then evicts.
+       Its Evict is the oldest head and is refused only because the queue
+       and then the grants go first, so it is passed by two grants and a
+       resend without reaching Retry.
+
+The head-bound failure shows the head timer standing still while grants go
+first. It does not show a wait without end, which needs the streaming load
+of the review and is left to the top-level test.
+
+Two faults of design review DR1 and DR2 were applied earlier to copies of the
+two-line version of the message model (these are deliberate test bugs
 and not part of the project). Sending SnpUniqueFwd to an O owner while other
 sharers are snooped with SnpUnique broke the single-writer property after 12
 steps (MOESI, direct transfer on). Leaving out the memory write of dirty
@@ -276,7 +385,19 @@ design specification.
   taken, answers every snoop with SnpResp(I). A snoop to an agent that holds
   nothing and has no WriteBack, Evict or Upgrade pending is an error.
 * The low-class admission threshold (eight free trackers) is modelled as both
-  trackers free.
+  trackers free and not promised.
+* Of the two choices for AO5, the model lets the head timer count every
+  refused cycle, including those in which the queue or a grant goes first.
+  The head bound passes with this choice. It fails when only shortage cycles
+  count (above).
+* A head that is held because its own pair is in the retry queue does not
+  count passes, because it waits for that pair's grant, which the queue order
+  bounds.
+* The fairness count covers reads and Upgrades, and counts the decisions of
+  other agents' reads and Upgrades on the line. A WriteBack or Evict gives no
+  ownership to anyone, so it neither counts nor is counted.
+* A resend has no age. Resends of one set are ordered by their grants, and
+  those follow the retry order.
 * A read that needs a victim and finds no free reserved tracker re-passes at
   once, with no wake event. The victim is the non-evicting way with the
   fewest holders, lowest way first.

@@ -23,7 +23,7 @@ runs=(
   "msg_mesi        lhn_msg.m  MODE_MOESI=false MODE_DCT=false"
   "msg_mesi_dct    lhn_msg.m  MODE_MOESI=false MODE_DCT=true"
   "msg_moesi       lhn_msg.m  MODE_MOESI=true  MODE_DCT=false"
-  "msg_moesi_dct   lhn_msg.m  MODE_MOESI=true  MODE_DCT=true  CLASSES=1"
+  "msg_moesi_dct   lhn_msg.m  MODE_MOESI=true  MODE_DCT=true"
   "pipe            lhn_pipe.m"
 )
 
