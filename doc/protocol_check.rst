@@ -166,8 +166,10 @@ host under heavy load (a load average of 30 to 52 on eight cores). The state
 counts are exact and the times depend on the load. The time is that of the
 verifier alone. Translation and compilation took one to three minutes a run
 on this host and are not counted. Every run passes, and every run meets the
-five-minute limit. The margin depends on the load: an earlier run of the
-same MOESI model took 214 seconds.
+five-minute limit. The margin depends on the load. A second pass of
+``make model`` at a load average of 39 to 56 gave the same state counts in
+78, 142, 129, 152 and 111 seconds (in the order of the table), and an
+earlier run of the same MOESI model took 214 seconds.
 
 .. list-table::
    :header-rows: 1
