@@ -16,7 +16,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth mutants formal clean
 
 all: lint test elab
 
@@ -67,6 +67,10 @@ model:
 # PLANTED FAULTS (deliberate test bugs, applied to copies)
 mutants:
 	bash dv/mutants/run.sh -j $(JOBS) $(BUILD)/mutants
+
+# FORMAL PROOFS
+formal:
+	TMPDIR=/tmp LHN_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

@@ -59,7 +59,7 @@ module lhn_fifo_fv #(
       for (int i = 0; i < int'(DEPTH); i++) begin
         if (pop) model[i] <= (i + 1 < int'(DEPTH)) ? model[i+1] : model[i];
       end
-      if (push) model[pop ? model_count - 1'b1 : model_count] <= push_data;
+      if (push) model[pop?model_count-1'b1 : model_count] <= push_data;
     end
   end
 

@@ -54,23 +54,23 @@ module lhn_hazard_fv
 
   // REFERENCE LISTS
   // ahead[i][j]: i and j wait on one line and i is nearer the head.
-  vec_t                    ref_valid;
-  logic     [LINE_W-1:0]   ref_line     [N];
-  vec_t                    ahead        [N];
+  vec_t              ref_valid;
+  logic [LINE_W-1:0] ref_line  [N];
+  vec_t              ahead     [N];
 
   // Inserts on their way to the P3 link, as the unit stages them.
-  logic                    p2_valid;
-  idx_t                    p2_idx;
-  logic     [LINE_W-1:0]   p2_line;
-  logic                    p2_behind;
-  logic                    p3_valid;
-  idx_t                    p3_idx;
-  logic     [LINE_W-1:0]   p3_line;
-  logic                    p3_behind;
+  logic              p2_valid;
+  idx_t              p2_idx;
+  logic [LINE_W-1:0] p2_line;
+  logic              p2_behind;
+  logic              p3_valid;
+  idx_t              p3_idx;
+  logic [LINE_W-1:0] p3_line;
+  logic              p3_behind;
 
-  idx_t                    ins_idx;
-  idx_t                    rel_idx;
-  idx_t                    unl_idx;
+  idx_t              ins_idx;
+  idx_t              rel_idx;
+  idx_t              unl_idx;
 
   assign ins_idx = ins_trk[IDX_W-1:0];
   assign rel_idx = rel_trk[IDX_W-1:0];

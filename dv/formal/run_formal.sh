@@ -8,7 +8,9 @@ mkdir -p "$build"
 jobs=${LHN_JOBS:-$(nproc)}
 time_limit=${LHN_FORMAL_TIMEOUT:-900}
 
-command -v sby >/dev/null 2>&1 || { echo "FORMAL FAIL: sby not found"; exit 1; }
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+  command -v "$tool" >/dev/null 2>&1 || { echo "FORMAL FAIL: $tool not found"; exit 1; }
+done
 
 # PROOF LIST: one line per task of every .sby
 runs=()

@@ -55,4 +55,15 @@ module lhn_fifo_chk #(
     end
   end
 
+  logic             expected_any;
+  logic [WIDTH-1:0] expected_head;
+
+  always_comb begin
+    expected_any  = expected.size() != 0;
+    expected_head = expected_any ? expected[0] : '0;
+  end
+
+  a_pop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> expected_any && pop_data == expected_head);
+
 endmodule

@@ -12,6 +12,8 @@ bind lhn_hazard lhn_hazard_chk #(
     .cmp_idx       (cmp_idx),
     .link_valid    (link_valid),
     .link_idx      (link_idx),
+    .link_behind   (link_behind),
+    .line_free     (line_free),
     .ins_rsp_valid (hzd.ins_rsp_valid),
     .ins_rsp_trk   (hzd.ins_rsp_trk),
     .ins_rsp_active(hzd.ins_rsp_active),

@@ -14,6 +14,8 @@ module lhn_hazard_chk
     input logic [       IDX_W-1:0]             cmp_idx,
     input logic                                link_valid,
     input logic [       IDX_W-1:0]             link_idx,
+    input logic                                link_behind,
+    input logic                                line_free,
     input logic                                ins_rsp_valid,
     input logic [       TRK_W-1:0]             ins_rsp_trk,
     input logic                                ins_rsp_active,
@@ -167,5 +169,80 @@ module lhn_hazard_chk
       ins_rsp_valid && !ins_rsp_active
       |-> (32'(ins_rsp_pred) < NUM_TRACKERS) && (prev_q[rsp_idx] == pred_idx)
           && (next_q[pred_idx] == rsp_idx));
+
+  // PREVIOUS CYCLE
+  logic             link_valid_q;
+  logic [IDX_W-1:0] link_idx_q;
+  logic             link_behind_q;
+  logic             line_free_q;
+  logic             rel_wakes_q;
+  logic [IDX_W-1:0] rel_next_q;
+  int               linked_expected;
+  logic [IDX_W-1:0] rel_next;
+  logic             rel_wakes;
+  int               linked_count;
+
+  assign rel_next     = next_q[rel_idx];
+  assign rel_wakes    = rel_valid && !tail_q[rel_idx];
+  assign linked_count = $countones(valid_q);
+
+  always_ff @(posedge clk) begin
+    link_valid_q    <= rst_n && link_valid;
+    link_idx_q      <= link_idx;
+    link_behind_q   <= link_behind;
+    line_free_q     <= line_free;
+    rel_wakes_q     <= rst_n && rel_wakes;
+    rel_next_q      <= rel_next;
+    linked_expected <= linked_count + int'(link_valid) - int'(rel_valid) - int'(unl_valid);
+  end
+
+  // ARRIVAL ORDER
+  // An insert joins the tail of its line, and a back-invalidation goes right
+  // behind the active tracker.
+  a_link_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid_q && !link_behind_q && !line_free_q |-> tail_q[link_idx_q]);
+
+  a_link_behind_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid_q && link_behind_q && !line_free_q |-> active_q[prev_q[link_idx_q]]);
+
+  a_link_free_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid_q && line_free_q |-> active_q[link_idx_q] && tail_q[link_idx_q]);
+
+  // NO TRACKER LOST OR LINKED TWICE
+  // Linked trackers change only by inserts, releases and unlinks, and no
+  // entry is the successor of two others.
+  logic linked_checked;
+  logic next_shared;
+
+  always_ff @(posedge clk) linked_checked <= rst_n;
+
+  always_comb begin
+    next_shared = 1'b0;
+    for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
+      for (int j = i + 1; j < int'(NUM_TRACKERS); j++) begin
+        if (valid_q[i] && !tail_q[i] && valid_q[j] && !tail_q[j] && (next_q[i] == next_q[j])) begin
+          next_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_linked_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      linked_checked |-> linked_count == linked_expected);
+
+  a_next_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !next_shared);
+
+  // WAKE OF THE NEXT WAITER
+  a_wake_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_wakes_q |-> wake_valid && (wake_trk == TRK_W'(rel_next_q)));
+
+  a_wake_on_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_wakes_q |-> !wake_valid);
 
 endmodule

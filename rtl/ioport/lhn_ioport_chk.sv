@@ -278,6 +278,57 @@ module lhn_ioport_chk
     end
   end
 
+  // SAME-ID ORDER AND ISSUE BOUND
+  // The head of each ID's queue is the only burst of the ID that may issue.
+  // A burst that is ready with every predecessor gone issues within
+  // DMA_QUOTA + 1 cycles in which the port takes issues.
+  localparam int unsigned ISSUE_BOUND = DMA_QUOTA + 1;
+
+  logic wr_order_ok;
+  logic rd_order_ok;
+
+  always_comb begin
+    wr_order_ok = wr_by_id.exists(int'(wr_issue_id)) && wr_by_id[int'(wr_issue_id)].size() != 0 &&
+        wr_by_id[int'(wr_issue_id)][0] == wr_issue_slot;
+    rd_order_ok = rd_by_id.exists(int'(rd_issue_id)) && rd_by_id[int'(rd_issue_id)].size() != 0 &&
+        rd_by_id[int'(rd_issue_id)][0] == rd_issue_slot;
+  end
+
+  a_wr_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue_valid |-> wr_order_ok);
+  a_rd_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue_valid |-> rd_order_ok);
+
+  for (genvar s = 0; s < int'(DMA_QUOTA); s++) begin : g_issue
+    logic        wr_issued;
+    logic        rd_issued;
+    int unsigned wr_wait;
+    int unsigned rd_wait;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_issued <= 1'b0;
+        rd_issued <= 1'b0;
+        wr_wait   <= 0;
+        rd_wait   <= 0;
+      end else begin
+        if (aw_pop && wr_alloc_slot == SLOT_W'(s)) wr_issued <= 1'b0;
+        else if (wr_issue_valid && wr_issue_slot == SLOT_W'(s)) wr_issued <= 1'b1;
+        if (ar_pop && rd_alloc_slot == SLOT_W'(s)) rd_issued <= 1'b0;
+        else if (rd_issue_valid && rd_issue_ready && rd_issue_slot == SLOT_W'(s)) rd_issued <= 1'b1;
+        if (!wr_slot_ready[s] || wr_pred_pending[s] || wr_issued) wr_wait <= 0;
+        else wr_wait <= wr_wait + 1;
+        if (!rd_slot_ready[s] || rd_pred_pending[s] || rd_issued) rd_wait <= 0;
+        else if (rd_issue_ready) rd_wait <= rd_wait + 1;
+      end
+    end
+
+    a_wr_issue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_wait <= ISSUE_BOUND);
+    a_rd_issue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_wait <= ISSUE_BOUND);
+  end
+
   // COVER
   c_quota_reached :
   cover property (@(posedge clk) disable iff (!rst_n) held == HELD_W'(DMA_QUOTA));

@@ -22,5 +22,15 @@ bind lhn_snoop lhn_snoop_chk #(
     .agent_out       (csr.agent_out),
     .owed_add        (owed_add),
     .owed_sub        (owed_sub),
-    .owed            (owed)
+    .owed            (owed),
+    .waiting         (waiting),
+    .rsp_hit         (rsp_hit),
+    .rsp_htrk        (rsp.htrk),
+    .rsp_src         (rsp.src),
+    .dat_hit         (dat_hit),
+    .dat_htrk        (dat.htrk),
+    .dat_agent       (dat.agent),
+    .finish          (finish),
+    .report_valid    (report_valid),
+    .report_idx      (report_idx)
 );

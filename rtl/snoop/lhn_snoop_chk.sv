@@ -24,7 +24,17 @@ module lhn_snoop_chk
     input logic [            MAX_AGENTS-1:0] agent_out,
     input logic [            MAX_AGENTS-1:0] owed_add,
     input logic [            MAX_AGENTS-1:0] owed_sub,
-    input logic [$clog2(NUM_TRACKERS+1)-1:0] owed            [MAX_AGENTS]
+    input logic [$clog2(NUM_TRACKERS+1)-1:0] owed            [  MAX_AGENTS],
+    input logic [            MAX_AGENTS-1:0] waiting         [NUM_TRACKERS],
+    input logic                              rsp_hit,
+    input logic [                 TRK_W-1:0] rsp_htrk,
+    input logic [               AGENT_W-1:0] rsp_src,
+    input logic                              dat_hit,
+    input logic [                 TRK_W-1:0] dat_htrk,
+    input logic [               AGENT_W-1:0] dat_agent,
+    input logic [          NUM_TRACKERS-1:0] finish,
+    input logic                              report_valid,
+    input logic [  $clog2(NUM_TRACKERS)-1:0] report_idx
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
@@ -71,6 +81,70 @@ module lhn_snoop_chk
     a_owed_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
         owed_add[a] && !owed_sub[a] |-> owed[a] < OWED_W'(NUM_TRACKERS));
+  end
+
+  // PREVIOUS CYCLE
+  localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
+
+  logic                 rsp_hit_q;
+  logic [TRK_IDX_W-1:0] rsp_trk_q;
+  logic [  AGENT_W-1:0] rsp_src_q;
+  logic                 dat_hit_q;
+  logic [TRK_IDX_W-1:0] dat_trk_q;
+  logic [  AGENT_W-1:0] dat_agent_q;
+  logic                 report_valid_q;
+  logic [TRK_IDX_W-1:0] report_idx_q;
+
+  always_ff @(posedge clk) begin
+    rsp_hit_q      <= rst_n && rsp_hit;
+    rsp_trk_q      <= rsp_htrk[TRK_IDX_W-1:0];
+    rsp_src_q      <= rsp_src;
+    dat_hit_q      <= rst_n && dat_hit;
+    dat_trk_q      <= dat_htrk[TRK_IDX_W-1:0];
+    dat_agent_q    <= dat_agent;
+    report_valid_q <= rst_n && report_valid;
+    report_idx_q   <= report_idx;
+  end
+
+  // ANSWERS COUNTED ONCE
+  // A counted answer clears its agent's bit, so the same agent cannot count
+  // again for the job, and an agent answering on both channels counts once.
+  a_answer_once_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_hit && dat_hit |-> !(rsp_htrk == dat_htrk && rsp_src == dat_agent));
+
+  a_rsp_answer_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_hit_q |-> !waiting[rsp_trk_q][rsp_src_q]);
+
+  a_dat_answer_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_hit_q |-> !waiting[dat_trk_q][dat_agent_q]);
+
+  // DONE AFTER THE LAST ANSWER, WITHIN ITS BOUND
+  // The done report waits at most one round of the report arbiter.
+  localparam int unsigned DONE_BOUND = NUM_TRACKERS + 1;
+
+  a_report_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid |-> waiting[report_idx] == '0 && active[report_idx]);
+
+  a_done_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid_q |-> done_valid && done_trk == TRK_W'(report_idx_q));
+
+  a_done_only_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_valid_q |-> !done_valid);
+
+  for (genvar t = 0; t < int'(NUM_TRACKERS); t++) begin : g_done
+    int unsigned done_wait;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || (report_valid && report_idx == TRK_IDX_W'(t))) done_wait <= 0;
+      else if (finish[t] || done_wait != 0) done_wait <= done_wait + 1;
+    end
+
+    a_done_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) done_wait <= DONE_BOUND);
   end
 
 endmodule

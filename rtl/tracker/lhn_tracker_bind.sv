@@ -11,6 +11,8 @@ bind lhn_tracker lhn_tracker_chk #(
     .act_trk         (act.trk),
     .binv_alloc      (act.binv_alloc),
     .binv_idx        (act.binv_idx),
+    .binv_take       (act.valid && act.binv_alloc),
+    .rsvd_alloc      (rsvd_alloc),
     .trk_busy        (csr.trk_busy),
     .cand_valid      (p1.cand_valid),
     .cand_take       (p1.cand_take),

@@ -9,14 +9,16 @@ module lhn_tracker_chk
     input logic rst_n,
 
     // ALLOCATION
-    input logic [NUM_TRACKERS-1:0] alloc,
-    input logic                    new_valid,
-    input logic [       TRK_W-1:0] new_trk,
-    input logic                    act_valid,
-    input logic [       TRK_W-1:0] act_trk,
-    input logic                    binv_alloc,
-    input logic [      RSVD_W-1:0] binv_idx,
-    input logic [         TRK_W:0] trk_busy,
+    input logic [ NUM_TRACKERS-1:0] alloc,
+    input logic                     new_valid,
+    input logic [        TRK_W-1:0] new_trk,
+    input logic                     act_valid,
+    input logic [        TRK_W-1:0] act_trk,
+    input logic                     binv_alloc,
+    input logic [       RSVD_W-1:0] binv_idx,
+    input logic                     binv_take,   // any pass, walker passes included
+    input logic [RSVD_TRACKERS-1:0] rsvd_alloc,
+    input logic [          TRK_W:0] trk_busy,
 
     // INGRESS CANDIDATE
     input logic                                cand_valid,
@@ -189,6 +191,23 @@ module lhn_tracker_chk
   assert property (wake_valid |-> alloc[wake_trk]);
   a_act_alloc :
   assert property (act_valid |-> alloc[act_trk]);
+  a_binv_take_free :
+  assert property (binv_take |-> !alloc[TRK_W'(GEN_TRACKERS)+TRK_W'(binv_idx)]);
+
+  // Reserved trackers are taken by back-invalidations only, and alloc is set
+  // by no other path than a new request, a DMA burst or a back-invalidation.
+  logic [NUM_TRACKERS-1:0] alloc_take;
+
+  always_comb begin
+    alloc_take = '0;
+    if (new_valid) alloc_take[new_trk] = 1'b1;
+    if (binv_take) alloc_take[TRK_W'(GEN_TRACKERS)+TRK_W'(binv_idx)] = 1'b1;
+  end
+
+  a_alloc_source :
+  assert property (1'b1 |=> (alloc & ~$past(alloc) & ~$past(alloc_take)) == '0);
+  a_rsvd_views :
+  assert property (alloc[NUM_TRACKERS-1:GEN_TRACKERS] == rsvd_alloc);
   a_busy_count :
   assert property (1'b1 |=> trk_busy == $past((TRK_W + 1)'($countones(alloc))));
 

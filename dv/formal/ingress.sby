@@ -1,0 +1,25 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# The head wait is scaled from 64 to 4 cycles. The copy is removed when the
+# substitution does not apply, so that the proof stops on a missing file.
+!sed -e 's/HEAD_WAIT = 64;/HEAD_WAIT = 4;/' lhn_ingress.sv > lhn_ingress_scaled.sv
+!grep -q 'HEAD_WAIT = 4;' lhn_ingress_scaled.sv || rm -f lhn_ingress_scaled.sv
+read_slang --top lhn_ingress_fv lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+prep -top lhn_ingress_fv
+
+[files]
+../../rtl/common/lhn_pkg.sv
+../../rtl/common/lhn_ingress_if.sv
+../../rtl/common/lhn_csr_if.sv
+../../rtl/common/lhn_fifo.sv
+../../rtl/common/lhn_rr_arb.sv
+../../rtl/ingress/lhn_ingress_retry.sv
+../../rtl/ingress/lhn_ingress_credit.sv
+../../rtl/ingress/lhn_ingress_reject.sv
+../../rtl/ingress/lhn_ingress.sv
+lhn_ingress_fv.sv

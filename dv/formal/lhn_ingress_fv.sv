@@ -1,0 +1,251 @@
+// Proof harness for lhn_ingress: credit, grant and promise accounting and the retry-queue order.
+module lhn_ingress_fv
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS  = 2,
+    parameter int unsigned FILTER_SETS = 16
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          init_done,
+    input logic                                          req_valid,
+    input lhn_req_flit_t                                 req_flit,
+    input logic                                          cand_take,
+    input logic          [     BANKS-1:0]                blk_bank,
+    input logic          [           4:0]                blk_set_valid,
+    input logic          [           4:0][SET_W_MAX-1:0] blk_set,
+    input logic          [     TRK_W-1:0]                free_count,
+    input logic                                          dma_wait,
+    input logic                                          dma_took,
+    input logic                                          msg_take,
+    input logic          [NUM_AGENTS-1:0]                complete,
+    input lhn_mode_t                                     mode
+);
+
+  localparam int unsigned A = NUM_AGENTS;
+  localparam int unsigned CLASSES = 2;
+  localparam int unsigned PAIRS = A * CLASSES;
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned RETURN_BOUND = A;  // cycles an owed credit waits for its pulse
+  localparam int unsigned AGE_W = $clog2(RETURN_BOUND + 2);
+
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [PAIR_W-1:0] pair_t;
+
+  logic               req_crd_valid;
+  logic [AGENT_W-1:0] req_crd_agent;
+
+  lhn_ingress_if p1 ();
+  lhn_csr_if csr ();
+
+  assign p1.cand_take       = cand_take;
+  assign p1.blk_bank        = blk_bank;
+  assign p1.blk_set_valid   = blk_set_valid;
+  assign p1.blk_set         = blk_set;
+  assign p1.free_count      = free_count;
+  assign p1.dma_wait        = dma_wait;
+  assign p1.dma_took        = dma_took;
+  assign p1.msg_take        = msg_take;
+  assign csr.mode           = mode;
+  assign csr.init_done      = init_done;
+  assign csr.agent_removing = '0;
+  assign csr.agent_out      = '0;
+
+  lhn_ingress #(
+      .NUM_AGENTS (A),
+      .FILTER_SETS(FILTER_SETS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_flit     (req_flit),
+      .req_crd_valid(req_crd_valid),
+      .req_crd_agent(req_crd_agent),
+      .p1           (p1),
+      .csr          (csr)
+  );
+
+  // RESET IN THE FIRST CYCLE
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // PORT EVENTS
+  logic [A-1:0] pulse;  // request credit returned
+  logic [A-1:0] fresh;  // REQ flit on a credit
+  logic [PAIRS-1:0] resend;  // REQ flit on a grant
+  logic [PAIRS-1:0] retry_seen;
+  logic [PAIRS-1:0] grant_seen;
+  logic [A-1:0] taken;
+  pair_t flit_pair;
+  pair_t msg_pair;
+  logic msg_out;
+
+  always_comb begin
+    flit_pair = pair_t'({req_flit.src, req_flit.prio});
+    msg_pair = pair_t'({p1.msg.tgt, p1.msg.prio});
+    msg_out = p1.msg_valid && msg_take;
+    pulse = '0;
+    fresh = '0;
+    resend = '0;
+    retry_seen = '0;
+    grant_seen = '0;
+    taken = '0;
+    if (req_crd_valid) pulse[req_crd_agent] = 1'b1;
+    if (req_valid && !req_flit.resend) fresh[req_flit.src] = 1'b1;
+    if (req_valid && req_flit.resend) resend[flit_pair] = 1'b1;
+    if (msg_out && p1.msg.opcode == RSP_RETRY) retry_seen[msg_pair] = 1'b1;
+    if (msg_out && p1.msg.opcode == RSP_CREDIT_GRANT) grant_seen[msg_pair] = 1'b1;
+    if (p1.cand_valid && cand_take) taken[p1.cand.flit.src] = 1'b1;
+  end
+
+  // AGENTS AS THEY SEE THE PORT
+  cnt_t credits[A];  // request credits held
+  cnt_t requests[A];  // open requests, MAX_OUTSTANDING at most
+  cnt_t admitted[A];  // requests taken by P1, not yet complete
+  cnt_t retries[PAIRS];  // Retry seen, no grant yet
+  cnt_t grants[PAIRS];  // grant seen, no resend yet
+  cnt_t fifo_grants[PAIRS];  // grant queued on RSP out
+  logic [PAIRS-1:0] resend_q;  // resend in the input register
+  logic [A-1:0] fresh_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int a = 0; a < int'(A); a++) begin
+        credits[a]  <= '0;
+        requests[a] <= '0;
+        admitted[a] <= '0;
+      end
+      for (int p = 0; p < int'(PAIRS); p++) begin
+        retries[p]     <= '0;
+        grants[p]      <= '0;
+        fifo_grants[p] <= '0;
+      end
+      resend_q <= '0;
+      fresh_q  <= '0;
+    end else begin
+      for (int a = 0; a < int'(A); a++) begin
+        credits[a]  <= credits[a] + cnt_t'(pulse[a]) - cnt_t'(fresh[a]);
+        requests[a] <= requests[a] + cnt_t'(fresh[a]) - cnt_t'(complete[a]);
+        admitted[a] <= admitted[a] + cnt_t'(taken[a]) - cnt_t'(complete[a]);
+      end
+      for (int p = 0; p < int'(PAIRS); p++) begin
+        retries[p] <= retries[p] + cnt_t'(retry_seen[p]) - cnt_t'(grant_seen[p]);
+        grants[p] <= grants[p] + cnt_t'(grant_seen[p]) - cnt_t'(resend[p]);
+        fifo_grants[p] <= fifo_grants[p] - cnt_t'(grant_seen[p]) +
+            cnt_t'(dut.u_retry.grant_fire && pair_t'({dut.u_retry.head.agent, dut.u_retry.head.prio}) == pair_t'(p));
+      end
+      resend_q <= resend;
+      fresh_q  <= fresh;
+    end
+  end
+
+  // REFERENCE RETRY QUEUE
+  // A pair joins the tail at its first Retry, and a granted pair goes back
+  // to the tail while it still has retries.
+  pair_t queue[PAIRS];
+  logic [PAIR_W:0] queue_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_used <= '0;
+    end else if (msg_out) begin
+      if (p1.msg.opcode == RSP_RETRY && retries[msg_pair] == '0) begin
+        queue[queue_used[PAIR_W-1:0]] <= msg_pair;
+        queue_used <= queue_used + 1'b1;
+      end else if (p1.msg.opcode == RSP_CREDIT_GRANT) begin
+        for (int i = 0; i + 1 < int'(PAIRS); i++) queue[i] <= queue[i+1];
+        if (retries[msg_pair] > cnt_t'(1)) queue[queue_used[PAIR_W-1:0]-1'b1] <= msg_pair;
+        else queue_used <= queue_used - 1'b1;
+      end
+    end
+  end
+
+  // LEGAL ENVIRONMENT
+  // Agents are never removed. An agent sends a fresh request on a credit it
+  // holds, with fewer than MAX_OUTSTANDING requests open, and a resend on a
+  // grant it holds. A request completes only after P1 took it. P1 takes a
+  // candidate only when one is offered, and one candidate a cycle, and RSP
+  // out takes a message only when one is offered.
+  always_comb begin
+    if (started && rst_n) begin
+      assume (!(init_done == 1'b0 && dut.u_credit.credits_given_q));
+      if (req_valid) begin
+        assume (32'(req_flit.src) < A);
+        if (req_flit.resend)
+          assume (grants[flit_pair] != '0);
+          else
+            assume (credits[req_flit.src] != '0 && requests[req_flit.src] < cnt_t'(MAX_OUTSTANDING));
+      end
+      if (cand_take) assume (p1.cand_valid && !dma_took);
+      if (msg_take) assume (p1.msg_valid);
+      for (int a = 0; a < int'(A); a++) begin
+        if (complete[a]) assume (admitted[a] != '0);
+      end
+    end
+  end
+
+  // PROPERTIES PER AGENT
+  for (genvar a = 0; a < int'(A); a++) begin : g_agent
+    logic [AGE_W-1:0] age;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || dut.u_credit.owed_q[a] == '0 || dut.u_credit.crd_grant[a]) age <= '0;
+      else if (age != AGE_W'(RETURN_BOUND + 1)) age <= age + 1'b1;
+    end
+
+    always_comb begin
+      if (started && rst_n) begin
+        // The unit's count of credits equals the agent's, one cycle ahead.
+        a_credit_view :
+        assert (32'(dut.u_credit.held_q[a]) == 32'(credits[a]) + 32'(pulse[a]) + 32'(fresh_q[a]));
+        // Every credit is held, buffered or owed.
+        if (dut.u_credit.credits_given_q) begin
+          a_credit_total :
+          assert (32'(dut.u_credit.held_q[a]) + 32'(dut.count_q[a]) +
+                                   32'(dut.u_credit.owed_q[a]) == REQ_CREDITS);
+        end
+        // An owed credit goes back within the bound.
+        a_credit_return : assert (age <= AGE_W'(RETURN_BOUND));
+      end
+    end
+  end
+
+  // PROPERTIES PER PAIR
+  logic [TRK_W+3:0] promises;
+
+  always_comb begin
+    promises = '0;
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      promises = promises + (TRK_W + 4)'(dut.u_retry.granted_q[p/2][p%2]);
+    end
+    for (int a = 0; a < int'(A); a++) promises = promises + (TRK_W + 4)'(dut.rs_count_q[a]);
+  end
+
+  for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair
+    always_comb begin
+      if (started && rst_n) begin
+        // A grant is held in the queue to RSP out, by the agent or by its
+        // resend on the way in, and nowhere else.
+        a_grant_held :
+        assert (32'(dut.u_retry.granted_q[p/2][p%2]) ==
+                               32'(fifo_grants[p]) + 32'(grants[p]) + 32'(resend_q[p]));
+        if (grant_seen[p]) begin
+          a_grant_retried : assert (retries[p] != '0);
+          a_grant_order : assert (queue_used != '0 && queue[0] == pair_t'(p));
+        end
+      end
+    end
+  end
+
+  // Every promised tracker belongs to a grant or a resend not yet taken.
+  always_comb begin
+    if (started && rst_n) a_promises : assert ((TRK_W + 4)'(dut.u_retry.promised_q) == promises);
+  end
+
+endmodule

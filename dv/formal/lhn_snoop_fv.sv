@@ -1,0 +1,182 @@
+// Proof harness for lhn_snoop: each answer counted once, done after the last answer and within its bound.
+module lhn_snoop_fv
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = 4,
+    parameter int unsigned AGENTS       = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            job_valid,
+    input logic           [     TRK_W-1:0] job_trk,
+    input lhn_snp_op_e                     job_op,
+    input logic           [MAX_AGENTS-1:0] job_targets,
+    input logic           [    LINE_W-1:0] job_line,
+    input logic                            job_keep_dirty,
+    input logic           [   AGENT_W-1:0] job_fwd_agent,
+    input logic           [     TXN_W-1:0] job_fwd_txn,
+    input logic                            snp_lcrd,
+    input logic                            rsp_in_valid,
+    input lhn_rspi_flit_t                  rsp_in_flit,
+    input logic                            dat_in_valid,
+    input lhn_dat_flit_t                   dat_in_flit,
+    input lhn_mode_t                       mode,
+    input logic           [MAX_AGENTS-1:0] agent_out
+);
+
+  localparam int unsigned N = NUM_TRACKERS;
+  localparam int unsigned IDX_W = $clog2(N);
+  localparam int unsigned AGE_W = $clog2(N + 3);
+  localparam int unsigned DONE_BOUND = N + 1;  // cycles from the last answer to done
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [MAX_AGENTS-1:0] agents_t;
+
+  lhn_snoop_if snp ();
+  lhn_csr_if csr ();
+
+  logic          snp_valid;
+  lhn_snp_flit_t snp_flit;
+
+  assign snp.job_valid      = job_valid;
+  assign snp.job_trk        = job_trk;
+  assign snp.job_op         = job_op;
+  assign snp.job_targets    = job_targets;
+  assign snp.job_line       = job_line;
+  assign snp.job_keep_dirty = job_keep_dirty;
+  assign snp.job_fwd_agent  = job_fwd_agent;
+  assign snp.job_fwd_txn    = job_fwd_txn;
+  assign csr.mode           = mode;
+  assign csr.agent_out      = agent_out;
+
+  lhn_snoop #(
+      .NUM_TRACKERS(N)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .snp         (snp),
+      .snp_valid   (snp_valid),
+      .snp_flit    (snp_flit),
+      .snp_lcrd    (snp_lcrd),
+      .rsp_in_valid(rsp_in_valid),
+      .rsp_in_flit (rsp_in_flit),
+      .dat_in_valid(dat_in_valid),
+      .dat_in_flit (dat_in_flit),
+      .csr         (csr)
+  );
+
+  // RESET IN THE FIRST CYCLE
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // ANSWERS AS THE UNIT SEES THEM
+  // SnpResp and SnpRespFwded count on RSP, the second flit of SnpRespData on DAT.
+  logic               rsp_seen;
+  logic [AGENT_W-1:0] rsp_src;
+  idx_t               rsp_trk;
+  logic               dat_seen;
+  logic [AGENT_W-1:0] dat_src;
+  idx_t               dat_trk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_seen <= 1'b0;
+      dat_seen <= 1'b0;
+    end else begin
+      rsp_seen <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
+                                   rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
+      dat_seen <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
+    end
+    rsp_src <= rsp_in_flit.src;
+    rsp_trk <= rsp_in_flit.htrk[IDX_W-1:0];
+    dat_src <= dat_in_flit.agent;
+    dat_trk <= dat_in_flit.htrk[IDX_W-1:0];
+  end
+
+  // REFERENCE COLLECTION
+  // An answer counts when its agent is still expected. An agent answering on
+  // both channels in one cycle counts once, on RSP.
+  agents_t             ref_wait                                       [N];
+  logic    [    N-1:0] ref_owed;  // last answer in, done not seen yet
+  logic    [AGE_W-1:0] age                                            [N];
+  logic                rsp_counts;
+  logic                dat_counts;
+  agents_t             counted                                        [N];
+  logic    [    N-1:0] finish;
+  logic    [    N-1:0] start;
+
+  always_comb begin
+    rsp_counts = rsp_seen && ref_wait[rsp_trk][rsp_src];
+    dat_counts = dat_seen && ref_wait[dat_trk][dat_src] &&
+        !(rsp_seen && rsp_trk == dat_trk && rsp_src == dat_src);
+    for (int t = 0; t < int'(N); t++) begin
+      counted[t] = '0;
+      if (rsp_counts && rsp_trk == idx_t'(t)) counted[t][rsp_src] = 1'b1;
+      if (dat_counts && dat_trk == idx_t'(t)) counted[t][dat_src] = 1'b1;
+      finish[t] = (counted[t] != '0) && ((ref_wait[t] & ~counted[t]) == '0);
+      start[t]  = job_valid && job_trk[IDX_W-1:0] == idx_t'(t);
+    end
+  end
+
+  for (genvar t = 0; t < int'(N); t++) begin : g_trk
+    logic done_here;
+
+    assign done_here = snp.done_valid && snp.done_trk == TRK_W'(t);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ref_wait[t] <= '0;
+        ref_owed[t] <= 1'b0;
+        age[t]      <= '0;
+      end else begin
+        ref_wait[t] <= start[t] ? job_targets : (ref_wait[t] & ~counted[t]);
+        ref_owed[t] <= (ref_owed[t] || finish[t]) && !done_here;
+        if (!ref_owed[t] || done_here) age[t] <= '0;
+        else if (age[t] != AGE_W'(DONE_BOUND + 1)) age[t] <= age[t] + 1'b1;
+      end
+    end
+
+    // PROPERTIES PER TRACKER
+    always_comb begin
+      if (started && rst_n) begin
+        a_wait : assert (dut.waiting[t] == ref_wait[t]);
+        if (done_here) a_done_after_last : assert (ref_owed[t] && ref_wait[t] == '0);
+        a_done_bound : assert (age[t] <= AGE_W'(DONE_BOUND));
+      end
+    end
+  end
+
+  // LEGAL ENVIRONMENT
+  // The tracker starts a job only on a tracker whose last job reported done,
+  // with targets among AGENTS agents. Agents answer with tracker numbers below
+  // NUM_TRACKERS, as at full size every number is a tracker. Any agent below
+  // AGENTS may answer at any time, unexpected answers included.
+  always_comb begin
+    if (started && rst_n) begin
+      if (job_valid) begin
+        assume (32'(job_trk) < N);
+        assume (job_targets != '0);
+        assume ((job_targets >> AGENTS) == '0);
+        assume (ref_wait[job_trk[IDX_W-1:0]] == '0 && !ref_owed[job_trk[IDX_W-1:0]]);
+      end
+      assume (32'(rsp_in_flit.htrk) < N && 32'(rsp_in_flit.src) < AGENTS);
+      assume (32'(dat_in_flit.htrk) < N && 32'(dat_in_flit.agent) < AGENTS);
+    end
+  end
+
+  // PROPERTIES OF THE ANSWER STREAM
+  always_comb begin
+    if (started && rst_n) begin
+      a_rsp_stage : assert (dut.rsp_valid == rsp_seen);
+      a_dat_stage : assert (dut.dat_valid == dat_seen);
+      a_rsp_hit : assert (dut.rsp_hit == rsp_counts);
+      a_dat_hit : assert (dut.dat_hit == dat_counts);
+    end
+  end
+
+endmodule
