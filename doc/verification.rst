@@ -335,3 +335,123 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
 Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound in the interface specification is argued from admission. While a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. fairness_headroom does this on purpose, and its low-class request sees more than 31 transfers (the README gives the figure). The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per property group, each on a harness (``lhn_*_fv.sv``) that instantiates the unit at a small size. The harness holds a reference model of what the unit must do, the assumptions of its legal environment and the properties as immediate assertions, because the Yosys flow takes no SVA sequences or implications. The properties are also written as concurrent SVA in the bound checkers of the hazard unit, the snoop unit, the FIFO, the arbiter, the I/O port and the tracker, where Verilator checks them at full size in the unit tests and the top-level tests. ``dv/formal/run_formal.sh`` runs the tasks side by side, prints each proof's result, engine, depth and wall time, and fails on any result other than PASS. An undecided proof, a time-out and a missing tool fail as well.
+
+Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, the proof is by k-induction with smtbmc and Yices, and the invariants it needs are written as further assertions of the harness (named ``i_*``): for the I/O port order, the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order; for ingress, every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers a Retry, its CreditGrant at RSP out and the first resends, but not a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 40 24
+
+   * - Proof
+     - Size and engine
+     - Proved
+     - Left out
+   * - fifo
+     - depth 4, width 3, abc pdr
+     - pops in push order against a reference queue, the count, full and empty
+     - other depths
+   * - rr_arb_n4, rr_arb_n5
+     - 4 and 5 requesters, abc pdr
+     - one grant, only to a requester, grant_valid and grant_idx agree, and a requester that keeps its request is granted before N advances pass it over
+     - wider arbiters
+   * - hazard
+     - 4 trackers, lines drawn from 3 values, abc pdr
+     - every wait list in the unit equals a reference list in arrival order, with a back-invalidation right behind the active tracker: the same trackers, each linked once, the head active, the same successors, predecessors and tails. The insert result names the predecessor, a release wakes exactly its next waiter a cycle later, and nothing else wakes
+     - more trackers and lines, and the tracker's use of the results
+   * - snoop
+     - 4 trackers, answers from agents 0 to 3, abc pdr
+     - an answer counts only while its agent is expected, and once, on RSP when an agent answers on both channels in one cycle. The done report comes only after the last answer, once per job, and within NUM_TRACKERS + 1 cycles of it
+     - the SNP send path, the owed counts and the collected states (keep, owner, data, dirty), which unit_snoop checks
+   * - ingress_credits
+     - 2 agents, 16 sets, head wait 4 cycles, abc pdr
+     - the unit's credit count equals the agent's, every credit is held, buffered or owed, and an owed credit is returned within NUM_AGENTS cycles
+     - removal, and agents that are out
+   * - ingress_grants
+     - 2 agents, 16 sets, head wait 4 cycles, smtbmc, bounded at depth 12
+     - a CreditGrant goes only to a pair with a Retry outstanding, and to the pair at the head of a reference queue built from the Retry and CreditGrant flits at RSP out (first-retry order, back to the tail while retries remain). Every grant is held on RSP out, by its agent or by its resend, and every promised tracker belongs to a grant or to a resend not yet taken. The credit properties hold here too
+     - removal (CompErr of a request or a resend), malformed opcodes and the DMA turn's effect on when a grant goes
+   * - ingress_progress
+     - 2 agents, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
+     - with free trackers, a buffer head leaves within 2 x NUM_AGENTS + 2 cycles of its arrival
+     - a pool that is short, where a head may also wait for the retry queue, and the admission order
+   * - ioport_order
+     - one direction's same-ID order unit, 4 slots, 2 AXI IDs, smtbmc k-induction, depth 3
+     - a new burst gets a free slot, and a burst issues once, when it is ready, with its own ID and only after every earlier burst of its ID. A burst that is ready with every predecessor gone issues within DMA_QUOTA + 1 cycles in which the port takes issues. Writes release and get B at their issue, so this is the order of write release and B
+     - the slot-to-tracker map, the B queue and the R path of the port, which unit_ioport and the DMA tests check
+   * - tracker
+     - 8 trackers (4 general, 4 reserved), 2 agents, 16 sets, abc pdr
+     - a new request or DMA burst takes a free general tracker, a back-invalidation takes a free reserved tracker, no other path allocates, and the table and the back-invalidation records agree on the reserved trackers
+     - every other tracker property. The tracker's interface inputs are left free, so the proof holds whatever the units around it do
+
+Two constants are scaled: the head wait of ingress (4 cycles instead of 64) and the burst quota of the I/O port (4 slots instead of 32, with 2-bit slot numbers). Neither is a parameter, so the ``.sby`` file changes the constant in a copy of the source in the proof's work folder, and the proof stops on a missing file when the substitution no longer applies.
+
+Assumptions
+-----------
+
+Each harness assumes only the legal behaviour of the units around it:
+
+* hazard: tracker numbers below NUM_TRACKERS, an insert only of a tracker that is neither linked nor in flight (it may be released in the same cycle), a release only of the active tracker, an unlink only of a waiting one, no release and unlink on one line in one cycle, and no second insert on a line within five cycles (the set interlock);
+* snoop: a job only on a tracker whose last job has reported done, with targets among agents 0 to 3, and answers that carry tracker numbers below NUM_TRACKERS (at full size every number is a tracker). Unexpected answers may come at any time;
+* ingress: agents never removed and legal opcodes, a fresh request only on a credit the agent holds and with fewer than MAX_OUTSTANDING requests open, a resend only on a grant it holds, completion only of requests that P1 took, P1 taking only an offered candidate and one candidate a cycle, and RSP out taking only an offered message. Tracker counts, set and bank blocking and the DMA signals are free;
+* ingress, for the progress proof only: at least 32 free trackers, no set or bank blocking and no DMA candidate at P1, P1 taking every candidate, RSP out taking every message, and an agent that holds a grant sending its resend before any fresh request;
+* I/O port order: allocation only below the quota, a ready event once per burst and only while it waits, never one slot on both event ports in a cycle, and a slot freed only after it issued;
+* tracker: none beyond the reset.
+
+Planted faults
+--------------
+
+Each group was run against a deliberately broken copy of the RTL in a scratch folder, never committed as a switch. These are deliberate test bugs, and each run failed as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Proof
+     - Fault
+     - Failed assertion
+   * - fifo
+     - push_ready tied high
+     - a_full at step 5
+   * - rr_arb_n4
+     - the pointer stays on the granted requester
+     - a_no_starvation at step 6
+   * - hazard
+     - a back-invalidation linked at the tail instead of behind the active tracker
+     - a_rsp_pred, a_next and a_prev at step 19
+   * - snoop
+     - an agent answering on both channels counted twice
+     - a_dat_hit at step 2
+   * - snoop
+     - done raised on the first answer instead of the last
+     - a_done_after_last at step 4
+   * - ingress_credits
+     - a retried head's credit not returned
+     - a_credit_total at step 13
+   * - ioport_order
+     - the tail of an ID cleared when any burst of the ID issues
+     - i_tail_valid at step 4, and a_issue_order at step 5 with the invariants taken out (bounded run, depth 12)
+   * - tracker
+     - the reserved tracker taken by the pass in P6 not excluded at P5
+     - a_binv_free at step 7
+
+Results
+-------
+
+RESULTS_TABLE
+
+Not proved
+----------
+
+* The admission order of the ingress rework has no proof, because the reworked RTL was not yet on its branch. The grant proofs rely on these ingress signals: the candidate and its take (cand_valid, cand, cand_take), the message port (msg_valid, msg, msg_take), req_crd_valid and req_crd_agent, and inside the unit the credit counts (held_q, owed_q, crd_grant, credits_given_q, out_q), the buffer and resend counts (count_q, rs_count_q, slot_q, rs_slot_q), the input register (in_valid_q, in_req_q, in_agent_q), the retry block's counts, queue and message queue (count_q, granted_q, promised_q, queue_q, msg_q and their pointers, grant_fire, head), the head events (taken_credit, retried, reject_head, wait_q), lock_q and the CompErr count.
+* The retry-queue order and the grant counts are checked only to 12 cycles (see above).
+* The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
+* The ingress properties are not written as concurrent SVA in the ingress checker, which is being reworked. The other groups have theirs in the hazard, snoop, FIFO, I/O port and tracker checkers (the arbiter's checker already held them).
+* The head bound of ingress is proved only with free trackers, where no head is retried.

@@ -1,15 +1,28 @@
+[tasks]
+credits
+grants
+progress
+
 [options]
-mode prove
+credits: mode prove
+grants: mode bmc
+grants: depth 12
+progress: mode prove
+progress: depth 4
 
 [engines]
-abc pdr
+credits: abc pdr
+grants: smtbmc yices
+progress: smtbmc yices
 
 [script]
 # The head wait is scaled from 64 to 4 cycles. The copy is removed when the
 # substitution does not apply, so that the proof stops on a missing file.
 !sed -e 's/HEAD_WAIT = 64;/HEAD_WAIT = 4;/' lhn_ingress.sv > lhn_ingress_scaled.sv
 !grep -q 'HEAD_WAIT = 4;' lhn_ingress_scaled.sv || rm -f lhn_ingress_scaled.sv
-read_slang --top lhn_ingress_fv lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
 
 [files]

@@ -239,6 +239,17 @@ module lhn_hazard_fv
     end
   end
 
+  // PROPERTIES PER ENTRY
+  for (genvar i = 0; i < int'(N); i++) begin : g_entry
+    always_comb begin
+      if (started && rst_n && ref_valid[i]) begin
+        a_line : assert (dut.line_q[i] == ref_line[i]);
+        if (!is_tail[i]) a_next : assert (dut.next_q[i] == succ[i]);
+        if (!is_head[i]) a_prev : assert (dut.prev_q[i] == pred[i]);
+      end
+    end
+  end
+
   // PROPERTIES
   // Every list in the unit equals the reference list: the same trackers, in
   // arrival order, each linked once, the head active.
@@ -247,13 +258,6 @@ module lhn_hazard_fv
       a_linked : assert (dut.valid_q == ref_valid);
       a_active : assert (dut.active_q == is_head);
       a_tail : assert ((dut.tail_q & ref_valid) == is_tail);
-      for (int i = 0; i < int'(N); i++) begin
-        if (ref_valid[i]) begin
-          assert (dut.line_q[i] == ref_line[i]);
-          if (!is_tail[i]) assert (dut.next_q[i] == succ[i]);
-          if (!is_head[i]) assert (dut.prev_q[i] == pred[i]);
-        end
-      end
 
       // Insert results
       a_rsp_valid : assert (hzd.ins_rsp_valid == exp_rsp_valid);

@@ -3,7 +3,8 @@ module lhn_ingress_fv
   import lhn_pkg::*;
 #(
     parameter int unsigned NUM_AGENTS  = 2,
-    parameter int unsigned FILTER_SETS = 16
+    parameter int unsigned FILTER_SETS = 16,
+    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants and promises, 2 head progress
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -167,7 +168,7 @@ module lhn_ingress_fv
   end
 
   // LEGAL ENVIRONMENT
-  // Agents are never removed. An agent sends a fresh request on a credit it
+  // Agents are never removed and send legal opcodes. An agent sends a fresh request on a credit it
   // holds, with fewer than MAX_OUTSTANDING requests open, and a resend on a
   // grant it holds. A request completes only after P1 took it. P1 takes a
   // candidate only when one is offered, and one candidate a cycle, and RSP
@@ -177,6 +178,7 @@ module lhn_ingress_fv
       assume (!(init_done == 1'b0 && dut.u_credit.credits_given_q));
       if (req_valid) begin
         assume (32'(req_flit.src) < A);
+        assume (req_flit.opcode <= REQ_ATOMIC);
         if (req_flit.resend)
           assume (grants[flit_pair] != '0);
           else
@@ -190,6 +192,236 @@ module lhn_ingress_fv
     end
   end
 
+  // INVARIANTS OF THE GRANT COUNTS
+  // The message queue to RSP out holds the Retry and CreditGrant messages
+  // fired and not yet taken, in order, each grant behind a Retry of its pair.
+  // With the resend in the input register and the empty CompErr queue they
+  // make the grant counts provable by induction.
+  localparam int unsigned MSG_DEPTH = 4;
+
+  cnt_t fifo_retry_count[PAIRS];
+  cnt_t fifo_grant_count[PAIRS];
+  logic grant_covered;
+  logic msg_agents_ok;
+
+  always_comb begin
+    cnt_t running[PAIRS];
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      fifo_retry_count[p] = '0;
+      fifo_grant_count[p] = '0;
+      running[p] = retries[p];
+    end
+    grant_covered = 1'b1;
+    msg_agents_ok = 1'b1;
+    for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+      if (32'(k) < 32'(dut.u_retry.msg_used_q)) begin
+        logic  [1:0] position;
+        pair_t       entry_pair;
+        position = 2'(dut.u_retry.msg_rd_q + 2'(k));
+        entry_pair = pair_t'({dut.u_retry.msg_q[position].agent, dut.u_retry.msg_q[position].prio});
+        if (32'(dut.u_retry.msg_q[position].agent) >= A) msg_agents_ok = 1'b0;
+        if (dut.u_retry.msg_q[position].grant) begin
+          fifo_grant_count[entry_pair] = fifo_grant_count[entry_pair] + 1'b1;
+          if (running[entry_pair] == '0) grant_covered = 1'b0;
+          else running[entry_pair] = running[entry_pair] - 1'b1;
+        end else begin
+          fifo_retry_count[entry_pair] = fifo_retry_count[entry_pair] + 1'b1;
+          running[entry_pair] = running[entry_pair] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 1) begin
+      i_msg_used : assert (32'(dut.u_retry.msg_used_q) <= MSG_DEPTH);
+      i_msg_wr :
+      assert (dut.u_retry.msg_wr_q == 2'(dut.u_retry.msg_rd_q + 2'(dut.u_retry.msg_used_q)));
+      i_msg_agents : assert (msg_agents_ok);
+      i_grant_covered : assert (grant_covered);
+      i_no_comperr : assert (dut.u_reject.reject_count == '0);
+    end
+  end
+
+  // Every open request of an agent is in exactly one place: the input
+  // register, the buffer, the retry counts, the grants, the resend slots or
+  // a tracker. The retry queue holds each pair with retries once.
+  localparam int unsigned QUEUE_DEPTH = 1 << $clog2(PAIRS);
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+
+  logic queue_ok;
+
+  always_comb begin
+    queue_ok = 32'(dut.u_retry.queue_used_q) <= PAIRS &&
+        dut.u_retry.queue_wr_q == QPTR_W'(dut.u_retry.queue_rd_q + QPTR_W'(dut.u_retry.queue_used_q));
+    for (int k = 0; k < int'(QUEUE_DEPTH); k++) begin
+      if (32'(k) < 32'(dut.u_retry.queue_used_q)) begin
+        logic [QPTR_W-1:0] position;
+        position = QPTR_W'(dut.u_retry.queue_rd_q + QPTR_W'(k));
+        if (32'(dut.u_retry.queue_q[position].agent) >= A) queue_ok = 1'b0;
+        else if (dut.u_retry.count_q[dut.u_retry.queue_q[position].agent][dut.u_retry.queue_q[position].prio] == '0) begin
+          queue_ok = 1'b0;
+        end
+        for (int j = k + 1; j < int'(QUEUE_DEPTH); j++) begin
+          if (32'(j) < 32'(dut.u_retry.queue_used_q) &&
+              dut.u_retry.queue_q[QPTR_W'(dut.u_retry.queue_rd_q+QPTR_W'(j))] == dut.u_retry.queue_q[position]) begin
+            queue_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 1) begin
+      i_queue : assert (queue_ok);
+      i_lock_one : assert ((dut.lock_q & (dut.lock_q - 1'b1)) == '0);
+    end
+  end
+
+  // The retry queue of the unit is the reference queue after the messages
+  // still on their way to RSP out.
+  pair_t            replay      [PAIRS];
+  logic  [PAIR_W:0] replay_used;
+  logic             replay_ok;
+
+  always_comb begin
+    cnt_t running[PAIRS];
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      replay[p]  = queue[p];
+      running[p] = retries[p];
+    end
+    replay_used = queue_used;
+    replay_ok   = 1'b1;
+    for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+      if (32'(k) < 32'(dut.u_retry.msg_used_q)) begin
+        logic  [1:0] position;
+        pair_t       entry_pair;
+        position = 2'(dut.u_retry.msg_rd_q + 2'(k));
+        entry_pair = pair_t'({dut.u_retry.msg_q[position].agent, dut.u_retry.msg_q[position].prio});
+        if (!dut.u_retry.msg_q[position].grant) begin
+          if (running[entry_pair] == '0) begin
+            replay[replay_used[PAIR_W-1:0]] = entry_pair;
+            replay_used = replay_used + 1'b1;
+          end
+          running[entry_pair] = running[entry_pair] + 1'b1;
+        end else begin
+          if (replay_used == '0 || replay[0] != entry_pair) replay_ok = 1'b0;
+          for (int i = 0; i + 1 < int'(PAIRS); i++) replay[i] = replay[i+1];
+          if (running[entry_pair] > cnt_t'(1)) replay[replay_used[PAIR_W-1:0]-1'b1] = entry_pair;
+          else replay_used = replay_used - 1'b1;
+          running[entry_pair] = running[entry_pair] - 1'b1;
+        end
+      end
+    end
+    if (replay_used != (PAIR_W + 1)'(dut.u_retry.queue_used_q)) replay_ok = 1'b0;
+    for (int k = 0; k < int'(PAIRS); k++) begin
+      if (32'(k) < 32'(replay_used) && replay[k] != pair_t'({
+            dut.u_retry.queue_q[QPTR_W'(dut.u_retry.queue_rd_q+QPTR_W'(k))].agent,
+            dut.u_retry.queue_q[QPTR_W'(dut.u_retry.queue_rd_q+QPTR_W'(k))].prio
+          })) begin
+        replay_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 1) i_replay : assert (replay_ok);
+  end
+
+  for (genvar a = 0; a < int'(A); a++) begin : g_agent_inv
+    always_comb begin
+      if (started && rst_n && GROUP == 1) begin
+        i_requests_max : assert (requests[a] <= cnt_t'(MAX_OUTSTANDING));
+        i_fresh_reg :
+        assert (fresh_q[a] == (dut.in_valid_q && !dut.in_req_q.flit.resend &&
+                                             dut.in_req_q.flit.src == AGENT_W'(a)));
+        for (int k = 0; k < int'(REQ_CREDITS); k++) begin
+          if (32'(k) < 32'(dut.count_q[a])) assert (dut.slot_q[a][k].flit.src == AGENT_W'(a));
+        end
+        for (int k = 0; k < int'(MAX_OUTSTANDING); k++) begin
+          if (32'(k) < 32'(dut.rs_count_q[a])) assert (dut.rs_slot_q[a][k].flit.src == AGENT_W'(a));
+        end
+        i_source :
+        assert (dut.in_agent_q[a] == (dut.in_valid_q && dut.in_req_q.flit.src == AGENT_W'(a)));
+        i_requests :
+        assert (32'(requests[a]) == 32'(fresh_q[a]) + 32'(dut.count_q[a]) +
+                             32'(dut.u_retry.count_q[a][0]) + 32'(dut.u_retry.count_q[a][1]) +
+                             32'(dut.u_retry.granted_q[a][0]) + 32'(dut.u_retry.granted_q[a][1]) +
+                             32'(dut.rs_count_q[a]) + 32'(admitted[a]));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair_inv
+    always_comb begin
+      if (started && rst_n && GROUP == 1) begin
+        i_fifo_grants : assert (fifo_grant_count[p] == fifo_grants[p]);
+        i_retry_count :
+        assert (32'(dut.u_retry.count_q[p/2][p%2]) ==
+                                32'(retries[p]) + 32'(fifo_retry_count[p]) - 32'(fifo_grant_count[p]));
+        i_resend_reg :
+        assert (resend_q[p] == (dut.in_valid_q && dut.in_req_q.flit.resend &&
+                                               pair_t'({dut.in_req_q.flit.src, dut.in_req_q.flit.prio}) == pair_t'(p)));
+      end
+    end
+  end
+
+  // PROGRESS OF A WAITING HEAD
+  // With free trackers, nothing blocking at P1, P1 taking every candidate,
+  // RSP out taking every message and agents resending a held grant before
+  // any fresh request, a buffer head leaves (taken, or retried) within the
+  // bound. The bound counts cycles from the head's arrival.
+  localparam int unsigned HEAD_BOUND = 2 * A + 2;
+  localparam int unsigned HEAD_AGE_W = $clog2(HEAD_BOUND + 2);
+
+  logic any_grant;
+
+  always_comb begin
+    any_grant = 1'b0;
+    for (int p = 0; p < int'(PAIRS); p++) if (grants[p] != '0) any_grant = 1'b1;
+    if (started && rst_n && GROUP == 2) begin
+      assume (free_count >= TRK_W'(32));
+      assume (blk_set_valid == '0 && blk_bank == '0);
+      assume (!dma_wait && !dma_took);
+      assume (cand_take == p1.cand_valid);
+      assume (msg_take == p1.msg_valid);
+      if (any_grant) assume (req_valid && req_flit.resend);
+    end
+  end
+
+  for (genvar a = 0; a < int'(A); a++) begin : g_head
+    logic [HEAD_AGE_W-1:0] head_age;
+    logic                  head_leaves;
+
+    assign head_leaves = dut.taken_credit[a] || dut.retried[a] || dut.reject_head[a];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || dut.count_q[a] == '0 || head_leaves) head_age <= '0;
+      else if (head_age != HEAD_AGE_W'(HEAD_BOUND + 1)) head_age <= head_age + 1'b1;
+    end
+
+    always_comb begin
+      if (started && rst_n && GROUP == 2) begin
+        a_head_bound : assert (head_age <= HEAD_AGE_W'(HEAD_BOUND));
+        // With free trackers no head is short, so none is retried and
+        // no grant or resend exists.
+        i_no_wait : assert (dut.wait_q[a] == '0 && dut.rs_count_q[a] == '0);
+        i_no_retry :
+        assert (dut.u_retry.count_q[a][0] == '0 && dut.u_retry.count_q[a][1] == '0 &&
+                             dut.u_retry.granted_q[a][0] == '0 && dut.u_retry.granted_q[a][1] == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 2) begin
+      i_quiet :
+      assert (dut.u_retry.queue_used_q == '0 && dut.u_retry.promised_q == '0 &&
+                        dut.u_retry.msg_used_q == '0 && dut.u_reject.reject_count == '0);
+    end
+  end
+
   // PROPERTIES PER AGENT
   for (genvar a = 0; a < int'(A); a++) begin : g_agent
     logic [AGE_W-1:0] age;
@@ -200,7 +432,7 @@ module lhn_ingress_fv
     end
 
     always_comb begin
-      if (started && rst_n) begin
+      if (started && rst_n && GROUP <= 1) begin
         // The unit's count of credits equals the agent's, one cycle ahead.
         a_credit_view :
         assert (32'(dut.u_credit.held_q[a]) == 32'(credits[a]) + 32'(pulse[a]) + 32'(fresh_q[a]));
@@ -212,6 +444,18 @@ module lhn_ingress_fv
         end
         // An owed credit goes back within the bound.
         a_credit_return : assert (age <= AGE_W'(RETURN_BOUND));
+        // Invariants: the return arbiter has come round to an agent owed
+        // for NUM_AGENTS - 1 cycles, no agent is out, and before the first
+        // credits nothing is held, buffered or owed.
+        if (age >= AGE_W'(A - 1) && dut.u_credit.owed_q[a] != '0) begin
+          i_return_turn : assert (dut.u_credit.crd_grant[a]);
+        end
+        i_not_out : assert (!dut.u_credit.out_q[a]);
+        if (!dut.u_credit.credits_given_q) begin
+          i_before_credits :
+          assert (dut.u_credit.held_q[a] == '0 && dut.u_credit.owed_q[a] == '0 &&
+                                     dut.count_q[a] == '0 && credits[a] == '0);
+        end
       end
     end
   end
@@ -229,23 +473,24 @@ module lhn_ingress_fv
 
   for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair
     always_comb begin
-      if (started && rst_n) begin
+      if (started && rst_n && GROUP == 1) begin
         // A grant is held in the queue to RSP out, by the agent or by its
         // resend on the way in, and nowhere else.
         a_grant_held :
         assert (32'(dut.u_retry.granted_q[p/2][p%2]) ==
                                32'(fifo_grants[p]) + 32'(grants[p]) + 32'(resend_q[p]));
-        if (grant_seen[p]) begin
-          a_grant_retried : assert (retries[p] != '0);
-          a_grant_order : assert (queue_used != '0 && queue[0] == pair_t'(p));
-        end
+        if (grant_seen[p]) a_grant_retried : assert (retries[p] != '0);
+      end
+      if (started && rst_n && GROUP == 1 && grant_seen[p]) begin
+        a_grant_order : assert (queue_used != '0 && queue[0] == pair_t'(p));
       end
     end
   end
 
   // Every promised tracker belongs to a grant or a resend not yet taken.
   always_comb begin
-    if (started && rst_n) a_promises : assert ((TRK_W + 4)'(dut.u_retry.promised_q) == promises);
+    if (started && rst_n && GROUP == 1)
+      a_promises : assert ((TRK_W + 4)'(dut.u_retry.promised_q) == promises);
   end
 
 endmodule

@@ -148,6 +148,143 @@ module lhn_ioport_order_fv
     end
   end
 
+  // INVARIANTS
+  // The free list holds exactly the free slots, the go queue exactly the
+  // bursts free to go, and the chains, tails and wake follow the reference
+  // order. They make the order properties provable by induction.
+  logic  [ SLOT_W:0] free_slots;
+  logic  [SLOTS-1:0] queued;
+  logic  [SLOTS-1:0] youngest;
+  slot_t             successor   [SLOTS];
+  logic  [SLOTS-1:0] has_younger;
+  logic  [ SLOT_W:0] position    [SLOTS];
+
+  always_comb begin
+    free_slots = (SLOT_W + 1)'(SLOTS) - used_count;
+    queued = '0;
+    for (int s = 0; s < int'(SLOTS); s++) position[s] = '0;
+    for (int k = 0; k < int'(SLOTS); k++) begin
+      if ((SLOT_W + 1)'(k) < dut.go_count) begin
+        queued[dut.go_queue[slot_t'(dut.go_rd_ptr+slot_t'(k))]]   = 1'b1;
+        position[dut.go_queue[slot_t'(dut.go_rd_ptr+slot_t'(k))]] = (SLOT_W + 1)'(k);
+      end
+    end
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      youngest[s] = waiting[s];
+      has_younger[s] = 1'b0;
+      successor[s] = '0;
+      for (int t = 0; t < int'(SLOTS); t++) begin
+        logic between;
+        between = 1'b0;
+        for (int u = 0; u < int'(SLOTS); u++) if (older[s][u] && older[u][t]) between = 1'b1;
+        if (older[s][t]) begin
+          youngest[s] = 1'b0;
+          has_younger[s] = 1'b1;
+          if (!between) successor[s] = slot_t'(t);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      i_used_count : assert (32'(used_count) == 32'($countones(used)));
+      i_free_wr : assert (dut.free_wr_ptr == slot_t'(dut.free_rd_ptr + slot_t'(free_slots)));
+      i_go_count : assert (dut.go_count <= (SLOT_W + 1)'(SLOTS));
+      i_go_wr : assert (dut.go_wr_ptr == slot_t'(dut.go_rd_ptr + slot_t'(dut.go_count)));
+      if (dut.wake_valid) begin
+        i_wake :
+        assert (waiting[dut.wake_slot] && !has_older[dut.wake_slot] &&
+                         dut.pred_pending[dut.wake_slot] && !queued[dut.wake_slot]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < int'(SLOTS); k++) begin : g_position
+    slot_t free_entry;
+    slot_t go_entry;
+
+    assign free_entry = dut.free_list[slot_t'(dut.free_rd_ptr+slot_t'(k))];
+    assign go_entry   = dut.go_queue[slot_t'(dut.go_rd_ptr+slot_t'(k))];
+
+    always_comb begin
+      if (started && rst_n) begin
+        if ((SLOT_W + 1)'(k) < free_slots) begin
+          i_free_entry : assert (!used[free_entry]);
+          for (int j = k + 1; j < int'(SLOTS); j++) begin
+            if ((SLOT_W + 1)'(j) < free_slots) begin
+              assert (dut.free_list[slot_t'(dut.free_rd_ptr+slot_t'(j))] != free_entry);
+            end
+          end
+        end
+        if ((SLOT_W + 1)'(k) < dut.go_count) begin
+          i_go_entry :
+          assert (waiting[go_entry] && ready[go_entry] &&
+                               !dut.pred_pending[go_entry] && !has_older[go_entry]);
+          for (int j = k + 1; j < int'(SLOTS); j++) begin
+            if ((SLOT_W + 1)'(j) < dut.go_count) begin
+              assert (dut.go_queue[slot_t'(dut.go_rd_ptr+slot_t'(j))] != go_entry);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_inv_slot
+    always_comb begin
+      if (started && rst_n) begin
+        if (waiting[s]) begin
+          i_slot_id : assert (dut.slot_id[s] == slot_id[s]);
+          i_ready : assert (dut.ready[s] == ready[s]);
+          i_pending :
+          assert (dut.pred_pending[s] ==
+                              (has_older[s] || (dut.wake_valid && dut.wake_slot == slot_t'(s))));
+          i_queued : assert (queued[s] == (ready[s] && !dut.pred_pending[s]));
+          i_next_valid : assert (dut.next_valid[s] == has_younger[s]);
+          if (has_younger[s]) i_next_slot : assert (dut.next_slot[s] == successor[s]);
+          if (youngest[s]) begin
+            i_tail : assert (dut.tail_valid[slot_id[s]] && dut.tail_slot[slot_id[s]] == slot_t'(s));
+          end
+          // A burst free to go waits for its wake or in the go queue, and
+          // its wait and the bursts ahead of it stay within the bound.
+          if (may_go[s]) begin
+            i_may_go : assert (queued[s] || (dut.wake_valid && dut.wake_slot == slot_t'(s)));
+            if (queued[s])
+              i_wait :
+              assert (32'(age[s]) + 32'(position[s]) <= SLOTS);
+              else i_wake_wait : assert (age[s] == '0);
+          end
+        end else begin
+          i_not_queued : assert (!queued[s]);
+        end
+        for (int t = 0; t < int'(SLOTS); t++) begin
+          if (older[s][t]) begin
+            assert (waiting[s] && waiting[t] && slot_id[s] == slot_id[t] && !older[t][s]);
+            for (int u = 0; u < int'(SLOTS); u++) begin
+              if (older[t][u]) assert (older[s][u]);
+            end
+          end
+          if (t != s && waiting[s] && waiting[t] && slot_id[s] == slot_id[t]) begin
+            assert (older[s][t] || older[t][s]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < int'(IDS); i++) begin : g_inv_id
+    logic any_waiting;
+
+    always_comb begin
+      any_waiting = 1'b0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (waiting[s] && slot_id[s] == ID_W'(i)) any_waiting = 1'b1;
+      end
+      if (started && rst_n) i_tail_valid : assert (dut.tail_valid[i] == any_waiting);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (started && rst_n) begin

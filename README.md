@@ -57,10 +57,10 @@ Built and tested:
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make model also needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make formal also needs SymbiYosys (sby) with yosys-abc and the Yices SMT solver, make model needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
 
 ```
-make lint test elab
+make lint test elab formal
 make mutants
 ```
 
@@ -69,6 +69,7 @@ make mutants
 | make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
 | make test | unit tests and top-level tests with assertions on, measured targets printed |
 | make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
+| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits and retry queue, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make mutants | planted faults against their tests |
