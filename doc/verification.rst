@@ -435,6 +435,9 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
    * - ingress_credits
      - a retried head's credit not returned
      - a_credit_total at step 13
+   * - ingress_grants
+     - a grant that promises no tracker
+     - a_promises at step 11
    * - ioport_order
      - the tail of an ID cleared when any burst of the ID issues
      - i_tail_valid at step 4, and a_issue_order at step 5 with the invariants taken out (bounded run, depth 12)
@@ -445,7 +448,64 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
 Results
 -------
 
-RESULTS_TABLE
+``make formal`` passed all ten proofs. The run took 640 s of wall time on the shared 8-core host under a load average of 36 to 48 from other builds, so the times below are upper figures. The aim of about five minutes was not met in that run, and ingress_grants and hazard set its length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 30 15 15
+
+   * - Proof
+     - Result
+     - Engine and depth
+     - Wall time
+     - Process time
+   * - fifo
+     - PASS
+     - abc pdr, unbounded
+     - 33 s
+     - 2 s
+   * - rr_arb_n4, rr_arb_n5
+     - PASS
+     - abc pdr, unbounded
+     - 18 s, 23 s
+     - under 1 s
+   * - hazard
+     - PASS
+     - abc pdr, unbounded
+     - 536 s
+     - 189 s
+   * - snoop
+     - PASS
+     - abc pdr, unbounded
+     - 80 s
+     - 11 s
+   * - ingress_credits
+     - PASS
+     - abc pdr, unbounded
+     - 57 s
+     - 6 s
+   * - ingress_grants
+     - PASS
+     - smtbmc Yices, bounded at 12
+     - 631 s
+     - 272 s
+   * - ingress_progress
+     - PASS
+     - smtbmc Yices, k-induction at 4
+     - 48 s
+     - 6 s
+   * - ioport_order
+     - PASS
+     - smtbmc Yices, k-induction at 3
+     - 164 s
+     - 36 s
+   * - tracker
+     - PASS
+     - abc pdr, unbounded
+     - 83 s
+     - 14 s
+
+The process time is the one SymbiYosys reports for the proof.
 
 Not proved
 ----------

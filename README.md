@@ -126,3 +126,4 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
+- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission order of the ingress rework and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
