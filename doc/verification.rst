@@ -341,7 +341,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per property group, each on a harness (``lhn_*_fv.sv``) that instantiates the unit at a small size. The harness holds a reference model of what the unit must do, the assumptions of its legal environment and the properties as immediate assertions, because the Yosys flow takes no SVA sequences or implications. The properties are also written as concurrent SVA in the bound checkers of the hazard unit, the snoop unit, the FIFO, the arbiter, the I/O port and the tracker, where Verilator checks them at full size in the unit tests and the top-level tests. ``dv/formal/run_formal.sh`` runs the tasks side by side, prints each proof's result, engine, depth and wall time, and fails on any result other than PASS. An undecided proof, a time-out and a missing tool fail as well.
 
-Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, the proof is by k-induction with smtbmc and Yices, and the invariants it needs are written as further assertions of the harness (named ``i_*``): for the I/O port order, the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order; for ingress, every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers a Retry, its CreditGrant at RSP out and the first resends, but not a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
+Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, the proof is by k-induction with smtbmc and Yices, and the invariants it needs are written as further assertions of the harness (named ``i_*``). For the I/O port order the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order. For ingress every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers the first Retry and the first CreditGrant to fire (a planted fault in the promise count fails at step 11), but not the resends or a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
 
 Proofs
 ------
