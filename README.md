@@ -57,10 +57,10 @@ Built and tested:
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make model also needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make formal also needs SymbiYosys (sby) with yosys-abc and the Yices SMT solver, make model needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
 
 ```
-make lint test elab
+make lint test elab formal
 make mutants
 ```
 
@@ -69,6 +69,7 @@ make mutants
 | make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
 | make test | unit tests and top-level tests with assertions on, measured targets printed |
 | make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
+| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits and retry queue, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make mutants | planted faults against their tests |
@@ -125,3 +126,4 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
+- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission order of the ingress rework and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
