@@ -16,7 +16,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top coverage elab model synth mutants clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ test-unit:
 
 test-top:
 	LHN_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
+
+# COVERAGE (instrumented copies of the unit benches and the testbench)
+coverage:
+	LHN_JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
 
 # SYNTHESIS AND TIMING (outside CI)
 FILTER_SETS ?= 4096

@@ -25,6 +25,14 @@ opt=${LHN_TB_OPT:--O1}
 # kept apart, which costs more compile time in a cold build but lets ccache
 # hand the mutant copies every file that their RTL change leaves alone.
 groups=${LHN_OUTPUT_GROUPS:-0}
+
+# With LHN_COVERAGE=1 the RTL is built with line, branch and cover-statement
+# points, and every test writes its own data file into the cov folder.
+coverage=()
+if [ "${LHN_COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage.vlt)
+  mkdir -p "$BUILD/cov"
+fi
 build_one() {
   local sets=$1
   local start=$SECONDS
@@ -32,7 +40,7 @@ build_one() {
   verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
-    --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
+    --top-module lhn_tb -DLHN_FILTER_SETS="$sets" "${coverage[@]}" \
     --Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
     -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$sets.log" 2>&1
   echo $? >"$BUILD/logs/build_$sets.rc"
@@ -63,9 +71,10 @@ run_one() {
   local seed
   seed=$(echo "$*" | grep -o '+seed=[0-9]*' | cut -d= -f2)
   local log="$BUILD/logs/$name.log"
-  local start
+  local start cov_file=()
+  [ ${#coverage[@]} -eq 0 ] || cov_file=(+verilator+coverage+file+"$BUILD/cov/$name.dat")
   start=$(date +%s.%N)
-  timeout "$TIMEOUT" "$BUILD/sets$sets/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "$@" \
+  timeout "$TIMEOUT" "$BUILD/sets$sets/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "${cov_file[@]}" "$@" \
     > "$log" 2>&1
   echo $? > "$log.rc"
   echo "$start $(date +%s.%N)" | awk '{ printf "%.1f\n", $2 - $1 }' >"$log.seconds"

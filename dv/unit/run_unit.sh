@@ -32,6 +32,11 @@ tests=(
   "unit_atomic|tb_atomic|$common $(echo rtl/atomic/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/model/lhn_maint.c dv/unit/atomic/tb_atomic.sv|+seed=1"
 )
 
+# With LHN_COVERAGE=1 every bench is built with coverage points and writes
+# coverage.dat into its folder.
+coverage=()
+[[ ${LHN_COVERAGE:-0} == 1 ]] && coverage=(--coverage-line --coverage-user dv/coverage.vlt)
+
 # ONE TEST
 # Most unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
 run_one() {
@@ -41,7 +46,7 @@ run_one() {
 
   # BUILD
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 1 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 1 "${coverage[@]}" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $dir/build.log)"
@@ -51,6 +56,8 @@ run_one() {
 
   # RUN
   # shellcheck disable=SC2086
+  rm -f "$dir/coverage.dat"
+  ((${#coverage[@]} == 0)) || run_args+=" +verilator+coverage+file+$dir/coverage.dat"
   timeout "$time_limit" "$dir/obj/sim" $run_args >"$dir/run.log" 2>&1
   status=$?
   if ((status == 124)); then

@@ -1,0 +1,168 @@
+#!/usr/bin/env bash
+set -uo pipefail
+cd "$(dirname "$0")/.."
+[[ $# -ge 1 ]] || { echo "usage: coverage.sh BUILD_DIR"; exit 2; }
+build=$(realpath -m "$1")
+mkdir -p "$build"
+bound=${LHN_COVERAGE_BOUND:-90}
+units=(atomic common databuf filter hazard ingress ioport maint memport regs snoop top tracker)
+status=0
+start=$SECONDS
+
+# BUILD AND RUN
+# Both scripts build their own instrumented copies (dv/coverage.vlt) and run
+# side by side, so the unit benches build while the testbench compiles.
+LHN_COVERAGE=1 bash dv/unit/run_unit.sh "$build/unit" >"$build/unit.log" 2>&1 &
+unit_pid=$!
+LHN_COVERAGE=1 bash dv/run_tests.sh "$build/test" >"$build/test.log" 2>&1 &
+test_pid=$!
+wait "$unit_pid"
+unit_status=$?
+wait "$test_pid"
+test_status=$?
+echo "unit and top-level tests with coverage: $((SECONDS - start)) s"
+grep -E '^(TEST |unit tests:)' "$build/unit.log"
+grep -E '^(FAIL |KNOWN |build with|test run|[0-9]+ passed)' "$build/test.log"
+if ((unit_status != 0 || test_status != 0)); then
+  echo "coverage: a test failed, see $build/unit.log and $build/test.log"
+  status=1
+fi
+
+# DATA FILES OF PASSING TESTS
+# A passing test without its data file stops the report, because its points
+# would silently count as missed.
+dats=()
+while read -r name _; do
+  file=$build/unit/$name/coverage.dat
+  if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
+done < <(sed -n 's/^TEST \(unit_[a-z0-9_]*\) PASS$/\1/p' "$build/unit.log")
+while read -r name; do
+  file=$build/test/cov/$name.dat
+  if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
+done < <(sed -n 's/^PASS  \([A-Za-z0-9_]*\)$/\1/p' "$build/test.log")
+if ((${#dats[@]} == 0)); then
+  echo "coverage: no data files"
+  exit 1
+fi
+
+# MERGE
+# Points are merged per source line over all instances and benches: the
+# hierarchy is dropped from every key, and the page keeps only its type. Line
+# and branch points are kept for RTL files only, while cover statements and
+# covergroups keep their points wherever they are written.
+mkdir -p "$build/merge"
+rm -f "$build"/merge/*.dat
+index=0
+for file in "${dats[@]}"; do
+  index=$((index + 1))
+  awk -v keep='^rtl/' -v skip='_(chk|bind)\\.sv$' '
+    BEGIN { FS = "\001"; OFS = "\001" }
+    /^C / {
+      key = $0; sub(/^C \047/, "", key); count = key; sub(/\047 [0-9]+$/, "", key)
+      sub(/.*\047 /, "", count)
+      n = split(key, field, "\001")
+      out = ""; file = ""; type = ""
+      for (i = 1; i <= n; i++) {
+        if (field[i] == "") continue
+        split(field[i], pair, "\002")
+        if (pair[1] == "h") continue
+        if (pair[1] == "page") sub(/\/.*/, "", field[i])
+        if (pair[1] == "f") file = pair[2]
+        if (pair[1] == "t") type = pair[2]
+        out = out "\001" field[i]
+      }
+      if ((type == "line" || type == "branch") && (file !~ keep || file ~ skip)) next
+      printf "C \047%s\047 %s\n", out, count
+      next
+    }
+    { print }
+  ' "$file" >"$build/merge/$index.dat"
+done
+if ! verilator_coverage --write "$build/merged.dat" "$build"/merge/*.dat >"$build/merge.log" 2>&1; then
+  cat "$build/merge.log"
+  echo "coverage: verilator_coverage could not merge the data files"
+  exit 1
+fi
+
+# FIGURES
+# verilator_coverage gives each figure. A unit's figure is taken from the
+# merged file cut down to the unit's folder.
+summary() {
+  local file=$1 type=$2 line
+  line=$(verilator_coverage --filter-type "$type" "$file" 2>/dev/null | grep -E "^ +$type +:")
+  [[ -n $line ]] || { echo "no points"; return 1; }
+  echo "$line" | sed -E 's/^ +[a-z]+ +: +//; s/\( +/(/; s/ +\)/)/'
+}
+percent() { echo "$1" | sed -E 's/%.*//'; }
+
+echo "line and branch coverage, $((${#dats[@]})) data files merged, exclusions in dv/coverage.vlt:"
+printf '  %-13s %-24s %s\n' unit line branch
+for unit in "${units[@]}"; do
+  grep -E "^#|"$'\001'"f"$'\002'"rtl/$unit/" "$build/merged.dat" >"$build/merge/unit_$unit.dat"
+  printf '  %-13s %-24s %s\n' "rtl/$unit" "$(summary "$build/merge/unit_$unit.dat" line)" \
+    "$(summary "$build/merge/unit_$unit.dat" branch)"
+done
+slice_line=$(summary "$build/merged.dat" line) || status=1
+slice_branch=$(summary "$build/merged.dat" branch) || status=1
+printf '  %-13s %-24s %s\n' slice "$slice_line" "$slice_branch"
+for figure in "$slice_line" "$slice_branch"; do
+  value=$(percent "$figure")
+  if ! [[ $value =~ ^[0-9.]+$ ]] || awk -v v="$value" -v b="$bound" 'BEGIN { exit !(v < b) }'; then
+    echo "coverage: slice figure $figure is below $bound%"
+    status=1
+  fi
+done
+
+# ANNOTATION
+# Lines with a point that no test reached are marked %000000 in the copies.
+rm -rf "$build/annotate"
+verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" >/dev/null 2>&1 ||
+  { echo "coverage: annotation failed"; status=1; }
+echo "annotated sources with the missed points marked: $build/annotate"
+
+# HOME MODEL COVER POINTS
+# Summed over every passing top-level test. A point at zero must be named in
+# the verification document with its reason.
+echo "home model cover points over the top-level tests (hits):"
+: >"$build/home_cover.txt"
+logs=()
+while read -r name; do logs+=("$build/test/logs/$name.log"); done < \
+  <(sed -n 's/^PASS  \([A-Za-z0-9_]*\)$/\1/p' "$build/test.log")
+((${#logs[@]})) && cat "${logs[@]}" | awk '/^LHN-HOME cover [^:]/ {
+    name = substr($0, 16, 44); sub(/ +$/, "", name)
+    if (!(name in hits)) order[n++] = name
+    hits[name] += $NF
+  }
+  END { for (i = 0; i < n; i++) printf "  %-44s %d\n", order[i], hits[order[i]] }' >"$build/home_cover.txt"
+cat "$build/home_cover.txt"
+if [[ ! -s $build/home_cover.txt ]]; then
+  echo "coverage: no home model cover points in the logs"
+  status=1
+fi
+while read -r name; do
+  if ! awk -v want="* $name. " 'index($0, want) == 1 { found = 1 } END { exit !found }' doc/verification.rst; then
+    echo "coverage: home model point \"$name\" stays at zero and doc/verification.rst gives no reason"
+    status=1
+  fi
+done < <(awk '$NF == 0 { name = substr($0, 3, 44); sub(/ +$/, "", name); print name }' "$build/home_cover.txt")
+
+# SYSTEMVERILOG COVER POINTS
+# Cover statements and covergroup bins, read from the merged data file.
+echo "SystemVerilog cover statements and covergroup bins (hits):"
+awk 'BEGIN { FS = "\001" }
+  /^C / {
+    count = $0; sub(/.*\047 /, "", count)
+    file = ""; line = ""; type = ""; bin = ""
+    for (i = 1; i <= NF; i++) {
+      split($i, pair, "\002")
+      if (pair[1] == "f") file = pair[2]
+      if (pair[1] == "l") line = pair[2]
+      if (pair[1] == "t") type = pair[2]
+      if (pair[1] == "bin") bin = " bin " pair[2]
+    }
+    if (type == "user" || type == "covergroup") { printf "  %-44s %d\n", file ":" line bin, count; n++ }
+  }
+  END { if (n == 0) print "  none" }' "$build/merged.dat" | sort
+
+echo "coverage run: $((SECONDS - start)) s"
+exit "$status"

@@ -60,7 +60,7 @@ Built and tested:
 The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make model also needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
 
 ```
-make lint test elab
+make lint test elab coverage
 make mutants
 ```
 
@@ -68,6 +68,7 @@ make mutants
 |---|---|
 | make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
 | make test | unit tests and top-level tests with assertions on, measured targets printed |
+| make coverage | line and branch coverage of the RTL over the unit and top-level tests on instrumented builds, per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
 | make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
