@@ -1080,6 +1080,7 @@ task automatic t_dma_state_errors();
       line_t line = pool[$urandom_range(pool.size()-1)];
       if (way_of(line) < 0 || lhn_home_presence_unknown(longint'(line))) continue;
       break_state(line);
+      request_on_broken(line);
       broken++;
       count--;
     end

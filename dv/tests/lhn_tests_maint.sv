@@ -1212,6 +1212,29 @@ function automatic bit crowded_set(int set);
   return 0;
 endfunction
 
+// FIRST REQUEST ON A BROKEN LINE
+// An Upgrade from a sharer, or else a legal Atomic from a random agent, goes out
+// while the rest of the traffic is paused, so that it is the transaction that
+// finds the broken word. Random traffic seldom puts either kind first.
+task automatic request_on_broken(line_t line);
+  int sharers[$];
+  int agent;
+  for (int a = 0; a < NUM_AGENTS; a++)
+    if (agents[a].state(line) inside {ST_S, ST_O} && agents[a].can_issue(line))
+      sharers.push_back(a);
+  if (sharers.size() != 0 && $urandom_range(1)) begin
+    agent = sharers[$urandom_range(sharers.size()-1)];
+    agents[agent].request(REQ_UPGRADE, line);
+    $display("inject: Upgrade of agent %0d on broken line %h", agent, line);
+  end else begin
+    agent = $urandom_range(NUM_AGENTS - 1);
+    agents[agent].atomic(line, 4'($urandom_range(AOP_SWAP)), 3, 8 * $urandom_range(7),
+                         agents[agent].random_flit());
+    $display("inject: Atomic of agent %0d on broken line %h", agent, line);
+  end
+  wait_idle();
+endtask
+
 // An uncorrectable tag or state word in the way of a random resident line, poked
 // while the slice is idle. Tag words are broken only in sets that the traffic cannot
 // fill, because the home model cannot tell whether a full quarantined set still has a
@@ -1248,6 +1271,7 @@ task automatic inject_uncorrectable(ref line_t pool[$], ref int tag_errors, ref 
       break_state(line);
       state_errors++;
     end
+    request_on_broken(line);
   end
 endtask
 
