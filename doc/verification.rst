@@ -279,7 +279,7 @@ Tests
    * - dma_merge_stress_*
      - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with the owners holding their snoops until no new snoop has come for 300 cycles and then answering together, repeated until every snoop is answered (the largest batch is printed): each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
    * - random_dma_state_errors_*
-     - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write
+     - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write. The first request on each broken line is an Upgrade from one of its sharers or a legal Atomic from a random agent, sent while the traffic is still paused, because random traffic seldom puts either kind first
    * - register_map
      - every register of the map: reset value, read-only writes with PSLVERR and no change, write-only reads as zero, read-write read-back, unmapped and misaligned offsets, the error log with its first-event capture, overflow, W1C clear, per-code counters, ERR_CLEAR, IRQ_STATUS.err and the interrupt enable
    * - filter_window_*
@@ -309,7 +309,7 @@ Tests
    * - random_removal_*
      - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds. The agents follow the removal rules: their new reads, Upgrades and Atomics stop before AGENT_EN is cleared (requests still waiting for a credit are given up), evictions, loads and stores go on for 50 to 600 cycles, snoops and retried requests are answered and completed, and the request state is reset when the agent is out. An eviction that reaches the port after the agent is out must be dropped, and a WriteBack dropped that way must have handed its data to a snoop
    * - random_removal_ue_*
-     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words). Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
+     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words), followed by an Upgrade from a sharer or a legal Atomic as the first request on that line. Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
    * - reenable_credits
      - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle A of the AGENT_EN write to its two request credits are printed and checked against the bound of the register description: the first in A+4 to A+4+(NUM_AGENTS-1), the second at most NUM_AGENTS cycles after the first
    * - random_mode_change_*

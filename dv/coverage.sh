@@ -50,13 +50,20 @@ fi
 # hierarchy is dropped from every key, and the page keeps only its type. Line
 # and branch points are kept for RTL files only, while cover statements and
 # covergroups keep their points wherever they are written.
+# The line ranges of dv/coverage.vlt are also dropped here, so that data files
+# written before an exclusion was added give the same figures.
 mkdir -p "$build/merge"
 rm -f "$build"/merge/*.dat
+sed -nE 's/^coverage_off -file "\*?([^"]*)" -lines ([0-9]+)-([0-9]+).*/\1 \2 \3/p' dv/coverage.vlt \
+  >"$build/merge/ranges.txt"
 index=0
 for file in "${dats[@]}"; do
   index=$((index + 1))
-  awk -v keep='^rtl/' -v skip='_(chk|bind)\\.sv$' '
-    BEGIN { FS = "\001"; OFS = "\001" }
+  awk -v keep='^rtl/' -v skip='_(chk|bind)\\.sv$' -v ranges="$build/merge/ranges.txt" '
+    BEGIN {
+      FS = "\001"; OFS = "\001"
+      while ((getline entry < ranges) > 0) { split(entry, part, " "); path[++r] = part[1]; low[r] = part[2]; high[r] = part[3] }
+    }
     /^C / {
       key = $0; sub(/^C \047/, "", key); count = key; sub(/\047 [0-9]+$/, "", key)
       sub(/.*\047 /, "", count)
@@ -69,9 +76,14 @@ for file in "${dats[@]}"; do
         if (pair[1] == "page") sub(/\/.*/, "", field[i])
         if (pair[1] == "f") file = pair[2]
         if (pair[1] == "t") type = pair[2]
+        if (pair[1] == "l") line = pair[2] + 0
         out = out "\001" field[i]
       }
       if ((type == "line" || type == "branch") && (file !~ keep || file ~ skip)) next
+      for (i = 1; i <= r; i++) {
+        tail = substr(file, length(file) - length(path[i]) + 1)
+        if (tail == path[i] && line >= low[i] && line <= high[i]) next
+      }
       printf "C \047%s\047 %s\n", out, count
       next
     }
