@@ -335,3 +335,17 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
 Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound in the interface specification is argued from admission. While a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. fairness_headroom does this on purpose, and its low-class request sees more than 31 transfers (the README gives the figure). The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+
+Coverage
+========
+
+``make coverage`` (``dv/coverage.sh``) builds its own copies of the unit benches and of the testbench with Verilator's line and branch points (``--coverage-line``) and cover statements (``--coverage-user``), runs the unit tests and the whole top-level list on them, and merges the data files of the tests that pass with ``verilator_coverage``. The regular builds of ``make test`` stay uninstrumented, so the planted-fault copies still find their objects in the compiler cache. Verilator places a line point on each block of statements that runs together, and two or more branch points on each if, case and conditional operator, one for every arm. The points are merged per source line over every instance and every bench, so a point counts as reached when any instance of its module reached it in any test.
+
+The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's own library carry no line or branch points. That is set in ``dv/coverage.vlt``, which is also the one list of RTL regions left out, each with its reason. The script drops the same line ranges again when it merges. The RTL regions left out are:
+
+* the mask functions of the SECDED encoder and decoder, which only build localparams and are evaluated by Verilator during elaboration, so their points can never count;
+* peek and poke of the RAM wrappers, which are the testbench's access to the arrays for error injection and the inclusion checker and not part of the hardware.
+
+The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90%, when a test fails that is not a known issue, or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points.
+
+It then prints the cover points with their hits: the home model's points (`Cover points`_), summed over every passing top-level test, and the SystemVerilog cover statements and covergroup bins, read from the merged data file because ``get_coverage()`` returns zero under Verilator. The SystemVerilog points are the six cover statements of the I/O port checker (the 32-burst quota reached, a W beat refused before its AW, SLVERR on R and on B, AW and AR taken in one cycle, and a last W beat). No covergroup is written in the RTL or the testbench. A home model point that stays at zero fails the run unless `Cover points`_ lists it with its reason.

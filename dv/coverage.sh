@@ -126,11 +126,24 @@ for figure in "$slice_line" "$slice_branch"; do
 done
 
 # ANNOTATION
-# Lines with a point that no test reached are marked %000000 in the copies.
+# Lines with a point that no test reached are marked % or ~ in the copies,
+# which start one line below the source.
 rm -rf "$build/annotate"
 verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" >/dev/null 2>&1 ||
   { echo "coverage: annotation failed"; status=1; }
+for file in "$build"/annotate/*.sv; do
+  [[ -e $file ]] || continue
+  awk -v name="${file##*/}" '
+    /^[%~][0-9]+ / {
+      line = NR - 1
+      if (line == last + 1) { last = line; next }
+      flush(); first = line; last = line; next
+    }
+    function flush() { if (first) ranges = ranges (ranges ? "," : "") (first == last ? first : first "-" last) }
+    END { flush(); if (ranges) print name ": " ranges }' "$file"
+done >"$build/missed.txt"
 echo "annotated sources with the missed points marked: $build/annotate"
+echo "lines with a missed point, per file: $build/missed.txt"
 
 # HOME MODEL COVER POINTS
 # Summed over every passing top-level test. A point at zero must be named in
@@ -164,15 +177,16 @@ echo "SystemVerilog cover statements and covergroup bins (hits):"
 awk 'BEGIN { FS = "\001" }
   /^C / {
     count = $0; sub(/.*\047 /, "", count)
-    file = ""; line = ""; type = ""; bin = ""
+    file = ""; line = ""; type = ""; label = ""; bin = ""
     for (i = 1; i <= NF; i++) {
       split($i, pair, "\002")
       if (pair[1] == "f") file = pair[2]
       if (pair[1] == "l") line = pair[2]
       if (pair[1] == "t") type = pair[2]
+      if (pair[1] == "o") label = " " pair[2]
       if (pair[1] == "bin") bin = " bin " pair[2]
     }
-    if (type == "user" || type == "covergroup") { printf "  %-44s %d\n", file ":" line bin, count; n++ }
+    if (type == "user" || type == "covergroup") { printf "  %-60s %d\n", file ":" line label bin, count; n++ }
   }
   END { if (n == 0) print "  none" }' "$build/merged.dat" | sort
 
