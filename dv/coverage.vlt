@@ -10,7 +10,7 @@ coverage_off -file "*verilated_std.sv"
 
 // RTL REGIONS
 // The mask functions of the SECDED encoder and decoder only build localparams.
-// Verilator evaluates them during elaboration, so their points can never count.
+// They are evaluated during elaboration, so their points can never count.
 coverage_off -file "*rtl/common/lhn_secded_enc.sv" -lines 13-24
 coverage_off -file "*rtl/common/lhn_secded_dec.sv" -lines 16-35
 
