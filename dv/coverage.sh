@@ -177,18 +177,27 @@ echo "SystemVerilog cover statements and covergroup bins (hits):"
 awk 'BEGIN { FS = "\001" }
   /^C / {
     count = $0; sub(/.*\047 /, "", count)
+    key = $0; sub(/\047 [0-9]+$/, "", key)
+    n = split(key, field, "\001")
     file = ""; line = ""; type = ""; label = ""; bin = ""
-    for (i = 1; i <= NF; i++) {
-      split($i, pair, "\002")
+    for (i = 1; i <= n; i++) {
+      split(field[i], pair, "\002")
       if (pair[1] == "f") file = pair[2]
       if (pair[1] == "l") line = pair[2]
       if (pair[1] == "t") type = pair[2]
       if (pair[1] == "o") label = " " pair[2]
       if (pair[1] == "bin") bin = " bin " pair[2]
     }
-    if (type == "user" || type == "covergroup") { printf "  %-60s %d\n", file ":" line label bin, count; n++ }
+    if (type == "user" || type == "covergroup") { printf "  %-60s %d\n", file ":" line label bin, count; points++ }
   }
-  END { if (n == 0) print "  none" }' "$build/merged.dat" | sort
+  END { if (points == 0) print "  none" }' "$build/merged.dat" | sort >"$build/sv_cover.txt"
+cat "$build/sv_cover.txt"
+while read -r place label _; do
+  if ! grep -qF "$label" doc/verification.rst; then
+    echo "coverage: cover point $place $label stays at zero and doc/verification.rst gives no reason"
+    status=1
+  fi
+done < <(awk '$NF == 0 && NF >= 3' "$build/sv_cover.txt")
 
 echo "coverage run: $((SECONDS - start)) s"
 exit "$status"
