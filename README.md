@@ -90,6 +90,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Clock | 333 MHz on ASAP7 | worst setup slack +628.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires. Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design at commit 09575bb (with the I/O port and the walker, before the DMA merge queue), and not yet after placement | make synth |
 | Size | none given (40,000-cell layout guide) | 782,966 cells, 109 RAM macros and 376,239 um2 at 4,096 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9). The 256-set figure (488,967 cells) is from the design before the I/O port and the walker | make synth |
 | CI time | ten minutes on 8 cores | 16.7 minutes (1,003 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 514 s, then make mutants in 489 s (known issue) | .ci/run |
+| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 98.5% (573/582) of line points and 98.4% (868/882) of branch points (per unit in doc/verification.rst) | make coverage |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
@@ -118,6 +119,8 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
 - CI takes 16.7 minutes (1,003 s) from a clean clone, above the ten-minute aim, after three attempts (unit benches built in parallel, the top-level testbench at -O1 with the tests as class methods, then the testbench built without Verilator's DFG pass). The DFG pass numbered its temporaries across the whole design, so a mutant on one unit changed most of the generated C++ and a row on tracker lines rebuilt the testbench in about 550 s. Without it a mutant copy differs in one or two files, a tracker row takes about 40 s, and make mutants went from 882 s for 49 rows to 489 s for 65 rows, led by the unit_filter rows (about 170 s each, unit bench builds). The price is about 10% more simulation time. The first four stages take 514 s, of which 369 s is the testbench build and 140 s the 169 top-level tests.
+- The CI time with the coverage stage has not been measured by .ci/run. The coverage run was measured on a host shared with other work (load average 30 to 50 on 8 cores), where its instrumented testbench builds took about 3,000 s wall each with three compile jobs. Its CPU time was 3,390 s for the two testbench builds and the top-level list, about 1,200 s of it in the tests. The instrumented unit benches were not timed. Spread over 8 cores beside the other stages, that adds an estimated 500 s to the first CI phase, for about 25 minutes in all before the formal stage. The estimate assumes the stages share the cores evenly and leaves out the unit benches.
+- The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
