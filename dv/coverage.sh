@@ -29,10 +29,11 @@ if ((unit_status != 0 || test_status != 0)); then
 fi
 
 # DATA FILES OF PASSING TESTS
-# A passing test without its data file stops the report, because its points
+# A passing test without its data file fails the run, because its points
 # would silently count as missed.
 dats=()
 while read -r name _; do
+  [[ -d $build/unit/$name/obj ]] || continue # the C model's self-test has no RTL
   file=$build/unit/$name/coverage.dat
   if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
 done < <(sed -n 's/^TEST \(unit_[a-z0-9_]*\) PASS$/\1/p' "$build/unit.log")
