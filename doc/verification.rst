@@ -279,7 +279,7 @@ Tests
    * - dma_merge_stress_*
      - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with the owners holding their snoops until no new snoop has come for 300 cycles and then answering together, repeated until every snoop is answered (the largest batch is printed): each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
    * - random_dma_state_errors_*
-     - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write
+     - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write. The first request on each broken line is an Upgrade from one of its sharers or a legal Atomic from a random agent, sent while the traffic is still paused, because random traffic seldom puts either kind first
    * - register_map
      - every register of the map: reset value, read-only writes with PSLVERR and no change, write-only reads as zero, read-write read-back, unmapped and misaligned offsets, the error log with its first-event capture, overflow, W1C clear, per-code counters, ERR_CLEAR, IRQ_STATUS.err and the interrupt enable
    * - filter_window_*
@@ -309,7 +309,7 @@ Tests
    * - random_removal_*
      - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds. The agents follow the removal rules: their new reads, Upgrades and Atomics stop before AGENT_EN is cleared (requests still waiting for a credit are given up), evictions, loads and stores go on for 50 to 600 cycles, snoops and retried requests are answered and completed, and the request state is reset when the agent is out. An eviction that reaches the port after the agent is out must be dropped, and a WriteBack dropped that way must have handed its data to a snoop
    * - random_removal_ue_*
-     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words). Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
+     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words), followed by an Upgrade from a sharer or a legal Atomic as the first request on that line. Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
    * - reenable_credits
      - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle A of the AGENT_EN write to its two request credits are printed and checked against the bound of the register description: the first in A+4 to A+4+(NUM_AGENTS-1), the second at most NUM_AGENTS cycles after the first
    * - random_mode_change_*
@@ -337,7 +337,7 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound in the interface specification is argued from admission. While a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. fairness_headroom does this on purpose, and its low-class request sees more than 31 transfers (the README gives the figure). The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
 
 Formal proofs
-=============
+======
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per property group, each on a harness (``lhn_*_fv.sv``) that instantiates the unit at a small size. The harness holds a reference model of what the unit must do, the assumptions of its legal environment and the properties as immediate assertions, because the Yosys flow takes no SVA sequences or implications. The properties are also written as concurrent SVA in the bound checkers of the hazard unit, the snoop unit, the FIFO, the arbiter, the I/O port and the tracker, where Verilator checks them at full size in the unit tests and the top-level tests. ``dv/formal/run_formal.sh`` runs the tasks side by side, prints each proof's result, engine, depth and wall time, and fails on any result other than PASS. An undecided proof, a time-out and a missing tool fail as well.
 
@@ -515,3 +515,75 @@ Not proved
 * The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
 * The ingress properties are not written as concurrent SVA in the ingress checker, which is being reworked. The other groups have theirs in the hazard, snoop, FIFO, I/O port and tracker checkers (the arbiter's checker already held them).
 * The head bound of ingress is proved only with free trackers, where no head is retried.
+=======
+Coverage
+========
+
+``make coverage`` (``dv/coverage.sh``) builds its own copies of the unit benches and of the testbench with Verilator's line and branch points (``--coverage-line``) and cover statements (``--coverage-user``), runs the unit tests and the whole top-level list on them, and merges the data files of the tests that pass with ``verilator_coverage``. The regular builds of ``make test`` stay uninstrumented, so the planted-fault copies still find their objects in the compiler cache. Verilator places a line point on each block of statements that runs together, and two or more branch points on each if, case and conditional operator, one for every arm. The points are merged per source line over every instance and every bench, so a point counts as reached when any instance of its module reached it in any test.
+
+The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's own library carry no line or branch points. That is set in ``dv/coverage.vlt``, which is also the one list of RTL regions left out, each with its reason. The script drops the same line ranges again when it merges. The RTL regions left out are:
+
+* the mask functions of the SECDED encoder and decoder, which only build localparams and are evaluated by Verilator during elaboration, so their points can never count;
+* peek and poke of the RAM wrappers, which are the testbench's access to the arrays for error injection and the inclusion checker and not part of the hardware.
+
+The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90%, when a test fails that is not a known issue, or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points.
+
+The figures below were measured by the steps of ``make coverage``, run in parts on the RTL of this branch. The top-level data come from one instrumented build of the whole list, with the five random filter-error tests run again on a second build once their Upgrades and Atomics were added. Three atomic tests (atomic_bad, atomic_counter_mesi_dct, atomic_counter_moesi) passed the wall-clock limit of 600 s on a heavily loaded host and were run again on the same binary with a longer limit. The known failures (`Tests`_) are left out, as is every test that did not pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Line points
+     - Branch points
+   * - rtl/atomic
+     - 100.0% (32/32)
+     - 100.0% (32/32)
+   * - rtl/common
+     - 100.0% (15/15)
+     - 100.0% (34/34)
+   * - rtl/databuf
+     - 100.0% (84/84)
+     - 99.3% (149/150)
+   * - rtl/filter
+     - 100.0% (32/32)
+     - 100.0% (32/32)
+   * - rtl/hazard
+     - 100.0% (18/18)
+     - 100.0% (34/34)
+   * - rtl/ingress
+     - 100.0% (86/86)
+     - 98.9% (91/92)
+   * - rtl/ioport
+     - 100.0% (33/33)
+     - 100.0% (78/78)
+   * - rtl/maint
+     - 100.0% (33/33)
+     - 98.5% (67/68)
+   * - rtl/memport
+     - 94.1% (16/17)
+     - 94.4% (17/18)
+   * - rtl/regs
+     - 100.0% (48/48)
+     - 97.5% (39/40)
+   * - rtl/snoop
+     - 100.0% (27/27)
+     - 96.9% (62/64)
+   * - rtl/tracker
+     - 94.9% (149/157)
+     - 97.1% (233/240)
+   * - slice
+     - 98.5% (573/582)
+     - 98.4% (868/882)
+
+The points still missed are:
+
+* the Comp row of a WriteBack from a holder that does not own the line, the Evict of the Owned owner and WriteData with cancel set in the tracker's decision and WriteData counting, which match the home-model points that stay at zero (`Cover points`_);
+* the CompErr arm for an unsupported opcode in the tracker's decision, candidate check and unknown-presence table, and the unexpected CompAck, WriteData and snoop-done error events of the tracker;
+* the Unique(Q) write of an unknown-presence pass, into the lost way or a free way of a quarantined set, and the corrective pass that finds its line no longer live;
+* a link credit returned while the DAT-out or SNP-out count is full, the turn between a Retry and a CompErr that wait together, a read and a write error of the memory port in the same cycle, a saturated per-code error counter, an unexpected RSP and DAT answer in one cycle, a merge-credit count above the merge queue's size, and a filter window read that finds its result stale.
+
+Over the random tests alone, unknown presence was reached 18 times for an Upgrade and 61 times for an Atomic in the five random filter-error tests, each checked by the home model.
+
+It then prints the cover points with their hits: the home model's points (`Cover points`_), summed over every passing top-level test, and the SystemVerilog cover statements and covergroup bins, read from the merged data file because ``get_coverage()`` returns zero under Verilator. The SystemVerilog points are the six cover statements of the I/O port checker (the 32-burst quota reached, a W beat refused before its AW, SLVERR on R and on B, AW and AR taken in one cycle, and a last W beat). No covergroup is written in the RTL or the testbench. A home model point that stays at zero fails the run unless `Cover points`_ lists it with its reason.
