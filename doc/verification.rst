@@ -9,7 +9,7 @@ Testbench
 
 The top-level testbench (``dv/tb``) contains:
 
-* 32 behavioral caching agents with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data;
+* one behavioral caching agent per configured agent (32 at full size) with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data;
 * far atomics from the same agents, on lines in any state including their own, with the operand flit sent on GoWrite and the old value taken from the single CompData flit, and a small share of misaligned or unsupported encodings that must get CompErr;
 * a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
@@ -20,12 +20,14 @@ The top-level testbench (``dv/tb``) contains:
 * an inclusion checker that reads the filter through its verification view at quiescence and checks inclusion and precision;
 * a cycle watchdog.
 
+The testbench takes the filter size, the agent count and the tracker count from the defines LHN_FILTER_SETS, LHN_NUM_AGENTS and LHN_NUM_TRACKERS (4,096, 32 and 128 by default) and passes them to the slice, the agents, the mesh, the port monitor, the inclusion checker and the reference model. ``dv/run_tests.sh`` builds one testbench for each distinct ``+sets``, ``+agents`` and ``+trackers`` of the test list, and a test fails at once on a testbench built for other counts.
+
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
 
 Home model
 ==========
 
-The home model keeps one filter entry per line (state, owner, presence, evicting) as the interface specification defines it, and serializes the transactions of a line in the order in which the slice starts them. A transaction starts at its first home message: a snoop, a memory read, or a response for requests that need neither. Its tracker number ties the later messages to it. A plain snoop does not name the requester, so the prediction is made when the first message that names it arrives (a Fwd snoop, CompData, Comp or GoWrite), and the messages seen before then are checked at that point. Trackers 124 to 127 are taken as back-invalidations.
+The home model keeps one filter entry per line (state, owner, presence, evicting) as the interface specification defines it, and serializes the transactions of a line in the order in which the slice starts them. A transaction starts at its first home message: a snoop, a memory read, or a response for requests that need neither. Its tracker number ties the later messages to it. A plain snoop does not name the requester, so the prediction is made when the first message that names it arrives (a Fwd snoop, CompData, Comp or GoWrite), and the messages seen before then are checked at that point. The last four trackers (124 to 127 at full size) are taken as back-invalidations.
 
 From the entry at the start, the modes and the request, the model predicts:
 
@@ -320,6 +322,16 @@ Tests
      - two flipped check bits in one buffered word, so that the data stays the stored value and the reference model checks it as usual. The word waits behind other transactions: the fourth of four held WriteBacks (poison on WUSER, memory holds it, a later fill carries it, and a full WriteBack clears it), a read miss whose CompData waits behind four others for DAT link credits (poison on that word of the CompData), and the fifth of five DMA reads held by RREADY (SLVERR on the beat that covers the word only). Each counts one ERR_BUF_UE and logs code 5 with the tracker and a zero line
    * - victim_state_error, victim_tag_error
      - a full set where a read takes as its victim the way of a line whose ReadUnique waits for a held snoop answer, and the state word (tag word) of that way is broken meanwhile. The back-invalidation snoops U (is dropped, and the line is found again by unknown presence), the dirty data reaches memory and the error is counted. The victim choice is the policy's, so the test steers it in up to four attempts and fails when it cannot
+   * - layout_*, random_layout_*
+     - the layout configuration (256 sets, 8 agents, 32 trackers, ``+agents=8 +trackers=32``): the directed rows of ReadShared, ReadUnique, Upgrade, WriteBack, Evict, snoops with and without direct transfer, a WriteBack crossing, the DMA read and write rows and a partial write over dirty data, and random traffic with and without DMA masters. The tests that name more agents than the configuration has stay at full size
+   * - layout_reduced_config
+     - AGENT_EN holds one bit per configured agent and ignores writes above them, a REQ flit from the first agent number past the configuration is dropped and logged as ERR_NO_CREDIT with that agent and its line, and every agent is served
+   * - layout_reduced_trackers
+     - memory 3,000 cycles late, and DMA reads up to the 32-burst quota, then agent read misses, holding every general tracker: STATUS shows exactly NUM_TRACKERS-4, a fresh high-class request gets Retry no earlier than 64 cycles after its REQ flit, and everything completes with the data checked. When the agents cannot hold the rest of the pool, the request must be admitted without Retry
+   * - layout_reduced_victim
+     - a read miss in a full set spread over the configured agents: one SnpUnique, from one of the last four trackers, and the new line filled
+   * - layout_reduced_dma
+     - the DMA rows with agents 0 to 3 only (a read of a miss and of an M line, a full-line write to a Shared line, a partial write over an M line), for configurations of four agents
 
 Retry checks
 ============

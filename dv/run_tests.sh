@@ -13,8 +13,8 @@ cd "$ROOT" || exit 2
 mkdir -p "$BUILD/logs"
 
 # BUILD
-# One testbench per filter size, all built at once and shared by every test of
-# that size. The tests are class methods (see lhn_tb.sv), so no process grows
+# One testbench per filter size and agent and tracker count, all built at once
+# and shared by every test of that size. The tests are class methods (see lhn_tb.sv), so no process grows
 # too large for gcc and the C++ is optimized.
 opt=${LHN_TB_OPT:--O1}
 
@@ -25,30 +25,65 @@ opt=${LHN_TB_OPT:--O1}
 # kept apart, which costs more compile time in a cold build but lets ccache
 # hand the mutant copies every file that their RTL change leaves alone.
 groups=${LHN_OUTPUT_GROUPS:-0}
+
+# A build key is the filter size, with the agent and tracker counts appended
+# when a test names counts other than the full-size 32 and 128.
+build_key() {
+  local sets agents trackers
+  sets=$(echo "$*" | grep -o '+sets=[0-9]*' | cut -d= -f2)
+  agents=$(echo "$*" | grep -o '+agents=[0-9]*' | cut -d= -f2)
+  trackers=$(echo "$*" | grep -o '+trackers=[0-9]*' | cut -d= -f2)
+  agents=${agents:-32}
+  trackers=${trackers:-128}
+  if [ "$agents" = 32 ] && [ "$trackers" = 128 ]; then
+    echo "$sets"
+  else
+    echo "${sets}_a${agents}_t${trackers}"
+  fi
+}
+
+describe_key() {
+  local key=$1
+  local counts=${key#*_a}
+  if [ "$key" = "${key%%_*}" ]; then
+    echo "FILTER_SETS=$key"
+  else
+    echo "FILTER_SETS=${key%%_*}, NUM_AGENTS=${counts%_t*}, NUM_TRACKERS=${counts#*_t}"
+  fi
+}
+
 build_one() {
-  local sets=$1
+  local key=$1
+  local sets=${key%%_*}
+  local defines=(-DLHN_FILTER_SETS="$sets")
   local start=$SECONDS
-  mkdir -p "$BUILD/sets$sets"
+  if [ "$key" != "$sets" ]; then
+    local counts=${key#*_a}
+    defines+=(-DLHN_NUM_AGENTS="${counts%_t*}" -DLHN_NUM_TRACKERS="${counts#*_t}")
+  fi
+  mkdir -p "$BUILD/sets$key"
   verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
-    --top-module lhn_tb -DLHN_FILTER_SETS="$sets" \
-    --Mdir "$BUILD/sets$sets" -o lhn_tb -j "$JOBS" \
-    -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$sets.log" 2>&1
-  echo $? >"$BUILD/logs/build_$sets.rc"
-  echo $((SECONDS - start)) >"$BUILD/logs/build_$sets.seconds"
+    --top-module lhn_tb "${defines[@]}" \
+    --Mdir "$BUILD/sets$key" -o lhn_tb -j "$JOBS" \
+    -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$key.log" 2>&1
+  echo $? >"$BUILD/logs/build_$key.rc"
+  echo $((SECONDS - start)) >"$BUILD/logs/build_$key.seconds"
 }
 
-sizes=$(grep -v '^\s*#' "$LIST" | grep -o '+sets=[0-9]*' | sort -u | cut -d= -f2)
-for sets in $sizes; do
-  echo "building testbench with FILTER_SETS=$sets"
-  build_one "$sets" &
+keys=$(grep -v '^\s*#' "$LIST" | while read -r name args; do
+  [ -n "$name" ] && build_key "$args"
+done | sort -u)
+for key in $keys; do
+  echo "building testbench with $(describe_key "$key")"
+  build_one "$key" &
 done
 wait
-for sets in $sizes; do
-  if [ "$(cat "$BUILD/logs/build_$sets.rc")" != 0 ]; then
-    tail -40 "$BUILD/logs/build_$sets.log"
-    echo "build with FILTER_SETS=$sets failed"
+for key in $keys; do
+  if [ "$(cat "$BUILD/logs/build_$key.rc")" != 0 ]; then
+    tail -40 "$BUILD/logs/build_$key.log"
+    echo "build with $(describe_key "$key") failed"
     echo "0 passed, 1 failed"
     exit 1
   fi
@@ -58,14 +93,14 @@ done
 run_one() {
   local name=$1
   shift
-  local sets
-  sets=$(echo "$*" | grep -o '+sets=[0-9]*' | cut -d= -f2)
+  local key
+  key=$(build_key "$*")
   local seed
   seed=$(echo "$*" | grep -o '+seed=[0-9]*' | cut -d= -f2)
   local log="$BUILD/logs/$name.log"
   local start
   start=$(date +%s.%N)
-  timeout "$TIMEOUT" "$BUILD/sets$sets/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "$@" \
+  timeout "$TIMEOUT" "$BUILD/sets$key/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "$@" \
     > "$log" 2>&1
   echo $? > "$log.rc"
   echo "$start $(date +%s.%N)" | awk '{ printf "%.1f\n", $2 - $1 }' >"$log.seconds"
@@ -136,8 +171,8 @@ if [ -n "$random_logs" ]; then
 fi
 
 # TIMES
-for sets in $sizes; do
-  echo "build with FILTER_SETS=$sets: $(cat "$BUILD/logs/build_$sets.seconds") s"
+for key in $keys; do
+  echo "build with $(describe_key "$key"): $(cat "$BUILD/logs/build_$key.seconds") s"
 done
 grep -v '^\s*#' "$LIST" | awk '$1 != "" { print $1 }' | while read -r name; do
   echo "$name $(cat "$BUILD/logs/$name.log.seconds" 2>/dev/null || echo 0)"

@@ -8,8 +8,8 @@
 #include "lhn_model.h"
 
 #define AGENTS LHN_MODEL_AGENTS
-#define TRACKERS 128
-#define BACK_INVAL_FIRST 124 /* trackers 124 to 127 serve back-invalidations only */
+#define TRACKERS 128      /* largest NUM_TRACKERS */
+#define RESERVED_TRACKERS 4 /* the last four serve back-invalidations only */
 #define TXNS 256
 #define FILTER_CHECK_DELAY 32    /* cycles after release, for a corrective pass to reach the row */
 #define FILTER_RECHECK_DELAY 400 /* a differing view is read again while the line stays idle */
@@ -270,6 +270,7 @@ static const char *dma_name[] = {"?", "DMA read", "DMA full-line write", "DMA pa
 typedef struct {
   int num_agents;
   int filter_sets;
+  int num_trackers;
   int moesi;
   int direct;
   long long cycle;
@@ -299,7 +300,8 @@ typedef struct {
   int installed_txn;
 } home_t;
 
-static home_t home = {.num_agents = AGENTS, .filter_sets = 4096, .flush_cycle = -1, .installed = -1};
+static home_t home = {
+    .num_agents = AGENTS, .filter_sets = 4096, .num_trackers = TRACKERS, .flush_cycle = -1, .installed = -1};
 
 static const char *state_name[] = {"I", "S", "E", "M", "O", "?", "?", "?"};
 static const char *fstate_name[] = {"Invalid", "Shared", "Unique", "Owned"};
@@ -1024,7 +1026,7 @@ static void check_victim(trk_t *t, home_line_t *victim) {
 
 /* TRANSACTION START */
 static trk_t *tracker(int htrk) {
-  if (htrk < 0 || htrk >= TRACKERS) {
+  if (htrk < 0 || htrk >= home.num_trackers) {
     fail(NULL, "tracker number %d", htrk);
     return NULL;
   }
@@ -1070,7 +1072,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   t->mode_alt = home.cycle - home.mode_cycle <= MODE_WINDOW && home.mode_cycle > 0;
   t->start_cycle = home.cycle;
   t->start = record->entry;
-  t->back_inval = htrk >= BACK_INVAL_FIRST;
+  t->back_inval = htrk >= home.num_trackers - RESERVED_TRACKERS;
   record->active = htrk;
   record->generation++;
   take_view(t, record);
@@ -1350,6 +1352,14 @@ void lhn_home_configure(int num_agents, int filter_sets) {
   maint_configure(num_agents, filter_sets);
 }
 
+void lhn_home_trackers(int num_trackers) {
+  if (num_trackers <= RESERVED_TRACKERS || num_trackers > TRACKERS) {
+    fail(NULL, "%d trackers configured, the model takes %d to %d", num_trackers, RESERVED_TRACKERS + 1, TRACKERS);
+    return;
+  }
+  home.num_trackers = num_trackers;
+}
+
 void lhn_home_reset(void) {
   for (int i = 0; i < home.line_count; i++) free(home.lines[i]);
   free(home.lines);
@@ -1377,7 +1387,7 @@ void lhn_home_reset(void) {
 void lhn_home_cycle(long long cycle) {
   home.cycle = cycle;
   maint_cycle(cycle);
-  for (int h = BACK_INVAL_FIRST; h < TRACKERS; h++)
+  for (int h = home.num_trackers - RESERVED_TRACKERS; h < home.num_trackers; h++)
     if (walk_complete(&home.trk[h]) && cycle - home.trk[h].last_answer > WALK_QUIET) release(&home.trk[h], 0, NULL);
 }
 

@@ -97,6 +97,7 @@ void lhn_model_initial(long long line, uint32_t *value);
 
 /* HOME MODEL, FED BY THE PORT MONITOR */
 void lhn_home_configure(int num_agents, int filter_sets);
+void lhn_home_trackers(int num_trackers);
 void lhn_home_reset(void);
 void lhn_home_cycle(long long cycle);
 void lhn_home_mode(int moesi, int direct_transfer);

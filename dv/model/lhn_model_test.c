@@ -1036,25 +1036,28 @@ static void victim_start(int lines) {
   for (int k = 1; k <= lines; k++) home_read_miss(k % 4, k, k, set0_line(k), LHN_REQ_READ_SHARED, LHN_ST_E);
 }
 
-/* Agent 1 reads line 17 on tracker 30, and tracker 124 back-invalidates the victim line k. */
+/* Agent 1 reads line 17 on tracker read_trk, and tracker victim_trk back-invalidates the victim line k. */
+static int read_trk = 30;
+static int victim_trk = 124;
+
 static void victim_read(int victim, int installed, int early_data) {
   port();
   lhn_home_request(1, 40, LHN_REQ_READ_SHARED, set0_line(17));
   port();
-  lhn_home_mem_read(30, set0_line(17));
+  lhn_home_mem_read(read_trk, set0_line(17));
   if (early_data) {
     lhn_home_installed(1, 40, installed);
-    comp_data(1, 40, 30, LHN_ST_E);
+    comp_data(1, 40, read_trk, LHN_ST_E);
   }
   if (victim) {
     port();
-    lhn_home_snoop(124, victim % 4, LHN_SNP_UNIQUE, set0_line(victim), 0, 0, 0);
+    lhn_home_snoop(victim_trk, victim % 4, LHN_SNP_UNIQUE, set0_line(victim), 0, 0, 0);
     port();
-    lhn_home_answer(victim % 4, 124, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+    lhn_home_answer(victim % 4, victim_trk, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
   }
   if (!early_data) {
     lhn_home_installed(1, 40, installed);
-    comp_data(1, 40, 30, LHN_ST_E);
+    comp_data(1, 40, read_trk, LHN_ST_E);
   }
 }
 
@@ -1093,6 +1096,20 @@ static void home_victim_free_way(void) {
   victim_read(6, 1, 0);
   lhn_home_final_check();
   expect("home: victim that has no holder", 2);
+}
+
+/* With 32 trackers, 28 to 31 are the back-invalidations, and 124 does not exist. */
+static void home_victim_trackers(int trk, const char *name, int errors) {
+  lhn_home_trackers(32);
+  read_trk = 20;
+  victim_trk = trk;
+  victim_start(16);
+  victim_read(5, 1, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+  lhn_home_trackers(128);
+  read_trk = 30;
+  victim_trk = 124;
 }
 
 static void home_victim_early_data(void) {
@@ -1716,6 +1733,9 @@ int main(void) {
   home_victim_no_read();
   home_victim_free_way();
   home_victim_early_data();
+  home_victim_trackers(28, "home: victim by tracker 28 of 32", 0);
+  home_victim_trackers(124, "home: tracker 124 with 32 trackers", 3);
+  home_victim_trackers(27, "home: victim by general tracker 27 of 32", 1);
 
   dma_same_id(1);
   dma_same_id(0);

@@ -8,6 +8,7 @@ package lhn_ref_pkg;
     int direct_transfer,
     int filter_sets
   );
+  import "DPI-C" function void lhn_home_trackers(int num_trackers);
   import "DPI-C" function void lhn_model_reset();
   import "DPI-C" function void lhn_model_cycle(longint cycle);
   import "DPI-C" function void lhn_model_max_prints(int count);
@@ -232,6 +233,11 @@ package lhn_ref_pkg;
     // SETUP
     static function void configure(int num_agents, bit moesi, bit direct_transfer, int filter_sets);
       lhn_model_configure(num_agents, int'(moesi), int'(direct_transfer), filter_sets);
+    endfunction
+
+    // The last four trackers are taken as back-invalidations.
+    static function void trackers(int num_trackers);
+      lhn_home_trackers(num_trackers);
     endfunction
 
     // Clears the directory and store order, for a DUT reset or a new test.

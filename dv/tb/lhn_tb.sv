@@ -1,6 +1,12 @@
 `ifndef LHN_FILTER_SETS
 `define LHN_FILTER_SETS 4096
 `endif
+`ifndef LHN_NUM_AGENTS
+`define LHN_NUM_AGENTS 32
+`endif
+`ifndef LHN_NUM_TRACKERS
+`define LHN_NUM_TRACKERS 128
+`endif
 
 module lhn_tb;
   import lhn_pkg::*;
@@ -10,7 +16,8 @@ module lhn_tb;
 
   localparam int unsigned FILTER_SETS = `LHN_FILTER_SETS;
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
-  localparam int unsigned NUM_AGENTS = 32;
+  localparam int unsigned NUM_AGENTS = `LHN_NUM_AGENTS;
+  localparam int unsigned NUM_TRACKERS = `LHN_NUM_TRACKERS;
   localparam int WATCHDOG_CYCLES = 20000;
 
   // REGISTER OFFSETS
@@ -136,7 +143,9 @@ module lhn_tb;
 
   // DEVICE UNDER TEST
   lhn_top #(
-      .FILTER_SETS(FILTER_SETS)
+      .FILTER_SETS (FILTER_SETS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .NUM_AGENTS  (NUM_AGENTS)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -304,7 +313,9 @@ module lhn_tb;
 
   // CHECKERS
   lhn_port_monitor #(
-      .FILTER_SETS(FILTER_SETS)
+      .FILTER_SETS (FILTER_SETS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .NUM_AGENTS  (NUM_AGENTS)
   ) u_mon (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -452,7 +463,8 @@ module lhn_tb;
   );
 
   lhn_inclusion_chk #(
-      .FILTER_SETS(FILTER_SETS)
+      .FILTER_SETS(FILTER_SETS),
+      .NUM_AGENTS (NUM_AGENTS)
   ) u_incl (
       .clk  (clk),
       .rst_n(rst_n)
@@ -628,6 +640,8 @@ module lhn_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     void'($urandom(seed));
     for (int a = 0; a < NUM_AGENTS; a++) agents[a] = new(a);
+    num_active_agents = NUM_AGENTS;
+    lhn_ref::trackers(NUM_TRACKERS);
     tests = new;
     tests.run_test(test_name);
   end

@@ -762,14 +762,24 @@ endtask
 `include "lhn_tests_atomic.sv"
 `include "lhn_tests_dma.sv"
 `include "lhn_tests_maint.sv"
+`include "lhn_tests_reduced.sv"
 
 // DISPATCH
 task automatic run_test(string name);
 
   int sets;
+  int count;
   read_mode_args();
   if ($value$plusargs("sets=%d", sets) && sets != FILTER_SETS)
     report(0, $sformatf("built with %0d filter sets, test wants %0d", FILTER_SETS, sets));
+  if ($value$plusargs("agents=%d", count) && count != NUM_AGENTS)
+    report(0, $sformatf("built with %0d agents, test wants %0d", NUM_AGENTS, count));
+  else if (!$test$plusargs("agents=") && NUM_AGENTS != 32)
+    report(0, $sformatf("built with %0d agents, test names none", NUM_AGENTS));
+  if ($value$plusargs("trackers=%d", count) && count != NUM_TRACKERS)
+    report(0, $sformatf("built with %0d trackers, test wants %0d", NUM_TRACKERS, count));
+  else if (!$test$plusargs("trackers=") && NUM_TRACKERS != 128)
+    report(0, $sformatf("built with %0d trackers, test names none", NUM_TRACKERS));
   errors_before_reset = 0;
   end_errors_expected = 0;
   lhn_ref::configure(NUM_AGENTS, cfg_moesi, cfg_dct, FILTER_SETS);
@@ -825,6 +835,7 @@ task automatic run_test(string name);
     "atomic_comp_err_fields": t_atomic_comp_err_fields();
     default:
     if (is_dma_test(name)) run_dma_test(name);
+    else if (is_reduced_test(name)) run_reduced_test(name);
     else run_maint_test(name);
   endcase
   finish_test(1, end_errors_expected);

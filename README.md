@@ -73,9 +73,9 @@ make mutants
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make mutants | planted faults against their tests |
 
-The top-level testbench is built once per filter size, and every test of that size runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
+The top-level testbench is built once per filter size and agent and tracker count (``+sets``, ``+agents`` and ``+trackers`` in the testlist, 32 agents and 128 trackers when a test names none), and every test of that configuration runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
-The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per configuration and the summed and longest test run times, and .ci/run prints the wall time of every stage.
 
 ## Measured results
 
