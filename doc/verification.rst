@@ -332,6 +332,22 @@ Tests
      - a read miss in a full set spread over the configured agents: one SnpUnique, from one of the last four trackers, and the new line filled
    * - layout_reduced_dma
      - the DMA rows with agents 0 to 3 only (a read of a miss and of an M line, a full-line write to a Shared line, a partial write over an M line), for configurations of four agents
+   * - error_request_codes, error_malformed_inputs, error_unexpected, error_stray_comp_ack, error_axi_decerr, error_filter_codes
+     - each error code alone, with ERR_STATUS, ERR_INFO0, the line, ERR_COUNT, the code's counter, IRQ_STATUS.err and ``irq`` checked and then cleared. Requests: a fresh REQ flit while both of the agent's credits wait at the ingress head (NO_CREDIT), and REQ opcodes 6 and 7 with the credit returned and no answer (BAD_OPCODE). Malformed inputs: RSP in opcode 3, DAT in opcode 3 and CompData on DAT in (BAD_OPCODE, code and agent only, because the specification names no tracker or line for them). Unexpected messages: SnpResp and CompAck to idle trackers, WriteData and SnpRespData (two flits each) to idle trackers, and a SnpResp from an agent that was not snooped while the owner holds its answer, which must not serve the requester. A CompAck from another agent while the requester holds its own, after which a later ReadUnique must still wait. DECERR on a memory read (words 0 to 3 of the fill poisoned) and on a memory write (AXI_RD, AXI_WR with the AXI ID). A corrected state word, an uncorrectable state word and an uncorrectable tag word met by a request, each logged with the requester, the tracker of its pass and the line. BUF_CE, BUF_UE, AXI_WR with SLVERR and AGENT_OFF are covered by buffer_*, axi_error, dma_write_error and removal_modified
+   * - dma_axi_errors
+     - DMA reads whose memory read gets SLVERR or DECERR on its first beat: SLVERR on the first R beat only, the data returned, ERR_AXI_RD with the AXI ID, and OKAY on a later read of the line. A DMA write whose memory write gets DECERR: B SLVERR and ERR_AXI_WR, and OKAY on the next write. The illegal bursts and poisoned words are covered by dma_illegal and dma_poison
+   * - comp_err_removal
+     - ReadShared of both classes from an agent in removal: CompErr with htrk, state and prio zero, no snoop and no memory read, both request credits back, no error logged, its Evict served, and a ReadShared served after it is enabled again. ReadUnique, Upgrade, Atomic and resends are covered by removal_modified and dr5_removal_retry, misaligned and unsupported atomics by atomic_bad
+   * - reset_ports
+     - reset in the middle of agent, DMA and memory traffic. While reset is asserted the mesh drives random REQ, RSP in and DAT in flits and pulses every link credit, and every valid and ready output, ``pready`` and ``irq`` must be low from the first reset edge. In cycle 0 a REQ flit and a SnpResp arrive, and a WriteData follows in the sweep: ERR_NO_CREDIT from ingress is logged ahead of ERR_UNEXPECTED, with overflow and counts of 1 and 2. STATUS reads init_done 0 without PSLVERR in the sweep, there is no APB wait state, DMA bursts offered from cycle 0 are taken after the sweep, the first request leaves at its first credit, and traffic then runs on two link credits a channel, so that a slice that counted the pulses of reset would send without a credit
+   * - mode_change_directed
+     - with agents 16 to 31 running random traffic: MOESI to MESI while a KeepDirty SnpShared waits (the owner ends in O and the reader in S), the Owned line then read in MESI (SnpShared without KeepDirty, dirty data to memory), direct transfer switched off while a SnpSharedFwd waits (the forwarded CompData is the reader's only data and the dirty data reaches memory), and a request sent right after a MODE write decided in the new modes
+   * - backpressure_memory
+     - AR, R, AW, W and B of the memory port held in turn for 600 cycles while four WriteBacks, four read misses and a read of a written line run: reads stop only for AR and R, WriteBacks reach memory except for AW and W, the read of a line waits while its write waits for B, and everything completes when the channel is released
+   * - backpressure_dma
+     - RREADY held low on a DMA read while a DMA write and agent reads complete, and BREADY held low on a DMA write while its data is in memory and a DMA read and agent reads complete
+   * - backpressure_credits_*
+     - two link credits a channel, then no returns on one channel for 600 cycles: at most two snoops and not every read of an owned line served while SNP is held, with a read miss served; an Evict still waiting for Comp while RSP is held, with a read miss served; at most one of two read misses filled while DAT is held, with a WriteBack served and in memory
 
 Retry checks
 ============

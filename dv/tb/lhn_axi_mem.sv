@@ -45,6 +45,7 @@ module lhn_axi_mem
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   typedef struct {
@@ -83,6 +84,12 @@ module lhn_axi_mem
   bit interleave = 0;  // beats of two reads may alternate on R
   bit read_error[line_t];
   bit write_error[line_t];
+  bit decerr;  // error responses are DECERR rather than SLVERR
+  bit stall_ar;  // channel held not ready or not valid
+  bit stall_aw;
+  bit stall_w;
+  bit stall_r;
+  bit stall_b;
 
   // STATE
   longint now;
@@ -253,7 +260,7 @@ module lhn_axi_mem
             reads.delete(idx);
           end
         end
-        if (r_active.size() != 0 && $urandom_range(99) < rvalid_pct) begin
+        if (r_active.size() != 0 && !stall_r && $urandom_range(99) < rvalid_pct) begin
           read_t rd;
           r_offer = interleave ? $urandom_range(r_active.size() - 1) : 0;
           rd = r_active[r_offer];
@@ -261,7 +268,7 @@ module lhn_axi_mem
           rid <= rd.id;
           rdata <= rd.data[rd.beat*FLIT_DATA_W+:FLIT_DATA_W];
           ruser <= rd.poison[rd.beat*WORDS_PER_FLIT+:WORDS_PER_FLIT];
-          rresp <= (rd.error && rd.beat == 0) ? RESP_SLVERR : RESP_OKAY;
+          rresp <= (rd.error && rd.beat == 0) ? (decerr ? RESP_DECERR : RESP_SLVERR) : RESP_OKAY;
           rlast <= (rd.beat == 1);
         end
       end
@@ -306,23 +313,23 @@ module lhn_axi_mem
       if (bvalid && bready) b_busy = 0;
       if (!(bvalid && !bready)) begin
         bvalid <= 1'b0;
-        if (!b_busy) begin
+        if (!b_busy && !stall_b) begin
           automatic int ready[$];
           foreach (wresps[i]) if (wresps[i].due <= now) ready.push_back(i);
           if (ready.size() != 0) begin
             automatic int idx = out_of_order ? ready[$urandom_range(ready.size()-1)] : ready[0];
             bvalid <= 1'b1;
             bid <= wresps[idx].id;
-            bresp <= wresps[idx].error ? RESP_SLVERR : RESP_OKAY;
+            bresp <= wresps[idx].error ? (decerr ? RESP_DECERR : RESP_SLVERR) : RESP_OKAY;
             wresps.delete(idx);
             b_busy = 1;
           end
         end
       end
 
-      arready <= $urandom_range(99) < ready_pct;
-      awready <= $urandom_range(99) < ready_pct;
-      wready  <= $urandom_range(99) < ready_pct;
+      arready <= !stall_ar && $urandom_range(99) < ready_pct;
+      awready <= !stall_aw && $urandom_range(99) < ready_pct;
+      wready  <= !stall_w && $urandom_range(99) < ready_pct;
     end
   end
 

@@ -90,6 +90,13 @@ module lhn_mesh
   longint last_due_fwd[NUM_AGENTS];
   int credit_return[3];  // credits owed to the home
   int credit_held[3];  // credits the home holds
+  bit lcrd_stop[3];  // no link credit returns on the channel
+  bit lcrd_in_reset;  // pulse every link credit while reset is asserted
+  bit noise_in_reset;  // random REQ, RSP in and DAT in flits while reset is asserted
+  logic [319:0] noise;
+  bit reset_flits_on;  // drive the flits below while reset is asserted
+  lhn_req_flit_t reset_req;
+  lhn_rspi_flit_t reset_rsp;
   int rr_req;
   int rr_rsp;
   int rr_dat;
@@ -271,9 +278,24 @@ module lhn_mesh
       rsp_in_flit <= '0;
       dat_in_valid <= 1'b0;
       dat_in_flit <= '0;
-      snp_lcrd <= 1'b0;
-      rsp_out_lcrd <= 1'b0;
-      dat_out_lcrd <= 1'b0;
+      snp_lcrd <= lcrd_in_reset;
+      rsp_out_lcrd <= lcrd_in_reset;
+      dat_out_lcrd <= lcrd_in_reset;
+      if (noise_in_reset) begin
+        for (int w = 0; w < 10; w++) noise[w*32+:32] = $urandom();
+        req_valid <= 1'b1;
+        req_flit <= noise[$bits(lhn_req_flit_t)-1:0];
+        rsp_in_valid <= 1'b1;
+        rsp_in_flit <= noise[$bits(lhn_rspi_flit_t)-1:0];
+        dat_in_valid <= 1'b1;
+        dat_in_flit <= noise[$bits(lhn_dat_flit_t)-1:0];
+      end
+      if (reset_flits_on) begin
+        req_valid <= 1'b1;
+        req_flit <= reset_req;
+        rsp_in_valid <= 1'b1;
+        rsp_in_flit <= reset_rsp;
+      end
       now = now + 1;
     end else begin
       now = now + 1;
@@ -469,17 +491,23 @@ module lhn_mesh
       snp_lcrd <= 1'b0;
       rsp_out_lcrd <= 1'b0;
       dat_out_lcrd <= 1'b0;
-      if (credit_return[CH_SNP] != 0 && $urandom_range(99) >= lcrd_hold_pct) begin
+      if (credit_return[CH_SNP] != 0 && !lcrd_stop[CH_SNP] && $urandom_range(
+              99
+          ) >= lcrd_hold_pct) begin
         credit_return[CH_SNP]--;
         credit_held[CH_SNP]++;
         snp_lcrd <= 1'b1;
       end
-      if (credit_return[CH_RSP] != 0 && $urandom_range(99) >= lcrd_hold_pct) begin
+      if (credit_return[CH_RSP] != 0 && !lcrd_stop[CH_RSP] && $urandom_range(
+              99
+          ) >= lcrd_hold_pct) begin
         credit_return[CH_RSP]--;
         credit_held[CH_RSP]++;
         rsp_out_lcrd <= 1'b1;
       end
-      if (credit_return[CH_DAT] != 0 && $urandom_range(99) >= lcrd_hold_pct) begin
+      if (credit_return[CH_DAT] != 0 && !lcrd_stop[CH_DAT] && $urandom_range(
+              99
+          ) >= lcrd_hold_pct) begin
         credit_return[CH_DAT]--;
         credit_held[CH_DAT]++;
         dat_out_lcrd <= 1'b1;

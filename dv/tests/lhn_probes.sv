@@ -86,3 +86,52 @@ always @(posedge clk) begin
   if (rst_n && m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == read_watch_trk)
     read_watch_beats++;
 end
+
+// OUTPUTS DURING RESET AND APB WAIT STATES
+// Outputs seen at an edge were driven at the edge before, so they must be low
+// when rst_n was low at that edge.
+bit reset_watch_on;
+int reset_output_faults;
+int apb_wait_faults;
+logic rst_n_before;
+longint rst_release_at;
+always @(posedge clk) begin
+  if (reset_watch_on && !rst_n_before && (req_crd_valid || snp_valid || rsp_out_valid ||
+      dat_out_valid || m_axi_awvalid || m_axi_wvalid || m_axi_bready || m_axi_arvalid ||
+      m_axi_rready || s_axi_awready || s_axi_wready || s_axi_bvalid || s_axi_arready ||
+      s_axi_rvalid || pready || irq)) begin
+    if (reset_output_faults == 0)
+      tb_error($sformatf(
+               "cycle %0d: output high after a reset edge (crd %b snp %b rsp %b dat %b aw %b w %b b %b ar %b r %b s_aw %b s_w %b s_b %b s_ar %b s_r %b pready %b irq %b)",
+               cycle,
+               req_crd_valid,
+               snp_valid,
+               rsp_out_valid,
+               dat_out_valid,
+               m_axi_awvalid,
+               m_axi_wvalid,
+               m_axi_bready,
+               m_axi_arvalid,
+               m_axi_rready,
+               s_axi_awready,
+               s_axi_wready,
+               s_axi_bvalid,
+               s_axi_arready,
+               s_axi_rvalid,
+               pready,
+               irq
+               ));
+    reset_output_faults++;
+  end
+  if (rst_n && !rst_n_before) rst_release_at = cycle;
+  if (reset_watch_on && rst_n && cycle - rst_release_at >= 2 && psel && penable && !pready)
+    apb_wait_faults++;
+  rst_n_before <= rst_n;
+end
+
+// LAST SNOOP OF ONE LINE
+line_t snoop_watch_line;
+lhn_snp_flit_t snoop_watch_last;
+always @(posedge clk) begin
+  if (rst_n && snp_valid && snp_flit.line == snoop_watch_line) snoop_watch_last = snp_flit;
+end

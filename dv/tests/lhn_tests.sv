@@ -763,6 +763,7 @@ endtask
 `include "lhn_tests_dma.sv"
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
+`include "lhn_tests_errors.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -836,6 +837,7 @@ task automatic run_test(string name);
     default:
     if (is_dma_test(name)) run_dma_test(name);
     else if (is_reduced_test(name)) run_reduced_test(name);
+    else if (is_error_test(name)) run_error_test(name);
     else run_maint_test(name);
   endcase
   finish_test(1, end_errors_expected);

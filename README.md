@@ -125,3 +125,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
+- Three error-path tests fail (dv/known_issues.txt). An RSP in flit with opcode 3 is not logged, and DAT in opcode 3 and CompData on DAT in are logged as ERR_UNEXPECTED rather than ERR_BAD_OPCODE (error_malformed_inputs). A WriteData to an idle tracker is logged with agent 0 (error_unexpected). A CompAck from another agent is taken as the requester's, so the line is released early and a later request snoops the requester before its CompAck (error_stray_comp_ack).
+- While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
+- The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
