@@ -75,9 +75,9 @@ make mutants
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make mutants | planted faults against their tests |
 
-The top-level testbench is built once per filter size, and every test of that size runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
+The top-level testbench is built once per filter size and agent and tracker count (``+sets``, ``+agents`` and ``+trackers`` in the testlist, 32 agents and 128 trackers when a test names none), and every test of that configuration runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
-The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per configuration and the summed and longest test run times, and .ci/run prints the wall time of every stage.
 
 ## Measured results
 
@@ -131,3 +131,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission order of the ingress rework and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
+- Three error-path tests fail (dv/known_issues.txt). An RSP in flit with opcode 3 is not logged, and DAT in opcode 3 and CompData on DAT in are logged as ERR_UNEXPECTED rather than ERR_BAD_OPCODE (error_malformed_inputs). A WriteData to an idle tracker is logged with agent 0 (error_unexpected). A CompAck from another agent is taken as the requester's, so the line is released early and a later request snoops the requester before its CompAck (error_stray_comp_ack).
+- While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
+- The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
