@@ -197,11 +197,31 @@ Tests
    * - dr8_bandwidth
      - 32 agents streaming ReadShared misses with evictions, R-channel fill target 90%
    * - fairness
-     - 32 agents asking ownership of one line, target 31 transfers
+     - 32 agents asking ownership of one line, target 31 transfers counted both by the agents and at the ports
    * - dr7_fairness_classes, fairness_retry
-     - 32 agents asking ownership of one line in both classes, with background reads and a 300-cycle memory that keep the tracker pool short. Transfers are counted from each request's first acceptance, retries included, target 31. Both fail without a Retry, and fairness_retry also fails when no request for the hot line was retried
+     - 32 agents asking ownership of one line in both classes, with background reads and a 300-cycle memory that keep the tracker pool short. Transfers are counted from each request's first acceptance, retries included, by the agents and at the ports, target 31 for both. Both fail without a Retry, and fairness_retry also fails when no request for the hot line was retried
    * - fairness_headroom
-     - the pool held three trackers short of the low-class headroom, agents 1 to 31 each with a high-class ReadUnique on one line, and agent 0 with a low-class ReadUnique on it. Each of agents 1 to 31 asks again in the high class as soon as the next owner takes the line. Target 31 for every request, agent 0's low-class request included
+     - the pool held three trackers short of the low-class headroom, agents 1 to 31 each with a high-class ReadUnique on one line, and agent 0 with a low-class ReadUnique on it. Each of agents 1 to 31 asks again in the high class as soon as the next owner takes the line. Target 31 for every request, agent 0's low-class request included, by the agents and at the ports
+   * - adm_high_behind_low
+     - 117 trackers held: a low-class ReadUnique waits at its head, and a high-class ReadUnique of the same line from another agent follows. The high-class request shows admission only after the low-class one is retried, and the low-class request owns the line first
+   * - adm_ask_again
+     - 117 trackers held, agents 2 and then 5 wait on a line behind the owner's held snoop while agent 1's low-class ReadUnique of the line waits at its head. Agent 2 gets the line, loses it to agent 5 and asks again at once. Its second request does not show admission before agent 1's request left its buffer, and agent 1 owns the line first
+   * - adm_two_lines_one_set
+     - 117 trackers held: a low-class request on one set, a high-class request on another line of the set and one on another set. The request on the other set shows admission before the held request is retried, and the younger request of the held set not before that Retry
+   * - adm_age_reset
+     - reset while two requests of one set wait, then a low-class request of that set at the first credit after reset, admitted without waiting, and no Retry on the idle slice. Then the agent of the oldest waiting request of a set is removed, the younger request behind it completes, and after the agent is out and enabled again its new request of the set is retried first and not passed
+   * - ao1_retry_age
+     - every tracker held and a grant held in the mesh while agents 5 and then 3 send ReadUnique for one line, so that both head timers start together when the resend allocates. Agent 5 is retried first and owns the line first
+   * - ao2_second_slot
+     - agent 4's low-class Evict held by the headroom at its head and its ReadUnique of a line in the second slot. Agent 6 gets that line, loses it to agent 5 and asks again, and must not show admission before agent 4's ReadUnique left its buffer, nor own the line first
+   * - ao3_pair_queued
+     - every tracker held, agents 3 and then 5 each with a background retry queued, then agent 5's ReadUnique O and agent 3's younger Y of one line. After a tracker frees, O owns the line before Y
+   * - ao4_resend_order
+     - every tracker held, agents 5 and then 3 retried for one line, with agent 5's grant held 100 cycles in the mesh, so that agent 3's resend arrives first when its grant is not held back too. Agent 5 owns the line first
+   * - ao5_high_oldest
+     - agents 8 to 31 stream low-class ReadShared misses with CompAck 400 cycles late, so that retries wait for grants all the time (checked). A high-class ReadUnique of a line held dirty elsewhere, followed by two requests of its set, must leave its buffer within 64 + 31 + 64 R cycles, where R is the mean number of cycles between freed trackers over the 1,000 cycles before it: its 64 cycles at the head, 31 Retries ahead of it one a cycle, and 64 queued pairs with one retry each granted one per freed tracker. The younger requests must not pass it
+   * - bandwidth_retry
+     - 32 agents streaming low-class ReadShared misses to distinct lines without evictions, each at its limit of four outstanding requests, with a 120-cycle memory. At least one Retry and an R-channel fill of at least 90%, with retries per 1,000 requests and the mean outstanding count reported
    * - sr3_retry_bandwidth
      - 32 agents streaming ReadShared misses in the low class with evictions, CompAck sent 100 cycles after the data so that more than 116 trackers are taken. R-channel fill target 90%, at least one Retry, and retries per 1,000 requests reported
    * - dr7_grant_in_flight
@@ -334,4 +354,13 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * a fresh request is not admitted while a retry is queued or a grant awaits its resend;
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
-Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound in the interface specification is argued from admission. While a request is refused at its ingress head, an agent whose request completes can ask again and be admitted ahead of it a second time. fairness_headroom does this on purpose, and its low-class request sees more than 31 transfers (the README gives the figure). The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound holds only if a request that waits at its ingress head is not passed there, and the checks below test that order. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+
+The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests and bandwidth_retry. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
+
+* a Retry of the older request after the younger one got Retry, because Retry flits leave in the order in which they are decided;
+* a Retry of the older request more than 16 cycles after the younger one showed admission, where the 16 cycles cover the way of a Retry from its decision to the RSP port;
+* on one line, the older request showing admission after the younger one, because requests on a line wait in the order in which they entered the pipeline;
+* on one line, a resend showing admission after the resend of a later grant. The monitor gives each grant to the oldest retried request of its pair.
+
+A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. The random tests do not switch the check on.

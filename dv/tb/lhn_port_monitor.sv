@@ -147,31 +147,40 @@ module lhn_port_monitor
 
   // REQUEST RECORDS
   typedef struct packed {
-    logic              open;
-    logic              retried;
-    logic              resent;         // arrived on a CreditGrant
-    logic              admitted;       // the home has shown that it took the request
-    lhn_req_op_e       op;
-    logic              prio;
-    logic [LINE_W-1:0] line;
-    logic [63:0]       req_cycle;
-    logic [63:0]       first_cycle;    // first acceptance, kept across retries
-    logic [31:0]       transfer_base;  // ownership transfers on the line at the first REQ flit
-    logic [TRK_W-1:0]  htrk;
-    logic [1:0]        home_finals;
-    logic              comp_err;
-    logic              fwd_possible;
-    logic              fwd_unique;
-    logic              fwd_done;
-    logic              fwd_answered;
-    logic              acked;
-    logic              ack_window;
-    logic              data_half;
-    lhn_state_e        data_state;
-    logic              go_write;
-    logic              write_half;
-    logic              snooped;
-    logic              owner_granted;  // its ownership transfer is counted
+    logic               open;
+    logic               retried;
+    logic               resent;          // arrived on a CreditGrant
+    logic               admitted;        // the home has shown that it took the request
+    lhn_req_op_e        op;
+    logic               prio;
+    logic [LINE_W-1:0]  line;
+    logic [63:0]        req_cycle;
+    logic [63:0]        first_cycle;     // first acceptance, kept across retries
+    logic [31:0]        transfer_base;   // ownership transfers on the line at the first REQ flit
+    logic [TRK_W-1:0]   htrk;
+    logic [1:0]         home_finals;
+    logic               comp_err;
+    logic               fwd_possible;
+    logic               fwd_unique;
+    logic               fwd_done;
+    logic               fwd_answered;
+    logic               acked;
+    logic               ack_window;
+    logic               data_half;
+    lhn_state_e         data_state;
+    logic               go_write;
+    logic               write_half;
+    logic               snooped;
+    logic               owner_granted;   // its ownership transfer is counted
+    logic [31:0]        seq;             // acceptance order, kept across retries
+    logic [15:0]        set;
+    logic [31:0]        hist;            // its row in the admission history
+    logic [31:0]        grant_seq;       // order of the grant that its resend uses
+    logic [63:0]        passed_cycle;    // a younger request of its set showed admission
+    logic               passed_on_line;
+    logic               retried_past;    // a younger request of its set got Retry
+    logic [AGENT_W-1:0] passer_agent;
+    logic [TXN_W-1:0]   passer_txn;
   } request_t;
 
   typedef struct packed {
@@ -271,6 +280,27 @@ module lhn_port_monitor
   int resend_flits;
   longint admit_wait_max;  // REQ flit to the first sign of admission
 
+  // ADMISSION ORDER SEEN AT THE PORTS
+  localparam int unsigned SET_W = $clog2(FILTER_SETS);
+  localparam int PASS_SLACK = 16;  // Retry decision to RSP port, at most
+  typedef struct {
+    int agent;
+    int txn;
+    logic [LINE_W-1:0] line;
+    logic prio;
+    longint accepted;
+    longint admitted;  // first sign of admission, of the request or of its resend
+    longint retried;  // first Retry
+  } history_t;
+  bit order_checks;
+  int unsigned accept_seq;
+  int unsigned grant_seq;
+  longint fresh_waiting[$];  // seq, agent and txn of fresh requests with no sign of admission
+  longint granted_waiting[$];  // the same for granted requests whose resend is not admitted
+  longint pair_retried[MAX_AGENTS*2][$];  // retried requests of a pair in Retry order
+  history_t history[$];
+  int order_violations;
+
   // STATE CLEAR
   function automatic void clear_state();
     for (int a = 0; a < MAX_AGENTS; a++) begin
@@ -290,6 +320,9 @@ module lhn_port_monitor
       grant_waiting[a][1] = 0;
     end
     retry_queue.delete();
+    fresh_waiting.delete();
+    granted_waiting.delete();
+    foreach (pair_retried[p]) pair_retried[p].delete();
     retries_pending = 0;
     last_unblocked  = cycle_count;
     for (int h = 0; h < MAX_TRACKERS; h++) begin
@@ -328,6 +361,10 @@ module lhn_port_monitor
     grant_flits = 0;
     resend_flits = 0;
     admit_wait_max = 0;
+    order_checks = 1'b0;
+    accept_seq = 0;
+    grant_seq = 0;
+    order_violations = 0;
     last_latency = -1;
     worst_transfers = 0;
     in_reset = 1'b0;
@@ -406,6 +443,183 @@ module lhn_port_monitor
     return count + retry_waiting[agent][0] + retry_waiting[agent][1];
   endfunction
 
+  // ADMISSION ORDER
+  // Set index of the interface specification
+  function automatic int set_of(logic [LINE_W-1:0] line);
+    longint unsigned value;
+    int unsigned low;
+    int unsigned fold;
+    value = longint'(line);
+    low   = int'(value & longint'(FILTER_SETS - 1));
+    fold  = int'((value >> SET_W) & longint'(FILTER_SETS - 1));
+    return int'((low ^ fold ^ (fold << 1)) & (FILTER_SETS - 1));
+  endfunction
+
+  function automatic longint order_key(int agent, int txn);
+    return (longint'(requests[agent][txn].seq) << 16) | longint'(agent * TXNS + txn);
+  endfunction
+
+  // An entry is stale once its request was admitted, retried or closed.
+  function automatic bit key_live(longint key, bit resend);
+    int agent;
+    int txn;
+    agent = int'((key & 16'hFFFF) / TXNS);
+    txn   = int'((key & 16'hFFFF) % TXNS);
+    if (requests[agent][txn].seq != 32'(key >> 16) || requests[agent][txn].admitted) return 0;
+    if (resend) return 1;
+    return requests[agent][txn].open && !requests[agent][txn].resent;
+  endfunction
+
+  function automatic void order_fail(string text);
+    order_violations++;
+    fail(text);
+  endfunction
+
+  // A fresh request leaves the ingress buffer by admission or by Retry. The port shows
+  // the first home message a cycle or more after admission, and a Retry only after it
+  // left. An older fresh request of another agent on the same set that is retried
+  // later, more than PASS_SLACK cycles after a younger one showed admission, therefore
+  // still waited when the younger one was admitted. On one line the first home
+  // messages follow pipeline entry, so there any later admission of the older one is
+  // proof. Retry flits leave in decision order, so a younger Retry before an older one
+  // on the set is proof too.
+  function automatic void mark_older(int agent, int txn, bit retry);
+    request_t y;
+    y = requests[agent][txn];
+    foreach (fresh_waiting[i]) begin
+      int a;
+      int t;
+      if (!key_live(fresh_waiting[i], 0)) continue;
+      a = int'((fresh_waiting[i] & 16'hFFFF) / TXNS);
+      t = int'((fresh_waiting[i] & 16'hFFFF) % TXNS);
+      if (a == agent || requests[a][t].seq >= y.seq || requests[a][t].set != y.set) continue;
+      if (retry) begin
+        if (!requests[a][t].retried_past) begin
+          requests[a][t].retried_past = 1'b1;
+          requests[a][t].passer_agent = AGENT_W'(agent);
+          requests[a][t].passer_txn   = TXN_W'(txn);
+        end
+      end else begin
+        if (requests[a][t].passed_cycle == 0) begin
+          requests[a][t].passed_cycle = 64'(cycle_count);
+          requests[a][t].passer_agent = AGENT_W'(agent);
+          requests[a][t].passer_txn   = TXN_W'(txn);
+        end
+        if (requests[a][t].line == y.line) requests[a][t].passed_on_line = 1'b1;
+      end
+    end
+  endfunction
+
+  // Resends on one line enter the pipeline in grant order.
+  function automatic void resend_admitted(int agent, int txn);
+    request_t y;
+    y = requests[agent][txn];
+    foreach (granted_waiting[i]) begin
+      int a;
+      int t;
+      if (!key_live(granted_waiting[i], 1)) continue;
+      a = int'((granted_waiting[i] & 16'hFFFF) / TXNS);
+      t = int'((granted_waiting[i] & 16'hFFFF) % TXNS);
+      if (requests[a][t].grant_seq < y.grant_seq && requests[a][t].line == y.line) begin
+        requests[a][t].passed_on_line = 1'b1;
+        requests[a][t].passer_agent   = AGENT_W'(agent);
+        requests[a][t].passer_txn     = TXN_W'(txn);
+      end
+    end
+  endfunction
+
+  function automatic void order_admitted(int agent, int txn);
+    request_t r;
+    r = requests[agent][txn];
+    if (r.hist < 32'(history.size()) && history[r.hist].admitted < 0)
+      history[r.hist].admitted = cycle_count;
+    if (!order_checks) return;
+    if (r.passed_on_line)
+      order_fail($sformatf(
+                 "%s entered the pipeline after agent %0d txn %0d on its line, which %s",
+                 req_name(
+                     agent, txn
+                 ),
+                 r.passer_agent,
+                 r.passer_txn,
+                 r.resent ? "was granted later" : "was accepted later"
+                 ));
+    if (r.resent) resend_admitted(agent, txn);
+    else mark_older(agent, txn, 0);
+    if (r.grant_seq != 0 && granted_waiting.size() > 512) begin
+      longint keep[$];
+      foreach (granted_waiting[i])
+      if (key_live(granted_waiting[i], 1)) keep.push_back(granted_waiting[i]);
+      granted_waiting = keep;
+    end
+  endfunction
+
+  function automatic void order_retried(int agent, int txn);
+    request_t r;
+    r = requests[agent][txn];
+    if (r.hist < 32'(history.size()) && history[r.hist].retried < 0)
+      history[r.hist].retried = cycle_count;
+    pair_retried[agent*2+int'(r.prio)].push_back(order_key(agent, txn));
+    if (!order_checks) return;
+    if (r.retried_past)
+      order_fail($sformatf(
+                 "Retry of %s after agent %0d txn %0d of its set, accepted later, got Retry",
+                 req_name(
+                     agent, txn
+                 ),
+                 r.passer_agent,
+                 r.passer_txn
+                 ));
+    if (r.passed_cycle != 0 && cycle_count - longint'(r.passed_cycle) > PASS_SLACK)
+      order_fail($sformatf(
+                 "Retry of %s %0d cycles after agent %0d txn %0d of its set, accepted later, showed admission",
+                 req_name(
+                     agent, txn
+                 ),
+                 cycle_count - longint'(r.passed_cycle),
+                 r.passer_agent,
+                 r.passer_txn
+                 ));
+    mark_older(agent, txn, 1);
+
+    // Marks of the fresh request are settled, and its resend starts clean.
+    requests[agent][txn].passed_on_line = 1'b0;
+    requests[agent][txn].passed_cycle   = '0;
+    requests[agent][txn].retried_past   = 1'b0;
+  endfunction
+
+  // A grant goes to the oldest retried request of its pair.
+  function automatic void order_granted(int agent, int prio);
+    longint key;
+    int a;
+    int t;
+    grant_seq++;
+    if (pair_retried[agent*2+prio].size() == 0) return;
+    key = pair_retried[agent*2+prio].pop_front();
+    a   = int'((key & 16'hFFFF) / TXNS);
+    t   = int'((key & 16'hFFFF) % TXNS);
+    if (requests[a][t].seq != 32'(key >> 16)) return;
+    requests[a][t].grant_seq = grant_seq;
+    if (order_checks) granted_waiting.push_back(key);
+  endfunction
+
+  function automatic void purge_waiting();
+    if (fresh_waiting.size() > 512) begin
+      longint keep[$];
+      foreach (fresh_waiting[i])
+      if (key_live(fresh_waiting[i], 0)) keep.push_back(fresh_waiting[i]);
+      fresh_waiting = keep;
+    end
+    while (fresh_waiting.size() != 0 && !key_live(
+        fresh_waiting[0], 0
+    ))
+    void'(fresh_waiting.pop_front());
+    while (granted_waiting.size() != 0 && !key_live(
+        granted_waiting[0], 1
+    ))
+    void'(granted_waiting.pop_front());
+  endfunction
+
   // RETRY ORDER
   // From the Retry flit of a request until the REQ flit of its resend arrives, the
   // home has a retry queued or a grant awaiting its resend, and may admit no fresh
@@ -415,6 +629,7 @@ module lhn_port_monitor
   // admitted just before.
   function automatic void admitted(int agent, int txn, string what);
     if (requests[agent][txn].admitted) return;
+    order_admitted(agent, txn);
     requests[agent][txn].admitted = 1'b1;
     if (cycle_count - longint'(requests[agent][txn].req_cycle) > admit_wait_max)
       admit_wait_max = cycle_count - longint'(requests[agent][txn].req_cycle);
@@ -463,6 +678,7 @@ module lhn_port_monitor
            retry_queue[0] % 2
            ));
     retry_queue.delete(place);
+    order_granted(agent, prio);
     grant_waiting[agent][prio]++;
     grant_flits++;
     if (queued_retries(pair) > 0) retry_queue.push_back(pair);
@@ -592,15 +808,27 @@ module lhn_port_monitor
       r.line = line;
       r.req_cycle = 64'(cycle_count);
       r.resent = req_flit.resend;
+      r.set = 16'(set_of(line));
       if (reuse) begin
-        r.first_cycle   = requests[a][t].first_cycle;
-        r.transfer_base = requests[a][t].transfer_base;
+        r.first_cycle    = requests[a][t].first_cycle;
+        r.transfer_base  = requests[a][t].transfer_base;
+        r.seq            = requests[a][t].seq;
+        r.hist           = requests[a][t].hist;
+        r.grant_seq      = requests[a][t].grant_seq;
+        r.passed_on_line = requests[a][t].passed_on_line;
+        r.passer_agent   = requests[a][t].passer_agent;
+        r.passer_txn     = requests[a][t].passer_txn;
       end else begin
         r.first_cycle   = 64'(cycle_count);
         r.transfer_base = transfers.exists(line) ? transfers[line] : 0;
+        accept_seq++;
+        r.seq  = accept_seq;
+        r.hist = 32'(history.size());
+        history.push_back('{a, t, line, req_flit.prio, cycle_count, -1, -1});
       end
       open_count[a]++;
       requests[a][t] = r;
+      if (!reuse && order_checks) fresh_waiting.push_back(order_key(a, t));
       lhn_home_request(a, t, int'(r.op), longint'(line));
       if (r.op == REQ_ATOMIC)
         lhn_home_atomic(a, t, int'(req_flit.atomic_op), int'(req_flit.atomic_size),
@@ -833,6 +1061,7 @@ module lhn_port_monitor
                ),
                cycle_count - longint'(r.req_cycle)
                ));
+        order_retried(q, t);
         queue_retry(q, int'(r.prio));
         requests[q][t].open = 1'b0;
         requests[q][t].retried = 1'b1;
@@ -1354,6 +1583,7 @@ module lhn_port_monitor
       watch_axi_slave();
       watch_mode();
       if (retries_pending == 0) last_unblocked = cycle_count;
+      purge_waiting();
     end
   endfunction
 
@@ -1441,6 +1671,10 @@ module lhn_port_monitor
     return resend_flits;
   endfunction
 
+  // Retried requests whose resend has not arrived: queued or granted
+  function automatic int retries_waiting();
+    return retries_pending;
+  endfunction
   function automatic longint admission_wait_max();
     return admit_wait_max;
   endfunction
@@ -1472,6 +1706,29 @@ module lhn_port_monitor
     snoop_latencies.delete();
     last_latency = -1;
     worst_transfers = 0;
+  endfunction
+
+  // Admission history of fresh requests, for directed tests
+  function automatic void check_admission_order(bit on);
+    order_checks = on;
+  endfunction
+  function automatic int admission_order_violations();
+    return order_violations;
+  endfunction
+  // Latest fresh request of the agent on the line, -1 when there is none
+  function automatic int last_request(int agent, logic [LINE_W-1:0] line);
+    for (int i = history.size() - 1; i >= 0; i--)
+    if (history[i].agent == agent && history[i].line == line) return i;
+    return -1;
+  endfunction
+  function automatic longint accepted_at(int index);
+    return index < 0 ? -1 : history[index].accepted;
+  endfunction
+  function automatic longint admitted_at(int index);
+    return index < 0 ? -1 : history[index].admitted;
+  endfunction
+  function automatic longint retried_at(int index);
+    return index < 0 ? -1 : history[index].retried;
   endfunction
 
   // Most ownership transfers that a request saw on its line before its own grant, retries included.

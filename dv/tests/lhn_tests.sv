@@ -568,6 +568,7 @@ task automatic t_fairness();
 
   line_t hot = plain_line(18);
   int rounds = 8;
+  u_mon.check_admission_order(1);
   watch_valid = 1;
   watch_line = hot;
   watch_grants = 0;
@@ -594,6 +595,7 @@ task automatic t_fairness();
       "fairness: worst of %0d requests saw %0d ownership transfers before its grant, port monitor %0d (target <= 31)",
       watch_requests, watch_max_transfers, u_mon.max_ownership_wait());
   check(watch_max_transfers <= 31, "fairness target missed");
+  check(u_mon.max_ownership_wait() <= 31, "fairness target missed at the ports");
   watch_valid = 0;
 endtask
 
@@ -758,6 +760,7 @@ endtask
 
 `include "lhn_tests_hazard.sv"
 `include "lhn_tests_retry.sv"
+`include "lhn_tests_admission.sv"
 
 `include "lhn_tests_atomic.sv"
 `include "lhn_tests_dma.sv"
@@ -806,6 +809,16 @@ task automatic run_test(string name);
     "retry_bad_resend": t_retry_bad_resend();
     "retry_grant_first": t_retry_grant_first();
     "retry_reset": t_retry_reset();
+    "adm_high_behind_low": t_adm_high_behind_low();
+    "adm_ask_again": t_adm_ask_again();
+    "adm_two_lines_one_set": t_adm_two_lines_one_set();
+    "adm_age_reset": t_adm_age_reset();
+    "ao1_retry_age": t_ao1_retry_age();
+    "ao2_second_slot": t_ao2_second_slot();
+    "ao3_pair_queued": t_ao3_pair_queued();
+    "ao4_resend_order": t_ao4_resend_order();
+    "ao5_high_oldest": t_ao5_high_oldest();
+    "bandwidth_retry": t_bandwidth_retry();
     "registers": t_registers();
     "axi_error": t_axi_error();
     "random": t_random();

@@ -178,6 +178,7 @@ endtask
 task automatic t_fairness_retry(int rounds, bit hot_retry_needed);
   line_t hot = plain_line(22);
   int retries0 = u_mon.retry_count();
+  u_mon.check_admission_order(1);
   watch_valid = 1;
   watch_line = hot;
   watch_grants = 0;
@@ -235,6 +236,8 @@ task automatic t_fairness_headroom();
   int waited = 0;
   int busy;
   int low_transfers;
+  int retries0 = u_mon.retry_count();
+  u_mon.check_admission_order(1);
   hold_trackers(GENERAL_TRACKERS - (NUM_AGENTS - 1) - 3);
   for (int a = 0; a < NUM_AGENTS; a++) begin
     agents[a].hold_acks = 0;
@@ -278,9 +281,9 @@ task automatic t_fairness_headroom();
   free_all_trackers();
   wait_idle();
   $display(
-      "fairness: low-class request of agent 0 saw %0d ownership transfers from its REQ flit (%0d trackers allocated before it, retried %0d times), worst of %0d requests %0d (low class %0d, high class %0d), port monitor %0d (target <= 31)",
-      low_transfers, busy, low.retries, watch_requests, watch_max_transfers, watch_max_class[0],
-      watch_max_class[1], u_mon.max_ownership_wait());
+      "fairness: low-class request of agent 0 saw %0d ownership transfers from its REQ flit (%0d trackers allocated before it, retried %0d times, %0d Retry at the ports), worst of %0d requests %0d (low class %0d, high class %0d), port monitor %0d (target <= 31)",
+      low_transfers, busy, low.retries, u_mon.retry_count() - retries0, watch_requests,
+      watch_max_transfers, watch_max_class[0], watch_max_class[1], u_mon.max_ownership_wait());
   check(watch_max_transfers <= 31, "fairness target missed");
   check(u_mon.max_ownership_wait() <= 31, "fairness target missed at the ports");
   watch_valid = 0;
