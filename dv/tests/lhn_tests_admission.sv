@@ -434,9 +434,9 @@ task automatic t_ao4_resend_order();
   $display("AO4: resends at %0d (older) and %0d (younger), fills at %0d and %0d",
            older.resend_time, younger.resend_time, older.fill_time, younger.fill_time);
   // A slice may also hold the later grant back until the earlier resend allocated.
-  $display(
-      "AO4: %s",
-      younger.resend_time < older.resend_time ? "the resend on the later grant arrived first" : "the later grant came after the earlier grant's resend");
+  if (younger.resend_time < older.resend_time)
+    $display("AO4: the resend on the later grant arrived first");
+  else $display("AO4: the later grant came after the earlier grant's resend");
   check(older.fill_time < younger.fill_time,
         "the resend on the later grant took the line ahead of the earlier grant");
   free_all_trackers();
@@ -467,6 +467,7 @@ task automatic t_ao5_high_oldest();
   longint cycle0;
   longint lines_read;
   longint waited;
+  string how;
   order_start();
   make_dirty(7, line);
   u_mem.read_latency = 120;
@@ -511,14 +512,15 @@ task automatic t_ao5_high_oldest();
     end
   join
   waited = left_buffer(oldest_at) < 0 ? -1 : left_buffer(oldest_at) - u_mon.accepted_at(oldest_at);
+  if (u_mon.retried_at(oldest_at) >= 0) how = "Retry";
+  else how = "admitted";
   for (int a = FILLER_FIRST; a < NUM_AGENTS; a++) agents[a].stream_on = 0;
   wait_filled(oldest, "fill of the oldest head", 20000);
   for (int i = 0; i < 2; i++)
     wait_filled(follower[i], "fill of a younger request of its set", 20000);
   $display(
       "AO5: oldest head left its buffer %0d cycles after its REQ flit (%s, bound %0d with a tracker freed every %0d cycles), at least %0d retried requests waiting for a grant or resend in every cycle until then",
-      waited, u_mon.retried_at(oldest_at) >= 0 ? "Retry" : "admitted", bound, release_interval,
-      queued_min);
+      waited, how, bound, release_interval, queued_min);
   check(queued_min > 0, "setup: the retry queue emptied while the oldest head waited");
   check(waited >= 0 && waited <= bound, $sformatf(
         "the oldest head of its set waited %0d cycles, bound %0d", waited, bound));
