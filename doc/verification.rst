@@ -359,7 +359,7 @@ Admission is not visible at the ports. The monitor takes the first CompData, Com
 The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests and bandwidth_retry. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
 
 * a Retry of the older request after the younger one got Retry, because Retry flits leave in the order in which they are decided;
-* a Retry of the older request more than 16 cycles after the younger one showed admission, where the 16 cycles cover the way of a Retry from its decision to the RSP port;
+* a Retry of the older request more than 16 cycles after the younger one showed admission. The port does not show when a Retry is decided, and the 16 cycles are an assumed limit on its way to the RSP port;
 * on one line, the older request showing admission after the younger one, because requests on a line wait in the order in which they entered the pipeline;
 * on one line, a resend showing admission after the resend of a later grant. The monitor gives each grant to the oldest retried request of its pair.
 

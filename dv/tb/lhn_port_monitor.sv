@@ -361,7 +361,7 @@ module lhn_port_monitor
     grant_flits = 0;
     resend_flits = 0;
     admit_wait_max = 0;
-    order_checks = 1'b0;
+    order_checks = $test$plusargs("admission_order");
     accept_seq = 0;
     grant_seq = 0;
     order_violations = 0;
