@@ -142,7 +142,7 @@ Coherence pipeline
      - tracker, filter
      - Row write. The filter merges way A and way B into the row it holds from P4. Snoop, memory, data and response jobs are dispatched.
 
-P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress and DMA candidates, which take turns when both could enter, then the walker. A walker candidate that has waited 9 cycles goes ahead of all of them. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin among the agents whose head is eligible this cycle. A busy bank therefore never stalls the pipeline while another agent has work.
+P1 takes one pass a cycle. Tracker re-passes and back-invalidation passes go first, then the ingress and DMA candidates, which take turns when both could enter, then the walker. A walker candidate that has waited 9 cycles goes ahead of all of them. A candidate enters only when two conditions hold: its bank is not written by P6 in this cycle, and its set differs from the sets of all valid passes in P2 to P6. There is no forwarding. The interlock guarantees that every pass reads a row that already contains the writes of all older passes on the set. Ingress computes the set when a request arrives, so P1 sees every candidate's bank, and ingress chooses round-robin, a cycle ahead, among the agents whose head will be eligible in the next cycle (see `Ingress and retry`_). A busy bank therefore never stalls the pipeline while another agent has work.
 
 Every pass reads the filter. A pass writes its row at P6 only when it changes an entry or when a single-bit error was corrected.
 
@@ -354,13 +354,15 @@ The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats 
 Ingress and retry
 =================
 
-Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. A request that arrives for an agent with an empty buffer bypasses it and meets P1 in the next cycle. Each agent offers P1 one candidate a cycle: its oldest resend when that one is eligible, and otherwise the head of its credited buffer when the admission rule lets it in. P1 picks among the agents round-robin.
+Ingress keeps a buffer per agent for its two credited requests, returns a credit when a request leaves the buffer, and drops and logs flits without a credit. Each agent offers one candidate: its oldest resend, or else the head of its credited buffer when that head is the oldest waiting fresh request on its filter set and the admission rule lets it in. Ingress picks among the agents round-robin, a cycle before P1 sees the choice, and registers it while the payload is read (see `Ingress storage`_). The registered candidate is checked again against the interlock and the admission rule of its own cycle before it is offered, and it is held until P1 takes it or it fails that check. A request that arrives for an agent with an empty buffer bypasses the buffer and meets P1 in the next cycle, when no registered candidate is offered and no fresh request on its set waits. On an idle slice the REQ flit therefore still reaches the SNP port in 7 cycles.
 
-Round-robin alone does not bound the wait of an agent whose candidate is eligible only now and then. When its set is busy most of the time, another agent on the same set can win every cycle in which the set is free, because the pointer is moved by agents on other sets in between. Ingress therefore counts, for every agent, the cycles in which P1 took another agent's candidate while this agent had one. At NUM_AGENTS such cycles the agent is starved. Round-robin serves an agent that stays a candidate in every cycle before that count is reached. An agent whose candidate comes and goes can reach it on a contested line too, and the lock then changes the order of that line's requests (fairness_retry counts 32 transfers with it and 31 without). One starved agent at a time holds a lock, and the lock holder wins every cycle in which it has a candidate, whatever the pointer says. A lock grant leaves the pointer where it was, so the agents between the pointer and the holder keep their turn. The lock goes round-robin over the starved agents, and it is released when the holder's candidate is taken or the agent has nothing left to offer. The count restarts when the agent's candidate is taken.
+The choice a cycle ahead sees the passes now in P2 to P5 (in P3 to P6 next cycle) and predicts the bank that the pass now in P5 writes next cycle. It cannot see the pass that P1 takes in the same cycle, so it leaves out the agent of the candidate on offer and moves the pointer past it as if it were taken. A choice that the check of its own cycle refuses costs that cycle, which happens only when the pass P1 took collides with it.
 
-The wait of a candidate at ingress is bounded as follows: at most NUM_AGENTS cycles lost to other agents, then at most NUM_AGENTS-1 other lock holders, each of which enters P1 at its next cycle as a candidate in which P1 takes an ingress candidate. The unit bench builds the case that round-robin alone never serves (unit_ingress, "starved head"). There the request is taken 125 cycles after it arrives.
+Round-robin alone does not bound the wait of an agent whose candidate is eligible only now and then. When its set is busy most of the time, another agent on the same set can win every cycle in which the set is free, because the pointer is moved by agents on other sets in between. Ingress therefore counts, for every agent, the cycles in which P1 took another agent's candidate while this agent had one. At NUM_AGENTS such cycles the agent is starved. One starved agent at a time holds a lock, and the lock holder is chosen in every cycle in which it has a candidate, whatever the pointer says. A lock choice leaves the pointer where it was, so the agents between the pointer and the holder keep their turn. The lock goes round-robin over the starved agents, and it is released when the holder's candidate is taken or the agent has nothing left to offer. The count restarts when the agent's candidate is taken. Among fresh requests of one set the age order decides first, so the lock only reorders agents on different sets and resends.
 
-The unit is split into four modules:
+The wait of a candidate at ingress is bounded as follows: at most NUM_AGENTS cycles lost to other agents, then at most NUM_AGENTS-1 other lock holders, each of which enters P1 at its next cycle as a candidate in which P1 takes an ingress candidate. The unit bench builds the case that round-robin alone never serves (unit_ingress, "starved head").
+
+The unit is split into five modules:
 
 .. list-table::
    :header-rows: 1
@@ -369,15 +371,67 @@ The unit is split into four modules:
    * - Module
      - Contents
    * - lhn_ingress
-     - Input register, credited buffers and resend slots, eligibility, admission, the P1 candidate, head timers and the choice of the head to retry
+     - Input register, slot state, payload register file, eligibility, the candidate register and bypass, head timers and the choice of the head to retry
+   * - lhn_ingress_age
+     - Older-request vectors of the fresh slots, captured at acceptance
    * - lhn_ingress_retry
-     - Retry queue, grants, promised trackers and the message FIFO
+     - Retry queue, grants and grant records, promised trackers and the message FIFO
    * - lhn_ingress_credit
      - Credits each agent holds and is owed, and the round-robin return of one credit a cycle
    * - lhn_ingress_reject
      - CompErr for the refused requests of removing agents, and the turns of these flits with the retry messages
 
+Admission order
+---------------
+
+Every fresh slot keeps a vector of the fresh slots that hold an older request on the same filter set. When a request enters a slot, its set is compared with the sets of the other 63 slots and the matches are stored as its vector. When a slot empties, its column is cleared in every vector. A slot whose vector is empty is the oldest waiting fresh request on its set. This is a same-set age matrix: it never compares stamps, so nothing wraps, and requests on different sets are not ordered at all.
+
+* A fresh head is offered only when its vector is empty, whatever the classes. A high-class request on the set of a low-class head held by the headroom therefore waits, and other sets go on. The bypass needs no vector, because it requires that no fresh request waits on its set.
+* A head is retried only when its vector is empty (AO1) and its own (agent, class) pair is not in the retry queue (AO3). Second slots have vectors too (AO2).
+* The queue entry of a pair keeps the set of its retried request, and a grant writes that set into one of 32 grant records. The head pair is not granted while a record on its set awaits its resend, and the record is freed, by set, when the resend leaves ingress (taken by P1, refused with CompErr, or dropped as malformed). Resends on one set therefore allocate in grant order (AO4). The architecture lets the later resend wait instead. Holding the grant needs no order among resend slots, and it costs nothing on a contested line, where the line's transactions are serialized anyway. A full record table also holds the grant, and a DMA candidate may take a free tracker while the head pair is held.
+* The head timer counts every cycle in which the admission rule refuses the head, including the cycles in which only the queue or a grant goes first (AO5), and a head held back by an older request on its set counts while the low class is refused. No head waits without bound: it is admitted, or it reaches 64 and is retried once the older heads of its set have left and its pair has been granted. We chose counting over retries in global age order, because a global order needs a second age matrix over all slots and because a head refused by the queue would wait for its pair's grant in either case. The bandwidth tests show that this does not lock the slice into Retry (see the README figures of sr3_retry_bandwidth and dr8_bandwidth).
+
+The cost is 64 x 64 flops for the vectors (4,096, of which the 64 on the diagonal are constant), 64 set comparators of 12 bits at acceptance, which also serve the bypass, and 32 records of 13 bits with 4 comparators each for the grant hold and the three ways a resend leaves. The vectors are read only by the choice a cycle ahead and by the retry choice, so the path from a vector through the round-robin to the candidate register and the payload read address stays off the P1 path. The only late input there is the take, which selects between holding the candidate and loading the new choice.
+
+Ingress storage
+---------------
+
+Only what eligibility, age and the retry decision read every cycle is kept in flops. The rest of each request (address, opcode and atomic fields, 58 bits) goes into one register file of 192 rows behind lhn_ram_1r1w, 64 rows for the credited slots and 128 for the resend slots. At 11,136 bits it maps to two fakeregfile_128x64 macros in the synthesis build. The source agent and the resend flag are known from the slot. The txn stays in flops because Retry and CompErr flits are formed without a read port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - State
+     - Flops
+     - Use
+   * - Fresh slots, 64
+     - 27 each (1,728)
+     - Valid, class, refused-in-removal flag, set, txn, and the compares against P3 to P6 kept from the cycle before
+   * - Age vectors
+     - 64 x 64 (4,096)
+     - Older same-set fresh slots
+   * - Resend slots, 128
+     - 26 each (3,328)
+     - Class, refused flag, set, txn, stored compares
+   * - Per agent
+     - 21 each (672)
+     - Head slot, buffer count, head timer, passed count, resend pointer and count
+   * - Retry queue and records
+     - about 2,000
+     - Queue of 64 pairs, pair counts, the set of each queued pair, 32 grant records, promises, message FIFO
+   * - Candidate and input registers
+     - about 160
+     - The registered choice and the REQ input register
+
+This is about 12,300 flops in all, against about 18,600 for the slots alone before (estimated from the declarations, not yet measured by make synth). The resend slots are sized for what an agent may hold: at most four outstanding requests at this slice, each of which can have been retried and granted, so four resends can wait at once and the slots need no credit. The credited slots stay at two, the agent's request credits.
+
+The payload read address follows the candidate register: the new choice when the candidate is loaded, and the held candidate's row otherwise, so the payload is valid in every cycle the candidate is offered. A row is written only while its slot is empty and read only while it is full, so the register file never sees a read and a write of one row in the same cycle.
+
 Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The count is a cycle old, so ingress also subtracts the candidate that P1 took in the previous cycle. Trackers freed in that cycle are seen one cycle later, which only errs on the safe side. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
+
+Retry path
+----------
 
 The retry path is built from the following state, all of it in flops and cleared by reset:
 
@@ -390,35 +444,38 @@ The retry path is built from the following state, all of it in flops and cleared
      - Use
    * - Head timer
      - 7 bits an agent
-     - Counts the cycles in which the buffer head is refused while too few trackers are unallocated for its class, up to 64.
+     - Counts the cycles in which the admission rule refuses the buffer head, up to 64.
    * - Retry queue
      - 64 x (agent, class)
-     - FIFO of pairs in first-retry order, two writes and one read a cycle.
+     - FIFO of pairs in retry order. A pair is queued at most once.
    * - Retry count
      - 3 bits a pair
-     - Retries of the pair that wait for a grant. A pair is queued while its count is above zero, so no search or in-queue flag is needed.
+     - Retries of the pair that wait for a grant (0 or 1, because a head is not retried while its pair is queued).
+   * - Pair set
+     - 12 bits a pair
+     - Set of the pair's queued retry, copied into a grant record.
+   * - Grant records
+     - 32 x 13 bits
+     - Set of each grant whose resend has not left ingress.
    * - Grant count
      - 3 bits a pair
      - Grants that wait for their resend. A resend flit is accepted only against it.
    * - Promised trackers
      - 7 bits
      - Grants issued whose resend has not yet been taken by P1.
-   * - Resend slots
-     - 4 an agent
-     - FIFO of accepted resends, beside the two credited slots.
    * - Message FIFO
      - 4 x 15 bits
      - Retry and CreditGrant flits waiting for RSP out.
 
-Promises do not count against the timer. A head that is refused only because the queue or a grant goes first keeps its count, so a draining queue is not refilled by fresh requests while trackers are merely promised. When a head has counted 64 cycles it stops being a candidate, and in the next cycle with room in the message FIFO it leaves the buffer with a Retry. One head is retried a cycle, round-robin over the agents. Its credit returns, its pair count goes up, and a pair with no retries before enters the queue at the tail.
+When a head has counted 64 cycles it stops being a candidate, and in the next cycle with room in the message FIFO in which it is the oldest on its set and its pair is not queued, it leaves the buffer with a Retry. One head is retried a cycle, round-robin over the agents. Its credit returns, its pair count goes up, and the pair enters the queue at the tail.
 
-While the queue is not empty and a general tracker is free and not promised, the head pair gets a grant in every cycle: the promise count goes up, the pair count goes down, the grant count goes up, and the pair goes back to the tail when retries remain. A Retry decided in the same cycle is written to the queue and to the message FIFO ahead of the grant, so that the order on RSP out matches the queue.
+While the queue is not empty and a general tracker is free and not promised, the head pair gets a grant in every cycle unless its set is held by a record: the promise count goes up, the pair count goes down, the grant count goes up, and a record takes the set. A Retry decided in the same cycle is written to the queue and to the message FIFO ahead of the grant, so that the order on RSP out matches the queue.
 
-An agent can hold no more grants than outstanding requests, so four resend slots an agent are enough and a resend never needs a credit or a timer. A resend flit is checked against the grant count of its pair, stored in a resend slot, and offered to P1 from the next cycle. When P1 takes it, the promise is released, and the tracker that P1 allocates is one of the free trackers that the promises reserved. A resend without a grant of its class is dropped as ERR_NO_CREDIT.
+A resend flit is checked against the grant count of its pair, stored in a resend slot, and offered from the next cycle. When P1 takes it, the promise and the record are released, and the tracker that P1 allocates is one of the free trackers that the promises reserved. A resend without a grant of its class is dropped as ERR_NO_CREDIT.
 
 The RSP out arbiter in the tracker takes the ingress messages as one more requester. When both tracker responses and ingress messages wait, they take turns, one flit each.
 
-A DMA candidate needs a general tracker that is free and not promised, like a fresh request, but not an empty retry queue. While the queue is not empty and a DMA candidate waits, a turn bit hands freed trackers alternately to the head pair and to the DMA candidate: a grant while the candidate waits gives the next tracker to DMA, and a DMA take while the queue is not empty gives the next one back to the queue. The DMA take counts as the candidate taken in the cycle before, like an ingress take.
+A DMA candidate needs a general tracker that is free and not promised, like a fresh request, but not an empty retry queue. While the queue is not empty and a DMA candidate waits, a turn bit hands freed trackers alternately to the head pair and to the DMA candidate: a grant while the candidate waits gives the next tracker to DMA, and a DMA take while the queue is not empty gives the next one back to the queue. The DMA candidate also goes while the head pair is held by a record. The DMA take counts as the candidate taken in the cycle before, like an ingress take.
 
 Registers and maintenance
 =========================
@@ -663,7 +720,7 @@ Sizes and budgets
      - 128 x 42-bit line, next and previous pointers, flags
      - same
    * - Ingress buffers
-     - 32 agents x (2 credited requests and 4 resend slots)
+     - 32 agents x (2 credited requests and 4 resend slots), payloads in 192 x 58 bits
      - same
 
 Snoop path on an idle slice (target 8 cycles):
@@ -677,7 +734,7 @@ Snoop path on an idle slice (target 8 cycles):
    * - 0
      - REQ flit in the top input register.
    * - 1
-     - P1: the request bypasses the empty ingress buffer, allocates a tracker and reads the filter.
+     - P1: the request bypasses the empty ingress buffer (no fresh request waits on its set), allocates a tracker and reads the filter.
    * - 2, 3
      - P2, P3: RAM read and output register.
    * - 4

@@ -129,3 +129,43 @@ The hazard unit was split into three stages (insert register, line compare, list
      - data corruption
      - Same-ID order is kept by the I/O port, with a tail register per AXI ID and no search. The hazard unit has no bypass between inserts, and that holds for the line lists only, where the set interlock spaces inserts on one line.
      - hr2_dma_same_id
+
+Admission order review
+======================
+
+The admission order at ingress (a fresh request waits behind every older fresh request on its filter set) was reviewed in the same way, with cases worked through the retry rules. The age rule itself holds no hang, because every hold points to a strictly older request. Five faults were found, and each fix is a rule of `Retry and fairness` in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AO1
+     - Agent 5's request on L is accepted in cycle 100 and agent 3's in cycle 120. Both head timers reach 64 together, because the high-class timers paused while a grant was out. Retry goes round-robin over the agents, so agent 3 is retried, granted and served first, and agent 3 owns L twice in agent 5's window: 32 transfers.
+     - target miss
+     - A head is retried only when no older fresh request on its set still waits.
+     - unit_ingress ("retry order"), ao1_retry_age, fairness_retry
+   * - AO2
+     - Agent 4's head is a low-class Evict held by the headroom, and its ReadUnique of L, accepted at t, sits in the second slot. Agent 9 completes on L after t and asks again. Its request is the oldest head on the set and is admitted ahead of agent 4's.
+     - target miss
+     - The age order covers every waiting fresh request, second slots included.
+     - unit_ingress ("age order"), ao2_second_slot, adm_ask_again
+   * - AO3
+     - The retry queue holds B then A. A's request O on L is retried (A's count is 2), then B's younger Y on L (B's count is 2). Grants go B, A, B, A and are used oldest first, so Y allocates before O.
+     - target miss
+     - A head is not retried while its own (agent, class) pair is in the queue. It waits at its head until the pair is granted, so each pair has at most one retry waiting and grants follow retry order.
+     - unit_ingress ("pair queued"), ao3_pair_queued
+   * - AO4
+     - O (agent 5) and then Y (agent 3) on one set are granted in that order. Agent 3 resends sooner, or P1 reaches agent 3 first, so Y allocates first and links ahead of O.
+     - target miss
+     - Resends on one set allocate in grant order. The grant record keeps the set, and the slice holds the next grant on a set while an earlier grant on it awaits its resend (the architecture allows holding the resend instead).
+     - unit_ingress ("resend order"), ao4_resend_order, adm_two_lines_one_set
+   * - AO5
+     - Trackers free every 3 cycles and about five grants are always out. Low-class heads count and keep the queue busy. The oldest head on L's set is high class and is refused only because the queue or a grant goes first, so its timer never counts. It is never admitted or retried, and every younger head of its set waits behind it.
+     - starvation
+     - No head waits without bound. The head timer counts every cycle in which the admission rule refuses the head, the queue and grants included, and a head held by an older one on its set counts while the low class is refused. The bandwidth tests measure that Retry does not lock in.
+     - ao5_high_oldest, adm_high_behind_low, adm_age_reset, bandwidth_retry, sr3_retry_bandwidth, fairness, fairness_headroom, dr7_fairness_classes

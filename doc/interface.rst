@@ -966,24 +966,25 @@ Same tracker pool
 Retry and fairness
 ------------------
 
-This is the specification of the retry feature.
+This is the specification of the retry feature. A fresh request is one sent with a request credit, and it waits in the slice from its acceptance (the REQ flit with a credit) until it allocates a tracker or gets Retry. Its set is the filter set of its line (see `Set index`_).
 
-* A request without a grant is admitted when three conditions hold: a general tracker is free and not promised to a grant, the retry queue is empty and no grant awaits its resend, and either the request is high class or at least 8 general trackers are free and not promised.
-* A request that cannot be admitted waits at the head of its agent's ingress buffer. When it has waited 64 cycles at the head without being admitted, it gets Retry (its txn, its class in prio) and leaves the buffer, and its request credit returns. Short shortages therefore do not send every request through the retry path.
-* Retry records form one queue of (agent, class) pairs in the order of their first retry. A pair is in the queue at most once, with a count of its waiting retries.
-* When a general tracker is free and the retry queue is not empty, the tracker is promised to the head pair and the agent gets CreditGrant with that class. The count drops by one, and the pair goes to the tail while retries remain.
-* The agent uses a grant for its oldest retried request of that class and sends it with resend = 1 and the same class. A resend needs no request credit (the grant is its credit). It goes into an ingress slot of its own, is never retried, and always allocates the promised tracker.
+* A fresh request is admitted when four conditions hold: a general tracker is free and not promised to a grant, the retry queue is empty and no grant awaits its resend, either the request is high class or at least 8 general trackers are free and not promised, and no fresh request on the same set that was accepted earlier still waits in the slice. The last condition holds whatever the classes, and it counts requests behind another request of their own agent too.
+* A request that cannot be admitted waits at the head of its agent's ingress buffer. When it has counted 64 cycles at the head, it gets Retry (its txn, its class in prio) and leaves the buffer, and its request credit returns. Short shortages therefore do not send every request through the retry path.
+* A head is retried only when no fresh request on its set that was accepted earlier still waits, and only while its own (agent, class) pair is not in the retry queue.
+* Retry records form one queue of (agent, class) pairs in retry order. A pair is in the queue at most once, with one retry.
+* When a general tracker is free and not promised and the retry queue is not empty, the tracker is promised to the head pair and the agent gets CreditGrant with that class, unless an earlier grant for a request on the same set still awaits the allocation of its resend. The head pair then waits.
+* The agent uses a grant for its oldest retried request of that class and sends it with resend = 1 and the same class. A resend needs no request credit (the grant is its credit). It goes into an ingress slot of its own, is never retried, and always allocates the promised tracker. Resends on one set allocate in grant order.
 * The class sets admission only. Grants follow the queue order whatever the class.
 
-Grants follow the queue, so a retried request waits for at most one grant per pair queued ahead of it, and no fresh request overtakes it while a grant is in flight. On a contested line every other agent has at most one request, so at most 31 ownership transfers come before it. This is the fairness bound.
+On a contested line these rules give every request at most 31 ownership transfers of the line from its first acceptance to its own, for both classes. Take request X of agent A on line L. Every request that gets L before X is either in the slice when X is accepted or sent later. One that is sent later was accepted after X. While X waits fresh, a later request on X's set is neither admitted nor retried ahead of it. If X is retried, the later one is held by the queue and the grant until X's resend allocates, or is retried after X, so it is granted after X and its resend allocates after X's. A later request on L therefore links behind X on the line. The requests in the slice when X is accepted belong to other agents, at most one per agent on L, and an agent whose request completes asks again only with a later request. So at most one request from each of the 31 other agents takes L before X. A low-class X held by the headroom holds back the later requests on its set, high class included, so the bound does not depend on the class.
 
-The rules above leave some cases open, and the slice settles them as follows:
+No head waits without bound. The rules above leave some cases open, and the slice settles them as follows:
 
-* The head timer counts only the cycles in which the request is refused while the general trackers that are not allocated (free ones, whether promised or not) are fewer than its class needs: one for the high class, eight for the low class. A cycle in which it is refused only because the queue or a grant goes first does not count, and neither does a cycle in which it waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank). The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head.
-* At most one Retry and one CreditGrant are decided in a cycle. Heads that reach 64 cycles together get Retry one a cycle, in round-robin order over the agents.
-* When a Retry and a grant are decided in the same cycle, the Retry acts first. A pair that is retried for the first time then enters the queue ahead of the granted pair that returns to the tail, and the Retry leaves on RSP out ahead of the CreditGrant.
+* The head timer counts the cycles in which the admission rule refuses the head for any reason: too few trackers for its class, a non-empty retry queue, or a grant awaiting its resend. A head held back only by an earlier request on its set counts while the low class would be refused. A cycle in which the head waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) does not count. The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head. A head that has counted 64 cycles is no longer admitted, and it gets Retry as soon as the conditions above allow.
+* At most one Retry and one CreditGrant are decided in a cycle. Heads that may be retried together get Retry one a cycle, in round-robin order over the agents.
+* When a Retry and a grant are decided in the same cycle, the Retry acts first, and it leaves on RSP out ahead of the CreditGrant.
 * A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.
-* A grant awaits its resend, and holds fresh requests back, until the resend has allocated its promised tracker. A resend that waits in the slice for its turn in the pipeline therefore still holds them back, so that no fresh request on its line enters ahead of it.
+* A grant awaits its resend, and holds fresh requests back, until the resend has allocated its promised tracker. A resend that waits in the slice for its turn in the pipeline therefore still holds them back.
 * A fresh request from an agent that holds a grant is treated like any other fresh request. It needs a request credit and is subject to the admission rule.
 
 Same AXI ID

@@ -9,7 +9,10 @@ module lhn_ingress_chk
     parameter int unsigned WAIT_W      = 7,
     parameter int unsigned QUEUE_DEPTH = 1 << $clog2(2 * NUM_AGENTS),
     parameter int unsigned QPTR_W      = $clog2(QUEUE_DEPTH),
-    parameter int unsigned PAIR_CNT_W  = $clog2(MAX_OUTSTANDING + 1)
+    parameter int unsigned PAIR_CNT_W  = $clog2(MAX_OUTSTANDING + 1),
+    parameter int unsigned FRESH       = 2 * NUM_AGENTS,
+    parameter int unsigned FRESH_W     = $clog2(FRESH),
+    parameter int unsigned ROW_W       = $clog2(6 * NUM_AGENTS)
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -59,7 +62,30 @@ module lhn_ingress_chk
     // STARVED AGENTS
     input logic [NUM_AGENTS-1:0] head_req,
     input logic [NUM_AGENTS-1:0] grant,
-    input logic [NUM_AGENTS-1:0] lock_q
+    input logic [NUM_AGENTS-1:0] lock_q,
+
+    // ADMISSION ORDER
+    input logic [       FRESH-1:0]                fresh_valid_q,
+    input logic [       FRESH-1:0][SET_W_MAX-1:0] fresh_set_q,
+    input logic [       FRESH-1:0]                fresh_prio_q,
+    input logic [       FRESH-1:0]                fresh_push,
+    input logic                                   cand_live,
+    input logic [     FRESH_W-1:0]                cand_fresh,
+    input logic [  NUM_AGENTS-1:0][  FRESH_W-1:0] head_row,
+    input logic [  NUM_AGENTS-1:0][          1:0] pair_queued,
+    input logic [  NUM_AGENTS-1:0]                reject_rs,
+    input logic [  NUM_AGENTS-1:0][SET_W_MAX-1:0] rs_head_set,
+    input logic [4*NUM_AGENTS-1:0]                rs_prio_q,
+    input logic [  NUM_AGENTS-1:0][    ROW_W-1:0] rs_head_row,
+    input logic [     AGENT_W-1:0]                grant_agent,
+    input logic                                   grant_prio,
+    input logic [   SET_W_MAX-1:0]                retry_set,
+    input logic [     AGENT_W-1:0]                retry_agent,
+    input logic                                   retry_prio,
+    input logic                                   retry_fire,
+    input logic [     AGENT_W-1:0]                in_agent,
+    input logic                                   in_prio,
+    input logic [   SET_W_MAX-1:0]                in_set
 );
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
@@ -235,6 +261,149 @@ module lhn_ingress_chk
 
   a_admit_low_high :
   assert property (@(posedge clk) disable iff (!rst_n) admit_low |-> admit_high);
+
+  // ADMISSION ORDER
+  // Acceptance times kept here, apart from the age vectors of the design.
+  longint unsigned now;
+  longint unsigned accepted_at[FRESH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= 0;
+    else now <= now + 1;
+    for (int f = 0; f < int'(FRESH); f++) begin
+      if (fresh_push[f]) accepted_at[f] <= now;
+    end
+  end
+
+  // A fresh request taken by P1 has no older waiting fresh request on its
+  // set. The bypass one is the youngest of all.
+  logic admit_older_waits;
+  logic [NUM_AGENTS-1:0] retry_older_waits;
+
+  always_comb begin
+    longint unsigned cand_time;
+    cand_time = cand_live ? accepted_at[cand_fresh] : now;
+    admit_older_waits = 1'b0;
+    for (int f = 0; f < int'(FRESH); f++) begin
+      if (fresh_valid_q[f] && !(cand_live && FRESH_W'(f) == cand_fresh)
+          && fresh_set_q[f] == cand.set && accepted_at[f] < cand_time)
+        admit_older_waits = 1'b1;
+    end
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      retry_older_waits[a] = 1'b0;
+      for (int f = 0; f < int'(FRESH); f++) begin
+        if (fresh_valid_q[f] && FRESH_W'(f) != head_row[a]
+            && fresh_set_q[f] == fresh_set_q[head_row[a]]
+            && accepted_at[f] < accepted_at[head_row[a]])
+          retry_older_waits[a] = 1'b1;
+      end
+    end
+  end
+
+  a_admit_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_take && !cand.flit.resend |-> !admit_older_waits);
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_retry_order
+    a_retry_age :
+    assert property (@(posedge clk) disable iff (!rst_n) retried[a] |-> !retry_older_waits[a]);
+
+    a_retry_pair_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retried[a] |-> !pair_queued[a][fresh_prio_q[head_row[a]]]);
+  end
+
+  // RESEND ORDER ON A SET
+  // Retries are recorded per pair with their set, grants take the oldest
+  // retry of their pair, and a resend taken by P1 must belong to the oldest
+  // grant still open on its set.
+  localparam int unsigned OPEN = 4 * NUM_AGENTS;
+
+  logic open_valid[OPEN];
+  logic [SET_W_MAX-1:0] open_set[OPEN];
+  logic [AGENT_W-1:0] open_agent[OPEN];
+  logic open_prio[OPEN];
+  logic open_granted[OPEN];
+  longint unsigned open_time[OPEN];
+  logic resend_order_bad;
+  int take_entry;
+
+  function automatic int find_open(input logic [AGENT_W-1:0] agent, input logic prio,
+                                   input logic granted, input logic use_set,
+                                   input logic [SET_W_MAX-1:0] set);
+    int found;
+    found = -1;
+    for (int e = 0; e < int'(OPEN); e++) begin
+      if (open_valid[e] && open_agent[e] == agent && open_prio[e] == prio
+          && open_granted[e] == granted && (!use_set || open_set[e] == set)
+          && (found < 0 || open_time[e] < open_time[found]))
+        found = e;
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    take_entry = find_open(cand.flit.src, cand.flit.prio, 1'b1, 1'b1, cand.set);
+    resend_order_bad = 1'b0;
+    if (cand_take && cand.flit.resend) begin
+      if (take_entry < 0) resend_order_bad = 1'b1;
+      else begin
+        for (int e = 0; e < int'(OPEN); e++) begin
+          if (open_valid[e] && open_granted[e] && open_set[e] == cand.set
+              && open_time[e] < open_time[take_entry])
+            resend_order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < int'(OPEN); e++) open_valid[e] <= 1'b0;
+    end else begin
+      int e_grant;
+      int e_void;
+      int e_drop;
+      int e_free;
+      e_grant = grant_fire ? find_open(grant_agent, grant_prio, 1'b0, 1'b0, '0) : -1;
+      if (e_grant >= 0) begin
+        open_granted[e_grant] <= 1'b1;
+        open_time[e_grant]    <= now;
+      end
+      if (cand_take && cand.flit.resend && take_entry >= 0) open_valid[take_entry] <= 1'b0;
+      e_void = resend_void ? find_open(in_agent, in_prio, 1'b1, 1'b1, in_set) : -1;
+      if (e_void >= 0) open_valid[e_void] <= 1'b0;
+      e_drop = -1;
+      if (reject_rs != '0) begin
+        int rejected;
+        rejected = 0;
+        for (int a = 0; a < int'(NUM_AGENTS); a++) if (reject_rs[a]) rejected = a;
+        e_drop = find_open(
+          AGENT_W'(rejected),
+          rs_prio_q[32'(rs_head_row[rejected])-FRESH],
+          1'b1,
+          1'b1,
+          rs_head_set[rejected]
+        );
+      end
+      if (e_drop >= 0) open_valid[e_drop] <= 1'b0;
+      e_free = -1;
+      for (int e = int'(OPEN) - 1; e >= 0; e--) begin
+        if (!open_valid[e] && e != take_entry) e_free = e;
+      end
+      if (retry_fire && e_free >= 0) begin
+        open_valid[e_free]   <= 1'b1;
+        open_granted[e_free] <= 1'b0;
+        open_agent[e_free]   <= retry_agent;
+        open_prio[e_free]    <= retry_prio;
+        open_set[e_free]     <= retry_set;
+        open_time[e_free]    <= now;
+      end
+    end
+  end
+
+  a_resend_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !resend_order_bad);
 
   // HOME MESSAGES
   a_msg_opcode :

@@ -8,31 +8,36 @@ module lhn_ingress_retry
     input logic rst_n,
 
     // TRACKER POOL
-    input  logic [TRK_W-1:0] free_count,
-    input  logic             cand_take,
-    input  logic             resend_take,
-    input  logic             dma_wait,
-    input  logic             dma_took,
-    output logic             dma_admit,
-    input  logic             resend_drop,  // a resend refused at the head returns its promise
-    output logic             admit_high,
-    output logic             admit_low,
-    output logic             short_high,
-    output logic             short_low,
+    input logic [TRK_W-1:0] free_count,
+    input logic cand_take,
+    input logic resend_take,
+    input logic dma_wait,
+    input logic dma_took,
+    output logic dma_admit,
+    input logic resend_drop,  // a resend refused at the head returns its promise
+    input logic [SET_W_MAX-1:0] resend_take_set,
+    input logic [SET_W_MAX-1:0] resend_drop_set,
+    output logic admit_high,
+    output logic admit_low,
+    output logic short_high,
+    output logic short_low,
 
     // RETRY OF A BUFFER HEAD
-    output logic               retry_room,
-    input  logic               retry_valid,
-    input  logic [AGENT_W-1:0] retry_agent,
-    input  logic               retry_prio,
-    input  logic [  TXN_W-1:0] retry_txn,
+    output logic                       retry_room,
+    input  logic                       retry_valid,
+    input  logic [   AGENT_W-1:0]      retry_agent,
+    input  logic                       retry_prio,
+    input  logic [     TXN_W-1:0]      retry_txn,
+    input  logic [ SET_W_MAX-1:0]      retry_set,
+    output logic [NUM_AGENTS-1:0][1:0] pair_queued,
 
     // RESEND ARRIVAL
-    input  logic [AGENT_W-1:0] resend_agent,
-    input  logic               resend_prio,
-    output logic               resend_granted,
-    input  logic               resend_use,
-    input  logic               resend_void,
+    input  logic [  AGENT_W-1:0] resend_agent,
+    input  logic                 resend_prio,
+    output logic                 resend_granted,
+    input  logic                 resend_use,
+    input  logic                 resend_void,
+    input  logic [SET_W_MAX-1:0] resend_set,
 
     // HOME MESSAGES TO RSP OUT
     output logic          msg_valid,
@@ -52,6 +57,7 @@ module lhn_ingress_retry
   localparam int unsigned MPTR_W = $clog2(MSG_DEPTH);
   localparam int unsigned LOW_MIN_FREE = 8;  // free unpromised trackers for the low class
   localparam int unsigned SUM_W = TRK_W + 1;
+  localparam int unsigned RECORDS = NUM_AGENTS;  // grants awaiting their resend, a set each
 
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
@@ -72,6 +78,9 @@ module lhn_ingress_retry
   logic [QPTR_W:0] queue_used_q;
   logic [PAIR_CNT_W-1:0] count_q[NUM_AGENTS][CLASSES];  // retries waiting for a grant
   logic [PAIR_CNT_W-1:0] granted_q[NUM_AGENTS][CLASSES];  // grants waiting for a resend
+  logic [SET_W_MAX-1:0] pair_set_q[NUM_AGENTS][CLASSES];  // set of the queued retry
+  logic [RECORDS-1:0] record_valid_q;
+  logic [SET_W_MAX-1:0] record_set_q[RECORDS];
   logic [TRK_W-1:0] promised_q;
   logic took_q;
   logic dma_turn_q;  // the DMA candidate goes before the next grant
@@ -103,6 +112,7 @@ module lhn_ingress_retry
   end
 
   // GRANT TO THE HEAD PAIR
+  logic                   grant_hold;  // an earlier grant on the head's set awaits its resend
   pair_t                  head;
   pair_t                  retry_pair;
   logic                   retry_fire;
@@ -120,17 +130,63 @@ module lhn_ingress_retry
     retry_room = msg_used_q < (MPTR_W + 1)'(MSG_DEPTH);
     retry_fire = retry_valid && retry_room;
     grant_room = (MPTR_W + 1)'(msg_used_q + (MPTR_W + 1)'(retry_fire)) < (MPTR_W + 1)'(MSG_DEPTH);
-    grant_fire = (queue_used_q != '0) && pool_any && grant_room && !(dma_wait && dma_turn_q);
+    grant_fire = (queue_used_q != '0) && pool_any && grant_room && !(dma_wait && dma_turn_q) &&
+        !grant_hold;
     retry_on_head = retry_fire && (retry_pair == head);
     head_left = count_q[head.agent][head.prio] - PAIR_CNT_W'(1) + PAIR_CNT_W'(retry_on_head);
     push_head = grant_fire && (head_left != '0);
     push_new = retry_fire && (count_q[retry_agent][retry_prio] == '0);
   end
 
+  // GRANT RECORDS
+  // A grant keeps the set of its retried request until the resend leaves
+  // ingress. The head pair is not granted while an earlier grant on its set
+  // awaits its resend, so resends on one set allocate in grant order. Records
+  // are freed by set, which is unique among them.
+  logic [SET_W_MAX-1:0] head_set;
+  logic [  RECORDS-1:0] record_head_hit;
+  logic [  RECORDS-1:0] record_free;
+  logic [  RECORDS-1:0] record_new;
+
+  always_comb begin
+    head_set = pair_set_q[queue_q[queue_rd_q].agent][queue_q[queue_rd_q].prio];
+    for (int r = 0; r < int'(RECORDS); r++) begin
+      record_head_hit[r] = record_valid_q[r] && (record_set_q[r] == head_set);
+    end
+    grant_hold = (|record_head_hit) || (&record_valid_q);
+    record_new = '0;
+    for (int r = int'(RECORDS) - 1; r >= 0; r--) begin
+      if (!record_valid_q[r]) record_new = RECORDS'(1) << r;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < int'(RECORDS); r++) begin
+      record_free[r] = record_valid_q[r] && (
+          (resend_take && (record_set_q[r] == resend_take_set)) ||
+          (resend_void && (record_set_q[r] == resend_set)) ||
+          (resend_drop && (record_set_q[r] == resend_drop_set)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_q <= '0;
+    end else begin
+      record_valid_q <= (record_valid_q & ~record_free) | (grant_fire ? record_new : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < int'(RECORDS); r++) begin
+      if (grant_fire && record_new[r]) record_set_q[r] <= head_set;
+    end
+  end
+
   // DMA TURN
   // While both wait, a freed tracker goes alternately to the head pair and
   // to the DMA candidate.
-  assign dma_admit = pool_any && ((queue_used_q == '0) || dma_turn_q);
+  assign dma_admit = pool_any && ((queue_used_q == '0) || dma_turn_q || grant_hold);
 
   always_ff @(posedge clk) begin
     if (!rst_n) dma_turn_q <= 1'b0;
@@ -180,6 +236,12 @@ module lhn_ingress_retry
           granted_q[a][c] <= granted_q[a][c] + PAIR_CNT_W'(grant_here) - PAIR_CNT_W'(use_here);
         end
       end
+
+      always_ff @(posedge clk) begin
+        if (retry_here) pair_set_q[a][c] <= retry_set;
+      end
+
+      assign pair_queued[a][c] = count_q[a][c] != '0;
     end
   end
 

@@ -1,4 +1,4 @@
-// Unit test of lhn_ingress: credits, bypass timing, interlock, errors, Retry, grants and resends.
+// Unit test of lhn_ingress: credits, bypass timing, interlock, errors, admission order, Retry, grants and resends.
 module tb_ingress
   import lhn_pkg::*;
 #(
@@ -13,6 +13,7 @@ module tb_ingress
   localparam int unsigned HEAD_WAIT = 64;
   localparam int unsigned LOW_MIN_FREE = 8;
   localparam int unsigned RETRY_LATENCY_MAX = 4;  // cycles from the 64th refused cycle to the message
+  localparam int unsigned COUNT_SLACK = 2;  // cycles the model may see the queue late
 
   // CLOCK AND DUT
   logic clk;
@@ -62,6 +63,7 @@ module tb_ingress
   int unsigned pool_alloc;
   int unsigned pool_release;  // trackers freed at the next edge
   int unsigned free_shown;
+  int unallocated_seen;
 
   // RETRY MODEL, FROM THE RETRY AND FAIRNESS RULES
   typedef struct {
@@ -70,12 +72,26 @@ module tb_ingress
   } pair_t;
   typedef struct {
     lhn_req_flit_t flit;
-    int unsigned   head_cycle;  // first cycle at the head of its buffer
-    logic          exact;       // head_cycle is known, not inferred from a delayed Retry
-    int unsigned   counted;     // cycles at the head with too few trackers unallocated
-    int unsigned   full_cycle;  // cycle in which counted reached HEAD_WAIT
+    int unsigned   head_cycle;   // first cycle at the head of its buffer
+    logic          exact;        // head_cycle is known, not inferred from a delayed Retry
+    int unsigned   counted;      // cycles at the head that count for certain
+    int unsigned   counted_max;  // counted, plus the refused cycles that count in turn
+    int unsigned   full_cycle;   // cycle in which counted reached HEAD_WAIT
+    int unsigned   ready_cycle;  // first cycle with the count full, oldest on its set, pair idle
+    int unsigned   accepted;     // cycle of arrival, for the age order
   } sent_t;
+  typedef struct {
+    int unsigned agent;
+    int unsigned prio;
+    logic [SET_W_MAX-1:0] set;
+    int unsigned order;
+  } grant_t;
   pair_t m_queue[$];
+  logic [SET_W_MAX-1:0] m_retry_sets[NUM_AGENTS][2][$];  // sets of retries not yet granted
+  grant_t m_open[$];  // grants whose resend has not been taken, in grant order
+  int unsigned grant_order;
+  logic resend_taken_now;
+  int unsigned age_checks;
   int unsigned m_count[NUM_AGENTS][2];  // retries waiting for a grant
   int unsigned m_granted[NUM_AGENTS][2];  // grants waiting for a resend
   int unsigned m_promised;
@@ -197,7 +213,8 @@ module tb_ingress
     pool_alloc = pool_alloc + (taken_last ? 1 : 0) - pool_release;
     pool_release = 0;
     p1.free_count = admit ? TRK_W'(free_shown) : '0;
-    model_count_heads(int'(p1.free_count) - (taken_last ? 1 : 0));
+    unallocated_seen = int'(p1.free_count) - (taken_last ? 1 : 0);
+    resend_taken_now = 1'b0;
 
     // request port
     if (!send_valid && resend_q.size() != 0) begin
@@ -249,22 +266,73 @@ module tb_ingress
       if (grant_run > grant_run_max) grant_run_max = grant_run;
       last_grant_cycle = cycle;
     end
+    model_count_heads(unallocated_seen);
   endtask
 
+  // MODEL: AGE ORDER
+  // Another agent holds a fresh request on the same set that arrived
+  // earlier. With relaxed set, requests whose count is full are left out,
+  // because their Retry may still wait on RSP out.
+  function automatic logic model_older_waits(input int unsigned a, input int unsigned idx,
+                                             input logic relaxed);
+    logic [SET_W_MAX-1:0] set;
+    set = ref_set(m_buffer[a][idx].flit.addr);
+    for (int b = 0; b < int'(NUM_AGENTS); b++) begin
+      if (b == int'(a)) continue;
+      foreach (m_buffer[b][i]) begin
+        if (relaxed && i == 0 && m_buffer[b][0].counted_max + COUNT_SLACK >= HEAD_WAIT) continue;
+        if (ref_set(
+                m_buffer[b][i].flit.addr
+            ) == set && m_buffer[b][i].accepted < m_buffer[a][idx].accepted)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // MODEL: HEAD TIMERS
-  // A cycle counts when the trackers not allocated, as the slice sees them,
-  // are fewer than the head's class needs. Promises do not matter here.
+  // A cycle counts for certain when the trackers not allocated, as the slice
+  // sees them (freed trackers a cycle late, the candidate taken last cycle
+  // already allocated), are fewer than the head's class needs, or when an
+  // older request on its set holds the head back while the low class is
+  // short. A cycle in which the head is refused only because the queue or a
+  // grant goes first counts only in the head's turn, which the model does
+  // not follow, so it bounds the count from both sides.
+  function automatic logic model_short(input logic prio, input int unallocated);
+    return unallocated < (prio ? 1 : int'(LOW_MIN_FREE));
+  endfunction
+
+  function automatic logic model_refuses(input logic prio, input int unallocated);
+    int free_unpromised;
+    free_unpromised = unallocated - int'(m_promised) - (resend_taken_now ? 1 : 0);
+    if (m_queue.size() != 0 || m_promised != 0 || resend_taken_now) return 1'b1;
+    if (free_unpromised < 1) return 1'b1;
+    return !prio && free_unpromised < int'(LOW_MIN_FREE);
+  endfunction
+
   function automatic void model_count_heads(input int unallocated);
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       if (m_buffer[a].size() != 0 && m_buffer[a][0].head_cycle <= cycle) begin
-        int need;
-        need = m_buffer[a][0].flit.prio ? 1 : int'(LOW_MIN_FREE);
-        if (unallocated < need) begin
+        if (m_buffer[a][0].counted < HEAD_WAIT && (model_short(
+                m_buffer[a][0].flit.prio, unallocated
+            ) || (model_older_waits(
+                a, 0, 1'b0
+            ) && model_short(
+                1'b0, unallocated
+            )))) begin
           m_buffer[a][0].counted++;
+          m_buffer[a][0].counted_max++;
           if (m_buffer[a][0].counted == HEAD_WAIT) m_buffer[a][0].full_cycle = cycle;
+        end else if (model_refuses(m_buffer[a][0].flit.prio, unallocated)) begin
+          m_buffer[a][0].counted_max++;
         end
-        if (check_retry_timing && m_buffer[a][0].exact && m_buffer[a][0].full_cycle != 0
-            && cycle > m_buffer[a][0].full_cycle + RETRY_LATENCY_MAX)
+        if (m_buffer[a][0].counted >= HEAD_WAIT && m_buffer[a][0].ready_cycle == 0
+            && !model_older_waits(
+                a, 0, 1'b0
+            ) && m_count[a][m_buffer[a][0].flit.prio] == 0)
+          m_buffer[a][0].ready_cycle = cycle;
+        if (check_retry_timing && m_buffer[a][0].exact && m_buffer[a][0].ready_cycle != 0
+            && cycle > m_buffer[a][0].ready_cycle + RETRY_LATENCY_MAX)
           fail($sformatf("no Retry to agent %0d after %0d counted cycles", a, m_buffer[a][0].counted
                ));
       end
@@ -289,7 +357,10 @@ module tb_ingress
     entry.head_cycle = (m_buffer[a].size() == 0) ? cycle + 1 : 0;
     entry.exact = 1'b1;
     entry.counted = 0;
+    entry.counted_max = 0;
     entry.full_cycle = 0;
+    entry.ready_cycle = 0;
+    entry.accepted = cycle;
     m_buffer[a].push_back(entry);
   endfunction
 
@@ -300,9 +371,39 @@ module tb_ingress
     m_granted[a][flit.prio]--;
     if (flit.opcode[2:1] == 2'b11) begin
       m_promised--;
+      close_grant(a, flit.prio, ref_set(flit.addr), 1'b0);
       return;
     end
     m_resent[a].push_back(flit);
+  endfunction
+
+  // Closes the oldest open grant of the pair on the set. A resend taken by P1
+  // must close the oldest open grant on its set.
+  function automatic void close_grant(input int unsigned a, input int unsigned c,
+                                      input logic [SET_W_MAX-1:0] set, input logic check);
+    int found;
+    found = NONE;
+    foreach (m_open[i]) begin
+      if (found == NONE && m_open[i].agent == a && m_open[i].prio == c && m_open[i].set == set)
+        found = i;
+    end
+    if (found == NONE) begin
+      if (check)
+        fail($sformatf("resend of agent %0d class %0d on set %0h has no grant", a, c, set));
+      return;
+    end
+    if (check) begin
+      for (int i = 0; i < found; i++) begin
+        if (m_open[i].set == set)
+          fail($sformatf(
+               "resend of agent %0d taken ahead of the earlier grant of agent %0d on set %0h",
+               a,
+               m_open[i].agent,
+               set
+               ));
+      end
+    end
+    m_open.delete(found);
   endfunction
 
   function automatic void model_taken(input lhn_req_flit_t flit);
@@ -314,13 +415,18 @@ module tb_ingress
         return;
       end
       void'(m_resent[a].pop_front());
+      close_grant(a, flit.prio, ref_set(flit.addr), 1'b1);
       m_promised--;
+      resend_taken_now = 1'b1;
       resends_taken++;
     end else begin
       if (m_buffer[a].size() == 0 || m_buffer[a][0].flit !== flit) begin
         fail($sformatf("request of agent %0d taken, not its buffer head", a));
         return;
       end
+      age_checks++;
+      if (model_older_waits(a, 0, 1'b1))
+        fail($sformatf("request of agent %0d admitted while an older one on its set waits", a));
       void'(m_buffer[a].pop_front());
       if (m_buffer[a].size() != 0) begin
         m_buffer[a][0].head_cycle = cycle + 1;
@@ -358,17 +464,29 @@ module tb_ingress
                head.flit.txn,
                head.flit.prio
                ));
-        if ((head.exact || check_retry_timing) && head.counted < HEAD_WAIT)
-          fail($sformatf("Retry to agent %0d after %0d counted cycles at the head", a, head.counted
-               ));
-        if (check_retry_timing && head.full_cycle != 0
-            && cycle > head.full_cycle + RETRY_LATENCY_MAX)
-          fail($sformatf("Retry to agent %0d %0d cycles late", a, cycle - head.full_cycle));
+        if (check_retry_timing && head.exact && head.counted_max + COUNT_SLACK < HEAD_WAIT)
+          fail(
+              $sformatf(
+              "Retry to agent %0d after at most %0d counted cycles at the head", a, head.counted_max
+              ));
+        if (m_count[a][c] != 0)
+          fail($sformatf("Retry to agent %0d while its class %0d pair is queued", a, c));
+        m_buffer[a].push_front(head);
+        if (model_older_waits(a, 0, 1'b0))
+          fail($sformatf("Retry to agent %0d while an older request on its set waits", a));
+        void'(m_buffer[a].pop_front());
+        if (check_retry_timing && head.ready_cycle != 0
+            && cycle > head.ready_cycle + RETRY_LATENCY_MAX)
+          fail($sformatf("Retry to agent %0d %0d cycles late", a, cycle - head.ready_cycle));
+        m_retry_sets[a][c].push_back(ref_set(head.flit.addr));
         last_retry_cycle[a] = cycle;
         if (m_buffer[a].size() != 0) begin
           m_buffer[a][0].head_cycle = cycle;
           m_buffer[a][0].exact = 1'b0;
           m_buffer[a][0].counted = 0;
+          m_buffer[a][0].counted_max = 0;
+          m_buffer[a][0].full_cycle = 0;
+          m_buffer[a][0].ready_cycle = 0;
         end
         m_retried[a][c].push_back(head.flit);
         if (m_count[a][c] == 0) m_queue.push_back('{a, c});
@@ -395,6 +513,14 @@ module tb_ingress
         if (m_count[head.agent][head.prio] != 0) m_queue.push_back(head);
         m_granted[head.agent][head.prio]++;
         m_promised++;
+        if (m_retry_sets[head.agent][head.prio].size() != 0) begin
+          grant_t open;
+          open.agent = head.agent;
+          open.prio  = head.prio;
+          open.set   = m_retry_sets[head.agent][head.prio].pop_front();
+          open.order = grant_order++;
+          m_open.push_back(open);
+        end
         if (m_promised > POOL - pool_alloc)
           fail($sformatf("%0d promises with %0d trackers free", m_promised, POOL - pool_alloc));
         if (auto_resend && m_retried[head.agent][head.prio].size() != 0) begin
@@ -424,6 +550,7 @@ module tb_ingress
 
   function automatic void model_reset();
     m_queue.delete();
+    m_open.delete();
     resend_q.delete();
     m_promised = 0;
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
@@ -434,6 +561,7 @@ module tb_ingress
         m_count[a][c]   = 0;
         m_granted[a][c] = 0;
         m_retried[a][c].delete();
+        m_retry_sets[a][c].delete();
       end
     end
     pool_alloc   = 0;
@@ -505,6 +633,9 @@ module tb_ingress
     check_retry_timing = 1'b1;
     grant_run_max = 0;
     grant_run = 0;
+    grant_order = 0;
+    age_checks = 0;
+    resend_taken_now = 1'b0;
     last_grant_cycle = 0;
     retries_seen = 0;
     grants_seen = 0;
@@ -705,7 +836,7 @@ module tb_ingress
       tick();
       send(fresh(3 % NUM_AGENTS, 1'b1, 103));
       tick();
-      send(fresh(1 % NUM_AGENTS, 1'b1, 104));
+      send(fresh(1 % NUM_AGENTS, 1'b0, 104));  // its class 1 pair is queued by then
       tick();
       wait_cycles = 0;
       while (retries_seen < retries_before + 4 && wait_cycles < 3 * HEAD_WAIT) begin
@@ -743,6 +874,8 @@ module tb_ingress
     end
 
     // A GRANT AWAITING ITS RESEND HOLDS FRESH REQUESTS BACK
+    // The refused cycles count, so the fresh request gets its Retry after 64
+    // of them and is resent after the first one.
     $display("test: fresh request waits for the resend");
     auto_resend = 1'b0;
     set_pool_free(0);
@@ -764,20 +897,30 @@ module tb_ingress
       int unsigned retries_before;
       retries_before = retries_seen;
       send(fresh(5 % NUM_AGENTS, 1'b1, 111));
-      repeat (2 * HEAD_WAIT) tick();
+      repeat (HEAD_WAIT + 8) tick();
       if (take_order.size() != 0) fail("fresh request taken while a grant awaits its resend");
-      if (retries_seen != retries_before)
-        fail("Retry of a request refused only because a grant goes first");
+      if (retries_seen != retries_before + 1)
+        fail("request refused because a grant goes first not retried after 64 cycles");
     end
-    begin
+    for (int n = 0; n < 2; n++) begin
       lhn_req_flit_t again;
-      again = m_retried[4%NUM_AGENTS][0].pop_front();
+      wait_cycles = 0;
+      while (m_retried[(4+n)%NUM_AGENTS][1-n].size() == 0 && wait_cycles < 20) begin
+        tick();
+        wait_cycles++;
+      end
+      again = m_retried[(4+n)%NUM_AGENTS][1-n].pop_front();
       again.resend = 1'b1;
+      wait_cycles = 0;
+      while (m_granted[(4+n)%NUM_AGENTS][1-n] == 0 && wait_cycles < 20) begin
+        tick();
+        wait_cycles++;
+      end
       send(again);
+      repeat (8) tick();
     end
-    repeat (12) tick();
     if (take_order.size() != 2 || take_order[0] != int'(4 % NUM_AGENTS))
-      fail($sformatf("resend then fresh request expected, taken %p", take_order));
+      fail($sformatf("two resends in retry order expected, taken %p", take_order));
     auto_resend = 1'b1;
 
     // LOW CLASS NEEDS EIGHT FREE UNPROMISED TRACKERS
@@ -901,9 +1044,11 @@ module tb_ingress
     if (take_order.size() != 8) fail("resends on the grants not taken");
 
     // RESEND SLOTS FILL AND DRAIN IN ORDER
-    // Four retried requests of one agent on one set: the resends arrive one a
-    // cycle and wait for each other in the set interlock.
+    // Four requests of one agent on four sets are retried one at a time, each
+    // after the grant of the one before, because its pair stays queued until
+    // then. The four resends then arrive one a cycle.
     $display("test: resend slots");
+    auto_resend = 1'b0;
     set_pool_free(0);
     clear_takes();
     agent = 21 % NUM_AGENTS;
@@ -914,20 +1059,188 @@ module tb_ingress
         wait_cycles++;
       end
       send(make_flit(
-           agent, REQ_READ_SHARED, addr_for_set(SET_W_MAX'(12'h3C5 % FILTER_SETS), 200 + n)));
+           agent, REQ_READ_SHARED, addr_for_set(SET_W_MAX'((12'h3C5 + n) % FILTER_SETS), 200 + n)));
       send_flit.prio = 1'b1;
       tick();
+      wait_cycles = 0;
+      while (m_count[agent][1] == 0 && wait_cycles < 2 * HEAD_WAIT) begin
+        tick();
+        wait_cycles++;
+      end
+      release_trackers(1);
+      wait_cycles = 0;
+      while (m_granted[agent][1] != n + 1 && wait_cycles < 20) begin
+        tick();
+        wait_cycles++;
+      end
     end
-    wait_cycles = 0;
-    while (m_count[agent][1] < 4 && wait_cycles < 4 * HEAD_WAIT) begin
-      tick();
-      wait_cycles++;
+    if (m_granted[agent][1] != 4)
+      fail($sformatf("%0d of four requests granted", m_granted[agent][1]));
+    for (int n = 0; n < 4; n++) begin
+      flit = m_retried[agent][1].pop_front();
+      flit.resend = 1'b1;
+      resend_q.push_back(flit);
     end
-    if (m_count[agent][1] != 4) fail($sformatf("%0d of four requests retried", m_count[agent][1]));
-    release_trackers(4);
     repeat (40) tick();
     if (take_order.size() != 4) fail($sformatf("%0d of four resends taken", take_order.size()));
     if (m_resent[agent].size() != 0 || m_promised != 0) fail("resends left in the slots");
+    auto_resend = 1'b1;
+
+    // AGE ORDER ACROSS CLASSES AND SECOND SLOTS
+    // With the low class held by the headroom, a high-class request waits
+    // behind an older low-class one on its set, and behind an older request
+    // in another agent's second slot, while other sets go on.
+    $display("test: age order");
+    begin
+      logic [SET_W_MAX-1:0] hot;
+      logic [SET_W_MAX-1:0] hot2;
+      int expected[$];
+      hot  = SET_W_MAX'(12'h2D1 % FILTER_SETS);
+      hot2 = SET_W_MAX'(12'h2D5 % FILTER_SETS);
+      set_pool_free(LOW_MIN_FREE - 4);
+      clear_takes();
+      flit = make_flit(24 % NUM_AGENTS, REQ_READ_SHARED, addr_for_set(hot, 300));
+      flit.prio = 1'b0;
+      send(flit);
+      tick();
+      flit = make_flit(27 % NUM_AGENTS, REQ_EVICT, addr_for_set(SET_W_MAX'(12'h111), 301));
+      flit.prio = 1'b0;
+      send(flit);
+      tick();
+      flit = make_flit(27 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot2, 302));
+      flit.prio = 1'b1;
+      send(flit);
+      tick();
+      flit = make_flit(25 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot, 303));
+      flit.prio = 1'b1;
+      send(flit);
+      tick();
+      flit = make_flit(28 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot2, 304));
+      flit.prio = 1'b1;
+      send(flit);
+      tick();
+      flit = make_flit(26 % NUM_AGENTS, REQ_READ_SHARED, addr_for_set(SET_W_MAX'(12'h6B2), 305));
+      flit.prio = 1'b1;
+      send(flit);
+      repeat (20) tick();
+      expected = '{int'(26 % NUM_AGENTS)};
+      if (take_order != expected)
+        fail($sformatf("only the high class on a free set may go, taken %p", take_order));
+      release_trackers(12);
+      repeat (20) tick();
+      if (take_order.size() != 6) fail($sformatf("%0d of six requests taken", take_order.size()));
+      for (int i = 0; i < int'(take_order.size()); i++) begin
+        if (take_order[i] == int'(25 % NUM_AGENTS)) begin
+          for (int j = i + 1; j < int'(take_order.size()); j++)
+          if (take_order[j] == int'(24 % NUM_AGENTS)) fail("younger high class went first");
+        end
+        if (take_order[i] == int'(28 % NUM_AGENTS)) begin
+          for (int j = i + 1; j < int'(take_order.size()); j++)
+          if (take_order[j] == int'(27 % NUM_AGENTS))
+            fail("request passed an older one in a second slot");
+        end
+      end
+    end
+
+    // RETRY ORDER ON A SET
+    // The older head is held by its bank and does not count. The younger head
+    // on its set is held by age and counts while the low class is refused.
+    // It must not be retried before the older one leaves.
+    $display("test: retry order");
+    begin
+      logic [SET_W_MAX-1:0] hot;
+      int unsigned retries_before;
+      int expected[$];
+      hot = SET_W_MAX'(12'h4E6 % FILTER_SETS);
+      retries_before = retries_seen;
+      set_pool_free(LOW_MIN_FREE - 4);
+      clear_takes();
+      block_bank = '0;
+      block_bank[hot[BANK_W-1:0]] = 1'b1;
+      flit = make_flit(9 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot, 310));
+      flit.prio = 1'b1;
+      send(flit);
+      repeat (4) tick();
+      flit = make_flit(3 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot, 311));
+      flit.prio = 1'b1;
+      send(flit);
+      repeat (2 * HEAD_WAIT) tick();
+      if (retries_seen != retries_before) fail("younger head on a set retried before the older");
+      if (take_order.size() != 0) fail("request taken while its bank was blocked");
+      block_bank = '0;
+      repeat (30) tick();
+      expected = '{int'(9 % NUM_AGENTS), int'(3 % NUM_AGENTS)};
+      if (take_order != expected)
+        fail($sformatf("older then retried younger expected, %p", take_order));
+      if (retries_seen != retries_before + 1) fail("younger head not retried after the older left");
+    end
+
+    // A HEAD WAITS WHILE ITS PAIR IS QUEUED
+    $display("test: pair queued");
+    begin
+      int unsigned retries_before;
+      retries_before = retries_seen;
+      set_pool_free(0);
+      clear_takes();
+      agent = 12 % NUM_AGENTS;
+      send(fresh(agent, 1'b1, 320));
+      tick();
+      send(fresh(agent, 1'b1, 321));
+      repeat (3 * HEAD_WAIT) tick();
+      if (retries_seen != retries_before + 1)
+        fail($sformatf("%0d Retries while the pair was queued", retries_seen - retries_before));
+      release_trackers(1);
+      repeat (12) tick();
+      release_trackers(1);
+      repeat (12) tick();
+      if (retries_seen != retries_before + 2) fail("second head not retried after the grant");
+      if (take_order.size() != 2) fail($sformatf("%0d of two resends taken", take_order.size()));
+    end
+
+    // RESENDS ON ONE SET IN GRANT ORDER
+    // The grant for the younger request on a set waits until the resend of
+    // the older one is taken.
+    $display("test: resend order");
+    begin
+      logic [SET_W_MAX-1:0] hot;
+      int expected[$];
+      hot = SET_W_MAX'(12'h5F3 % FILTER_SETS);
+      auto_resend = 1'b0;
+      set_pool_free(0);
+      clear_takes();
+      flit = make_flit(5 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot, 330));
+      flit.prio = 1'b1;
+      send(flit);
+      repeat (4) tick();
+      flit = make_flit(3 % NUM_AGENTS, REQ_READ_UNIQUE, addr_for_set(hot, 331));
+      flit.prio = 1'b1;
+      send(flit);
+      wait_cycles = 0;
+      while (m_queue.size() < 2 && wait_cycles < 3 * HEAD_WAIT) begin
+        tick();
+        wait_cycles++;
+      end
+      release_trackers(2);
+      repeat (20) tick();
+      if (m_granted[5%NUM_AGENTS][1] != 1 || m_granted[3%NUM_AGENTS][1] != 0)
+        fail("second grant on a set sent while the first awaits its resend");
+      flit = m_retried[5%NUM_AGENTS][1].pop_front();
+      flit.resend = 1'b1;
+      send(flit);
+      wait_cycles = 0;
+      while (m_granted[3%NUM_AGENTS][1] == 0 && wait_cycles < 20) begin
+        tick();
+        wait_cycles++;
+      end
+      flit = m_retried[3%NUM_AGENTS][1].pop_front();
+      flit.resend = 1'b1;
+      send(flit);
+      repeat (10) tick();
+      expected = '{int'(5 % NUM_AGENTS), int'(3 % NUM_AGENTS)};
+      if (take_order != expected)
+        fail($sformatf("resends in grant order expected, %p", take_order));
+      auto_resend = 1'b1;
+    end
 
     // MESSAGES HELD BY RSP OUT
     $display("test: RSP out backpressure");
@@ -1125,6 +1438,8 @@ module tb_ingress
         fail($sformatf("agent %0d ends with %0d credits", a, credits[a]));
     end
 
+    $display("  %0d fresh takes checked against the age order", age_checks);
+    if (age_checks == 0) fail("no take checked against the age order");
     if (errors == 0) begin
       $display("PASS tb_ingress");
       $finish;

@@ -38,7 +38,7 @@ Built and tested:
 - Inclusive snoop filter of FILTER_SETS sets by 16 ways (4,096 sets and 65,536 entries at full size) in four one-port banks, with a precise 32-agent presence vector, SECDED on the tag and state words, single-error correction with write-back, a reset sweep, and two victim policies. An uncorrectable tag word quarantines its way until reset, an uncorrectable state word is rewritten by the next transaction on its line, and both give unknown presence: every request type, DMA reads and writes included, snoops every agent that is enabled or in removal, the requester included.
 - 128 trackers, four of them reserved for back-invalidations, with one active transaction per line, per-line wait lists in arrival order kept by a three-stage hazard pipeline, and the six-stage coherence pipeline that picks a candidate whose bank and set are free.
 - ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict, corrective passes, and victims with back-invalidation and way hand-over.
-- Retry and CreditGrant: a 64-cycle head wait in ingress, one retry queue of (agent, class) pairs in first-retry order, grants every cycle while trackers are free, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit.
+- Retry and CreditGrant with admission in age order: a fresh request waits behind every older fresh request on its filter set (heads and second slots, whatever the class), kept by same-set age vectors captured at acceptance. A 64-cycle head wait that counts every refused cycle, Retry only for the oldest head of a set whose (agent, class) pair is not queued, one retry queue of pairs in retry order, grants every cycle while trackers are free except behind an earlier grant on the same set, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit. Request payloads sit in a register file behind the RAM wrapper.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) executed at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings.
 - Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding.
 - An AXI4 I/O-coherent slave for DMA: bursts within one line of any size up to 32 bytes a beat, INCR and WRAP, narrow and unaligned, up to 32 bursts in flight on their own trackers. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, and partial writes merge the DMA bytes over the owner's dirty data in the data buffer. Snoop data for a DMA write leaves the DAT-in queue at once for an eight-flit merge queue with a pipelined read-merge-write, and the tracker lets at most four partial writes that may get snoop data hold a merge credit, so DAT in never waits for a merge. Writes with one AXI ID snoop in parallel and become visible, and get B, in issue order. Unsupported bursts get SLVERR in their ID's order.
