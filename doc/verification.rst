@@ -363,4 +363,4 @@ The interface specification admits the fresh requests of one filter set in the o
 * on one line, the older request showing admission after the younger one, because requests on a line wait in the order in which they entered the pipeline;
 * on one line, a resend showing admission after the resend of a later grant. The monitor gives each grant to the oldest retried request of its pair.
 
-A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. The random tests do not switch the check on.
+A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. Any test switches it on with ``+admission_order``. The random tests in the list do not, and two runs of the random test on the 4,096-set filter with the tracker pool short and the check on both passed, with 78 and 32 Retries.
