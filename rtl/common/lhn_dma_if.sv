@@ -108,6 +108,8 @@ interface lhn_dma_if;
   );
 
   modport databuf(
+      input wr_release_valid,
+      input wr_release_trk,
       input bw_valid,
       output bw_ready,
       input bw_trk,

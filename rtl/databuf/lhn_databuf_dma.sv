@@ -73,6 +73,8 @@ module lhn_databuf_dma
       .al_valid       (al_valid),
       .al_trk         (al_trk),
       .al_dma_write   (al_dma_write),
+      .rel_valid      (dma.wr_release_valid),
+      .rel_trk        (dma.wr_release_trk),
       .bw_valid       (dma.bw_valid),
       .bw_ready       (dma.bw_ready),
       .bw_trk         (dma.bw_trk),

@@ -4,6 +4,7 @@ module lhn_databuf_merge
 #(
     parameter  int unsigned NUM_TRACKERS = 128,
     parameter  int unsigned RAM_W        = 292,
+    parameter  int unsigned DMA_LINES    = 32,                    // DMA quota of the tracker
     localparam int unsigned TRK_IDX_W    = $clog2(NUM_TRACKERS),
     localparam int unsigned ROW_IDX_W    = TRK_IDX_W - 1,
     localparam int unsigned BANK_IDX_W   = 2
@@ -15,6 +16,10 @@ module lhn_databuf_merge
     input logic             al_valid,
     input logic [TRK_W-1:0] al_trk,
     input logic             al_dma_write,
+
+    // LINE RELEASE BY THE PORT
+    input logic             rel_valid,
+    input logic [TRK_W-1:0] rel_trk,
 
     // W BEATS
     input  logic                   bw_valid,
@@ -69,6 +74,8 @@ module lhn_databuf_merge
   localparam int unsigned SLOTS = 4;  // operations from issue to bank write
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned ENTRIES = (DMA_LINES < NUM_TRACKERS) ? DMA_LINES : NUM_TRACKERS;
+  localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
   typedef struct packed {
     logic [TRK_W-1:0]          trk;
@@ -106,11 +113,47 @@ module lhn_databuf_merge
     logic [WORDS_PER_FLIT-1:0] poison;
   } merged_t;
 
-  // BYTE MASKS
-  logic [NUM_TRACKERS-1:0]                      dma_line;
-  logic [NUM_TRACKERS-1:0][1:0][FLIT_BYTES-1:0] mask;
+  // MASK TABLE
+  // Only DMA write lines hold a byte mask. A line takes the lowest free entry
+  // when it is allocated and returns it when the port releases it.
+  logic [NUM_TRACKERS-1:0]                              dma_line;
+  logic [NUM_TRACKERS-1:0][ENTRY_W-1:0]                 entry_of;
+  logic [     ENTRIES-1:0]                              entry_free;
+  logic [     ENTRIES-1:0][        1:0][FLIT_BYTES-1:0] mask;
+  logic                                                 entry_alloc;
+  logic [     ENTRY_W-1:0]                              entry_new;
+  logic [     ENTRY_W-1:0]                              head_entry;
+  logic [     ENTRY_W-1:0]                              strb_entry;
 
-  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? mask[strb_trk[TRK_IDX_W-1:0]][strb_idx] : '1;
+  assign entry_alloc = al_valid && al_dma_write;
+
+  always_comb begin
+    entry_new = '0;
+    for (int e = int'(ENTRIES) - 1; e >= 0; e--) begin
+      if (entry_free[e]) entry_new = ENTRY_W'(e);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_line   <= '0;
+      entry_free <= '1;
+    end else begin
+      if (rel_valid) begin
+        dma_line[rel_trk[TRK_IDX_W-1:0]]             <= 1'b0;
+        entry_free[entry_of[rel_trk[TRK_IDX_W-1:0]]] <= 1'b1;
+      end
+      if (al_valid) dma_line[al_trk[TRK_IDX_W-1:0]] <= al_dma_write;
+      if (entry_alloc) entry_free[entry_new] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_alloc) entry_of[al_trk[TRK_IDX_W-1:0]] <= entry_new;
+  end
+
+  assign strb_entry = entry_of[strb_trk[TRK_IDX_W-1:0]];
+  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? mask[strb_entry][strb_idx] : '1;
 
   // MERGE QUEUE
   // Snoop data of a DMA write line leaves the DAT-in head at once. The tracker
@@ -186,8 +229,9 @@ module lhn_databuf_merge
       head.strb      = bw_strb;
       head.event_due = bw_last;
     end
-    head.mask  = mask[head.trk[TRK_IDX_W-1:0]][head.idx];
-    other_mask = mask[head.trk[TRK_IDX_W-1:0]][!head.idx];
+    head_entry = entry_of[head.trk[TRK_IDX_W-1:0]];
+    head.mask  = mask[head_entry][head.idx];
+    other_mask = mask[head_entry][!head.idx];
     head.write = !(head.snoop && (&head.mask));
     head.read  = head.write && (head.mask != '0);
     if (head.snoop) mask_next = (queue_head_valid && queue_head.dirty) ? '1 : head.mask;
@@ -237,18 +281,11 @@ module lhn_databuf_merge
   // MASK UPDATE
   // The mask changes at issue, so the next operation on the flit sees it.
   // Dirty snoop data makes the flit whole, so the memory write carries all
-  // strobes. Clean data leaves the DMA strobes in place.
+  // strobes. Clean data leaves the DMA strobes in place. The entries need no
+  // reset because a line clears its entry when it takes it.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dma_line <= '0;
-      mask     <= '0;
-    end else begin
-      if (issue) mask[head.trk[TRK_IDX_W-1:0]][head.idx] <= mask_next;
-      if (al_valid) begin
-        dma_line[al_trk[TRK_IDX_W-1:0]] <= al_dma_write;
-        mask[al_trk[TRK_IDX_W-1:0]]     <= '0;
-      end
-    end
+    if (issue) mask[head_entry][head.idx] <= mask_next;
+    if (entry_alloc) mask[entry_new] <= '0;
   end
 
   // READ STAGE

@@ -1,6 +1,8 @@
 // Binds the merge pipeline assertions.
 bind lhn_databuf_merge lhn_databuf_merge_chk #(
-    .SLOTS(SLOTS)
+    .SLOTS       (SLOTS),
+    .NUM_TRACKERS(NUM_TRACKERS),
+    .ENTRIES     (ENTRIES)
 ) u_databuf_merge_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -24,5 +26,15 @@ bind lhn_databuf_merge lhn_databuf_merge_chk #(
     .e_idx            (e_idx),
     .e_event_due      (e_event_due),
     .evt_valid        (evt_valid),
-    .evt_pop          (evt_pop)
+    .evt_pop          (evt_pop),
+    .al_valid         (al_valid),
+    .al_trk           (al_trk),
+    .entry_alloc      (entry_alloc),
+    .entry_new        (entry_new),
+    .rel_valid        (rel_valid),
+    .rel_trk          (rel_trk),
+    .dma_line         (dma_line),
+    .entry_of         (entry_of),
+    .entry_free       (entry_free),
+    .head_trk         (head.trk)
 );

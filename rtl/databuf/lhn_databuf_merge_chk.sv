@@ -2,7 +2,11 @@
 module lhn_databuf_merge_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned SLOTS = 4
+    parameter  int unsigned SLOTS        = 4,
+    parameter  int unsigned NUM_TRACKERS = 128,
+    parameter  int unsigned ENTRIES      = 32,
+    localparam int unsigned TRK_IDX_W    = $clog2(NUM_TRACKERS),
+    localparam int unsigned ENTRY_W      = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +34,19 @@ module lhn_databuf_merge_chk
     input logic                                e_idx,
     input logic                                e_event_due,
     input logic                                evt_valid,
-    input logic                                evt_pop
+    input logic                                evt_pop,
+
+    // MASK TABLE
+    input logic                                 al_valid,
+    input logic [       TRK_W-1:0]              al_trk,
+    input logic                                 entry_alloc,
+    input logic [     ENTRY_W-1:0]              entry_new,
+    input logic                                 rel_valid,
+    input logic [       TRK_W-1:0]              rel_trk,
+    input logic [NUM_TRACKERS-1:0]              dma_line,
+    input logic [NUM_TRACKERS-1:0][ENTRY_W-1:0] entry_of,
+    input logic [     ENTRIES-1:0]              entry_free,
+    input logic [       TRK_W-1:0]              head_trk
 );
 
   // The tracker lets DMA_MERGE_LINES lines wait for snoop data, two flits each.
@@ -70,5 +86,53 @@ module lhn_databuf_merge_chk
   a_event_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire && e_event_due |-> !evt_valid || evt_pop);
+
+  // MASK TABLE
+  // The checker keeps the owner of every entry, so two lines that share an
+  // entry fail the ownership check of one of them.
+  logic [ENTRIES-1:0][TRK_IDX_W-1:0] owner;
+
+  always_ff @(posedge clk) begin
+    if (entry_alloc) owner[entry_new] <= al_trk[TRK_IDX_W-1:0];
+  end
+
+  // The tracker holds at most ENTRIES DMA trackers.
+  a_entry_available :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_alloc |-> entry_free[entry_new]);
+
+  a_line_allocated_once :
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> !dma_line[al_trk[TRK_IDX_W-1:0]]);
+
+  a_line_released_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> dma_line[rel_trk[TRK_IDX_W-1:0]] && !entry_free[entry_of[rel_trk[TRK_IDX_W-1:0]]]);
+
+  logic rel_in_flight;
+
+  always_comb begin
+    rel_in_flight = 1'b0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (slot_valid[s] && slot_flit[s][TRK_W:1] == rel_trk) rel_in_flight = 1'b1;
+    end
+  end
+
+  a_release_after_merges :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !rel_in_flight);
+
+  a_entries_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      dma_line
+  ) + $countones(
+      entry_free
+  ) == ENTRIES);
+
+  a_issue_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> dma_line[head_trk[TRK_IDX_W-1:0]]);
+
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_line
+    a_entry_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_line[t] |-> !entry_free[entry_of[t]] && 32'(owner[entry_of[t]]) == t);
+  end
 
 endmodule

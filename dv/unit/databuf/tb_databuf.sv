@@ -40,10 +40,12 @@ module tb_databuf;
   );
 
   // No DMA traffic in this bench.
-  assign dma.bw_valid     = 1'b0;
-  assign dma.br_req_valid = 1'b0;
-  assign dma.br_rsp_ready = 1'b1;
-  assign dout.al_valid    = 1'b0;
+  assign dma.wr_release_valid = 1'b0;
+  assign dma.wr_release_trk   = '0;
+  assign dma.bw_valid         = 1'b0;
+  assign dma.br_req_valid     = 1'b0;
+  assign dma.br_rsp_ready     = 1'b1;
+  assign dout.al_valid        = 1'b0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

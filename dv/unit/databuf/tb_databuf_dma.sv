@@ -9,6 +9,8 @@ module tb_databuf_dma;
   localparam int unsigned BURSTS = 60;
   localparam int unsigned CELL_W = 73;
   localparam int unsigned WAIT_LIMIT = 200;
+  localparam int unsigned DMA_LINES = 32;  // DMA trackers held at once
+  localparam int unsigned TABLE_ROUNDS = 6;
 
   logic          clk;
   logic          rst_n;
@@ -68,6 +70,8 @@ module tb_databuf_dma;
   int unsigned streamed;
   int unsigned ce_seen;
   int unsigned ce_expected;
+  int unsigned releases;
+  int unsigned most_open;
 
   task automatic fail(input string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -93,6 +97,7 @@ module tb_databuf_dma;
     mem_rdata.valid = 1'b0;
     mem_wdata.req_valid = 1'b0;
     mem_wdata.rsp_ready = 1'b1;
+    dma.wr_release_valid = 1'b0;
     dma.bw_valid = 1'b0;
     dma.br_req_valid = 1'b0;
     dma.br_rsp_ready = 1'b1;
@@ -114,6 +119,17 @@ module tb_databuf_dma;
     dout.al_dma_write = write;
     @(negedge clk);
     dout.al_valid = 1'b0;
+  endtask
+
+  // The port releases a DMA write line after its memory write.
+  task automatic release_line(input int trk);
+    @(negedge clk);
+    dma.wr_release_valid = 1'b1;
+    dma.wr_release_trk   = TRK_W'(trk);
+    @(negedge clk);
+    dma.wr_release_valid = 1'b0;
+    ref_dma_write[trk]   = 1'b0;
+    releases++;
   endtask
 
   // W BEATS
@@ -414,6 +430,7 @@ module tb_databuf_dma;
       if (dirty) dirty_merges++;
     end
     check_memory_write(trk);
+    release_line(trk);
   endtask
 
   // MEMORY DATA FOR OTHER LINES
@@ -531,7 +548,68 @@ module tb_databuf_dma;
       fail($sformatf("%0d memory data events for %0d fills", fill_events, fills));
     if (events.size() != 0) fail($sformatf("%0d unexpected events after the burst", events.size()));
     events.delete();
-    for (int l = 0; l < int'(DMA_MERGE_LINES); l++) check_memory_write(trks[l]);
+    for (int l = 0; l < int'(DMA_MERGE_LINES); l++) begin
+      check_memory_write(trks[l]);
+      release_line(trks[l]);
+    end
+  endtask
+
+  // FULL MASK TABLE
+  // DMA_LINES write lines are open at once, the most that the tracker allows.
+  // They finish in random order, and every release is followed by a new line,
+  // so mask entries are reused while the others still hold their bytes.
+  function automatic int fresh_line(input int open[$]);
+    int   trk;
+    logic fresh;
+    do begin
+      trk   = $urandom_range(0, NUM_TRACKERS - 1);
+      fresh = 1'b1;
+      foreach (open[k]) if (open[k] == trk) fresh = 1'b0;
+    end while (!fresh);
+    return trk;
+  endfunction
+
+  task automatic finish_line(input int trk);
+    logic want_full;
+    want_full = 1'b1;
+    for (int b = 0; b < int'(LINE_BYTES); b++) want_full &= ref_mask[trk][b];
+    if (!want_full && $urandom_range(0, 1) == 0) begin
+      logic ignore;
+      logic dirty;
+      dirty = $urandom_range(0, 2) != 0;
+      send_snoop(trk, dirty);
+      wait_event(trk, EVT_SNOOP_DATA, ignore);
+      merges++;
+      if (dirty) dirty_merges++;
+    end
+    check_memory_write(trk);
+    release_line(trk);
+  endtask
+
+  task automatic table_round();
+    int open[$];
+    for (int n = 0; n < int'(DMA_LINES); n++) begin
+      int trk = fresh_line(open);
+      allocate(trk, 1'b1);
+      send_write(trk, $urandom_range(0, 3) == 0);
+      open.push_back(trk);
+    end
+    if (open.size() > most_open) most_open = open.size();
+    repeat (DMA_LINES) begin
+      int k = $urandom_range(0, open.size() - 1);
+      int trk = open[k];
+      finish_line(trk);
+      open.delete(k);
+      trk = fresh_line(open);
+      allocate(trk, 1'b1);
+      send_write(trk, $urandom_range(0, 3) == 0);
+      open.push_back(trk);
+    end
+    while (open.size() != 0) begin
+      int k = $urandom_range(0, open.size() - 1);
+      finish_line(open[k]);
+      open.delete(k);
+    end
   endtask
 
   // CORRECTED WORDS, TWO READERS AT ONCE
@@ -736,6 +814,7 @@ module tb_databuf_dma;
       else dma_write_round(trk);
     end
     for (int burst = 0; burst < int'(BURSTS); burst++) merge_burst_round();
+    for (int round = 0; round < int'(TABLE_ROUNDS); round++) table_round();
     for (int round = 0; round < 20; round++) error_round();
 
     $display(
@@ -745,8 +824,9 @@ module tb_databuf_dma;
         "bursts %0d, %0d snoop flits in %0d cycles to the last event, %0d lines checked in the buffer, %0d lines streamed",
         BURSTS, burst_flits, burst_cycles, stored_checks, streamed);
     $display("corrected flits read: %0d logged of %0d", ce_seen, ce_expected);
+    $display("write lines released %0d, most open at once %0d", releases, most_open);
     if (full_lines == 0 || dirty_merges == 0 || poison_kept == 0 || poison_cleared == 0 || reads == 0 ||
-        stored_checks == 0 || streamed == 0)
+        stored_checks == 0 || streamed == 0 || most_open != DMA_LINES)
       fail("a case was not reached");
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);

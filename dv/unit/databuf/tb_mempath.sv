@@ -81,10 +81,12 @@ module tb_mempath;
   );
 
   // No DMA traffic in this bench.
-  assign dma.bw_valid     = 1'b0;
-  assign dma.br_req_valid = 1'b0;
-  assign dma.br_rsp_ready = 1'b1;
-  assign dout.al_valid    = 1'b0;
+  assign dma.wr_release_valid = 1'b0;
+  assign dma.wr_release_trk   = '0;
+  assign dma.bw_valid         = 1'b0;
+  assign dma.br_req_valid     = 1'b0;
+  assign dma.br_rsp_ready     = 1'b1;
+  assign dout.al_valid        = 1'b0;
 
   lhn_memport #(
       .NUM_TRACKERS(NUM_TRACKERS)
