@@ -208,7 +208,7 @@ DMA requests
 
 A DMA candidate comes from the I/O port with its line, set and bank, and is offered only when the P1 interlock allows it. P1 takes it with the lowest free general tracker, under three conditions: ingress grants it a tracker that is free and not promised (see `Ingress and retry`_), fewer than 32 DMA trackers are held, and it is not the ingress candidate's turn. The held count is registered, so the tracker taken in the cycle before is added to it. The port also counts its bursts and stops at 32, so the tracker's limit is a second guard that the checker asserts.
 
-The allocation clears the byte mask of the tracker's buffer line. The static fields carry a DMA kind (read or write), and P5 sends a decision pass of a DMA tracker to lhn_tracker_dma instead of lhn_tracker_decide. Corrective passes and back-invalidations are decided as for agent requests. The decisions follow the DMA table of the interface specification:
+The allocation of a DMA write gives the tracker's buffer line a byte-mask entry with an empty mask. The static fields carry a DMA kind (read or write), and P5 sends a decision pass of a DMA tracker to lhn_tracker_dma instead of lhn_tracker_decide. Corrective passes and back-invalidations are decided as for agent requests. The decisions follow the DMA table of the interface specification:
 
 * A read sends SnpData to the owner of a Unique or Owned entry and reads memory only if the owner answered without data. Otherwise it reads memory at once. It never allocates and leaves the entry unchanged. An owner that answers I (from a pending WriteBack) is removed by a corrective pass, and its dirty data is written to memory by the read.
 * A write decides only after its last W beat is in the buffer, because the snoop type depends on the strobes. A pass that finds the write active without its data is dropped and the tracker is parked. The data event then sets a new pass. The buffer reports the event with a full flag, and a full-line write sends SnpInvalidate to every holder while a partial write sends SnpUnique. The entry is written Invalid, or a tombstone when evicting, in the first decision pass, which also wakes the back-invalidation of the line. The memory write follows the last answer.
@@ -312,7 +312,7 @@ The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit 
 
 A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode cannot wait, and its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
 
-The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
+The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a DMA-write flag for every line and a 64-bit byte mask for each DMA write line. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +339,17 @@ The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits i
 Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
 R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+
+Byte masks
+----------
+
+At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks sit in a table of 32 entries of 64 bits, and every line keeps the 5-bit number of its entry beside its DMA-write flag. The table, the entry numbers and the free vector take 2,720 flops, against 8,192 for a mask per line (an estimate from the RTL, see `Storage outside the RAM macros`_).
+
+* An allocation with al_dma_write takes the lowest free entry, which a priority encoder finds in a 32-bit free vector, writes its number for the line and clears the entry's masks.
+* wr_release from the I/O port returns the entry and clears the flag. The port sends it after the memory B response, so the memory write has read its strobes and every merge of the line has retired.
+* The mask read at issue and the strobe read of the memory write go through the entry number. This adds a 128-to-1 selection of 5 bits in front of the 32-to-1 selection of the mask, and the issue stage still takes one operation a cycle.
+
+The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
 
 The merge event register shares the event port with DAT in and memory R. Its event goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
 
@@ -622,7 +633,7 @@ lhn_dma_if connects the port to the tracker and to the data buffer. Events carry
      - The write is done but for same-ID order. err is the memory B error.
    * - ``wr_release_valid``, ``wr_release_trk``
      - port
-     - Release the line and free the tracker. At most one a cycle, always taken.
+     - Release the line and free the tracker. At most one a cycle, always taken. The buffer frees the line's byte-mask entry.
    * - ``rd_ready_valid``, ``rd_ready_trk``
      - tracker
      - The line is final in the buffer.
@@ -658,6 +669,9 @@ Sizes and budgets
      - 4 x 64 rows x 1,408 bits
    * - Data buffer, four banks
      - 4 x 64 flits x 292 bits (256 data, 32 check, 4 poison)
+     - same
+   * - Data buffer byte masks
+     - 32 entries x 64 bits, 128 entry numbers x 5 bits
      - same
    * - Hazard CAM
      - 128 x 42-bit line, next and previous pointers, flags
@@ -699,3 +713,60 @@ Other budgets for that test:
 * Filter coverage: 32 agents with 1 MiB each hold 32,768 lines of one slice's memory, half of its 65,536 entries.
 
 The rest of the slice is expected to need about 70,000 cells, above the layout guide of 40,000, whatever the filter size (finding DR9). Trackers and agents are therefore parameters, and static tracker fields and ingress buffers are meant for register-file macros. The layout configuration is chosen when layout starts.
+
+Storage outside the RAM macros
+------------------------------
+
+RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The counts are estimates from the RTL: Yosys reads the design as make elab does (RAMs as macros, after proc and before any optimization), and the bits of every flop and flop array are summed by instance path. make synth has not measured them on this design yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 46 30
+
+   * - Unit
+     - Flops
+     - Largest arrays (bits)
+     - Access
+   * - lhn_databuf
+     - 21,527
+     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 270 (2,160), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - FIFOs and tables, a row at a time
+   * - lhn_ingress
+     - 19,447
+     - resend slots 32 x 4 x 87 (11,136), credited slots 32 x 2 x 87 (5,568)
+     - not examined for a RAM
+   * - lhn_tracker
+     - 10,888
+     - table fields and flags of the 128 trackers (9,311), pipeline registers (1,112)
+     - not examined for a RAM
+   * - lhn_snoop
+     - 10,295
+     - expected answers 128 x 32 (4,096), kept copies 128 x 32 (4,096), send queue 128 x 7 (896)
+     - two answers and one job a cycle
+   * - lhn_ioport
+     - 9,943
+     - two same-ID order units (2,400 each), burst and slot tables, R answer FIFO
+     - not examined for a RAM
+   * - lhn_hazard
+     - 7,740
+     - line CAM 128 x 42 (5,376), next and previous pointers 2 x 128 x 7 (1,792)
+     - CAM compared whole at every insert
+   * - lhn_filter
+     - 5,554
+     - set row at P3 (1,344), tag and state words at P4 to P6
+     - pipeline registers
+   * - lhn_memport
+     - 3,920
+     - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
+     - FIFOs, a row at a time
+
+The arrays of the data buffer and the memory port are written and read a row at a time, but each is below the macro limit, so the wrapper would keep them in flops as well. The FIFOs also present their head without a read cycle, which a RAM with a registered read could only do with a prefetch register. We left them in lhn_fifo.
+
+Three arrays must stay in flops because they are read whole or at several rows a cycle:
+
+* The hazard line CAM (5,376 flops) compares the inserted line with all 128 entries in P2. The next and previous pointers (1,792 flops) are read and written at the rows of a release, an unlink and a link in one cycle.
+* The snoop unit's expected-answer vectors (4,096 flops) are read at two rows a cycle, for the RSP answer and for the DAT answer, and written at up to three, because a job can start on a third tracker in the same cycle. Every answer also reads whether its row becomes empty.
+* The snoop unit's kept-copy vectors (4,096 flops) are read, ORed and written at the two answer rows and cleared at the row of a new job, and read at the reported row. Kept as two arrays, one per answer channel, each would be 128 x 32 bits, exactly at the macro limit, and stay in flops.
+
+The job table of the snoop unit (128 jobs) is written at P6 and read a job at a time, so it is already a lhn_ram_1r1w macro.
+

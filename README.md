@@ -112,7 +112,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 ## Known issues
 
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
-- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops, not in register-file macros. The snoop unit's answer vectors (8,192 flops) and the hazard line CAM (5,376 flops) stay in flops because they are read at several rows a cycle or whole, as the design note explains under Storage outside the RAM macros (estimates from the RTL).
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
@@ -122,6 +122,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
+- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. The byte-mask table puts a 128-to-1 selection of the 5-bit entry number in front of the mask read at merge issue, and no synthesis has timed that path yet.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
