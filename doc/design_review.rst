@@ -60,7 +60,7 @@ First review
      - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
      - area
      - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros, and the layout configuration is chosen when layout starts.
-     - make synth, with the area script of ABC, on the design before the I/O port and the walker were added. At 4,096 sets the slice is 547,117 cells (109 macros), and at 256 sets 488,967 cells (37 macros), so the estimate of 70,000 was low by a factor of seven. Six units are above 40,000 cells each at 32 agents and 128 trackers: ingress 124,790 (18,506 flops in the request and resend slots), data buffer 92,654 (12,688 flops around its four RAM banks), filter 90,315 at 4,096 sets and 39,552 at 256, snoop 86,860 (10,845 flops of per-tracker answer state), hazard 61,988 and tracker table 43,786. The layout therefore goes unit by unit at 256 sets, and the ingress, data buffer, snoop and hazard units need NUM_AGENTS and NUM_TRACKERS reduced before they fit the guide. That reduced configuration has not been synthesized yet. A second run, on the design with the I/O port and the walker but before the DMA merge queue, gives 782,966 cells (109 macros) and 376,239 um2 at 4,096 sets. The data buffer grew to 226,306 cells and 22,930 flops. Most of the growth is its DMA path (113,497 cells), where 8,192 of the 8,936 flops are the 64-bit byte masks of the 128 lines. The I/O port adds 69,394 cells (9,923 flops). The masks now sit in a table sized for the 32 DMA trackers (2,048 flops without reset, 640 flops of entry numbers and a 32-bit free vector), which takes the data buffer from 26,999 to 21,527 flops and the slice from 95,941 to 90,469. These four figures are estimates from the RTL, read by Yosys as make elab reads it and summed before any optimization, and make synth has not measured the design with the table yet. The units above 2,000 flops, and the arrays that stay in flops because they are read whole or at several rows a cycle (the hazard line CAM, the snoop unit's answer vectors), are listed in the design note under Storage outside the RAM macros.
+     - make synth, with the area script of ABC, on the design before the I/O port and the walker were added. At 4,096 sets the slice is 547,117 cells (109 macros), and at 256 sets 488,967 cells (37 macros), so the estimate of 70,000 was low by a factor of seven. Six units are above 40,000 cells each at 32 agents and 128 trackers: ingress 124,790 (18,506 flops in the request and resend slots), data buffer 92,654 (12,688 flops around its four RAM banks), filter 90,315 at 4,096 sets and 39,552 at 256, snoop 86,860 (10,845 flops of per-tracker answer state), hazard 61,988 and tracker table 43,786. The layout therefore goes unit by unit at 256 sets, and the ingress, data buffer, snoop and hazard units need NUM_AGENTS and NUM_TRACKERS reduced before they fit the guide. That reduced configuration has not been synthesized yet. A second run, on the design with the I/O port and the walker but before the DMA merge queue, gives 782,966 cells (109 macros) and 376,239 um2 at 4,096 sets. The data buffer grew to 226,306 cells and 22,930 flops. Most of the growth is its DMA path (113,497 cells), where 8,192 of the 8,936 flops are the 64-bit byte masks of the 128 lines. The I/O port adds 69,394 cells (9,923 flops). The masks now sit in a table sized for the 32 DMA trackers (2,048 flops without reset, 640 flops of entry numbers and a 32-bit free vector), which takes the data buffer from 26,999 to 21,527 flops and the slice from 95,941 to 90,469. These four figures are estimates from the RTL, read by Yosys as make elab reads it and summed before any optimization, and make synth has not measured the design with the table yet. make synth at 4,096 sets on commit 1441c73, the design just before the table, measured 779,761 cells and flops per unit that agree with the same estimate within 8%: data buffer 26,855 (26,999 estimated), ingress 18,863, snoop 11,101, tracker 10,864, I/O port 9,918, hazard 7,764, filter 5,566 and memory port 3,901. Its worst setup path (+324.6 ps) runs from the I/O port's W engine through the issue stage of the merge pipeline and back into the port's same-ID order unit, and the table's entry lookup lengthens that path. The units above 2,000 flops, and the arrays that stay in flops because they are read whole or at several rows a cycle (the hazard line CAM, the snoop unit's answer vectors), are listed in the design note under Storage outside the RAM macros.
    * - DR10
      - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
      - minor

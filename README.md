@@ -122,6 +122,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. The byte-mask table puts a 128-to-1 selection of the 5-bit entry number in front of the mask read at merge issue, and no synthesis has timed that path yet.
+- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. The byte-mask table puts a 128-to-1 selection of the 5-bit entry number in front of the mask read at merge issue. That issue stage lies on the worst setup path of make synth at commit 1441c73 (+324.6 ps, from the I/O port's W engine through the merge issue back into the port), and no synthesis has timed the path with the table yet.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
