@@ -389,7 +389,7 @@ Every fresh slot keeps a vector of the fresh slots that hold an older request on
 * A fresh head is offered only when its vector is empty, whatever the classes. A high-class request on the set of a low-class head held by the headroom therefore waits, and other sets go on. The bypass needs no vector, because it requires that no fresh request waits on its set.
 * A head is retried only when its vector is empty (AO1) and its own (agent, class) pair is not in the retry queue (AO3). Second slots have vectors too (AO2).
 * The queue entry of a pair keeps the set of its retried request, and a grant writes that set into one of 32 grant records. The head pair is not granted while a record on its set awaits its resend, and the record is freed, by set, when the resend leaves ingress (taken by P1, refused with CompErr, or dropped as malformed). Resends on one set therefore allocate in grant order (AO4). The architecture lets the later resend wait instead. Holding the grant needs no order among resend slots, and it costs nothing on a contested line, where the line's transactions are serialized anyway. A full record table also holds the grant, and a DMA candidate may take a free tracker while the head pair is held.
-* The head timer counts every cycle in which the admission rule refuses the head, including the cycles in which only the queue or a grant goes first (AO5), and a head held back by an older request on its set counts while the low class is refused. No head waits without bound: it is admitted, or it reaches 64 and is retried once the older heads of its set have left and its pair has been granted. We chose counting over retries in global age order, because a global order needs a second age matrix over all slots and because a head refused by the queue would wait for its pair's grant in either case. The bandwidth tests show that this does not lock the slice into Retry (see the README figures of sr3_retry_bandwidth and dr8_bandwidth).
+* The head timer counts the cycles in which too few trackers are unallocated for the head's class, as before, and a head held back by an older request on its set counts while the low class is short. A head refused only because the queue or a grant goes first counts in its turn: one such head a cycle, round-robin over the agents (AO5). No head waits without bound: it counts at least one cycle in every NUM_AGENTS refused cycles, so it is admitted, or it reaches 64 and is retried once the older heads of its set have left and its pair has been granted. We first let every such cycle count for every head. That locked the slice into Retry under streaming load (make test, sr3_retry_bandwidth: 40% R-channel fill with every request retried), because a grant was always out and every waiting head then reached 64. Taking turns keeps the count bounded while at most one head a cycle moves toward Retry this way, so a draining queue is not refilled by all waiting heads together. Retries in global age order would have needed a second age matrix over all slots.
 
 The cost is 64 x 64 flops for the vectors (4,096, of which the 64 on the diagonal are constant), 64 set comparators of 12 bits at acceptance, which also serve the bypass, and 32 records of 13 bits with 4 comparators each for the grant hold and the three ways a resend leaves. The vectors are read only by the choice a cycle ahead and by the retry choice, so the path from a vector through the round-robin to the candidate register and the payload read address stays off the P1 path. The only late input there is the take, which selects between holding the candidate and loading the new choice.
 
@@ -444,7 +444,10 @@ The retry path is built from the following state, all of it in flops and cleared
      - Use
    * - Head timer
      - 7 bits an agent
-     - Counts the cycles in which the admission rule refuses the buffer head, up to 64.
+     - Counts the cycles in which the buffer head is short of trackers for its class, held by an older request on its set while the low class is short, or refused by the queue or a grant in its turn, up to 64.
+   * - Turn
+     - 32 bits
+     - The head refused only by the queue or a grant that counts in this cycle, round-robin.
    * - Retry queue
      - 64 x (agent, class)
      - FIFO of pairs in retry order. A pair is queued at most once.

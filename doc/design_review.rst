@@ -167,5 +167,5 @@ The admission order at ingress (a fresh request waits behind every older fresh r
    * - AO5
      - Trackers free every 3 cycles and about five grants are always out. Low-class heads count and keep the queue busy. The oldest head on L's set is high class and is refused only because the queue or a grant goes first, so its timer never counts. It is never admitted or retried, and every younger head of its set waits behind it.
      - starvation
-     - No head waits without bound. The head timer counts every cycle in which the admission rule refuses the head, the queue and grants included, and a head held by an older one on its set counts while the low class is refused. The bandwidth tests measure that Retry does not lock in.
+     - No head waits without bound. A head refused only because the queue or a grant goes first counts in its turn, one such head a cycle round-robin, and a head held by an older one on its set counts while the low class is short. Counting every such cycle for every head locked the slice into Retry under streaming load, which the turns avoid.
      - ao5_high_oldest, adm_high_behind_low, adm_age_reset, bandwidth_retry, sr3_retry_bandwidth, fairness, fairness_headroom, dr7_fairness_classes

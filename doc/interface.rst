@@ -980,7 +980,7 @@ On a contested line these rules give every request at most 31 ownership transfer
 
 No head waits without bound. The rules above leave some cases open, and the slice settles them as follows:
 
-* The head timer counts the cycles in which the admission rule refuses the head for any reason: too few trackers for its class, a non-empty retry queue, or a grant awaiting its resend. A head held back only by an earlier request on its set counts while the low class would be refused. A cycle in which the head waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) does not count. The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head. A head that has counted 64 cycles is no longer admitted, and it gets Retry as soon as the conditions above allow.
+* The head timer counts the cycles in which the general trackers that are not allocated (free ones, whether promised or not) are fewer than the head's class needs: one for the high class, eight for the low class. A head held back only by an earlier request on its set counts while fewer than eight are not allocated. A head refused only because the queue or a grant goes first counts in its turn: in each cycle one such head counts, round-robin over the agents. A cycle in which the head waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) does not count. The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head. A head that has counted 64 cycles is no longer admitted, and it gets Retry as soon as the conditions above allow.
 * At most one Retry and one CreditGrant are decided in a cycle. Heads that may be retried together get Retry one a cycle, in round-robin order over the agents.
 * When a Retry and a grant are decided in the same cycle, the Retry acts first, and it leaves on RSP out ahead of the CreditGrant.
 * A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.

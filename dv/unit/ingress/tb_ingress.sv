@@ -171,103 +171,113 @@ module tb_ingress
   endfunction
 
   // ONE CYCLE, DECIDED AT THE FALLING EDGE
-  task automatic tick();
-    logic p1_took;
-    logic [SET_W_MAX-1:0] p1_set;
+  // The cycle work runs in one process at every falling edge after reset,
+  // and tick only waits for it. As a task it was inlined at every call.
+  logic ticking;
 
-    @(negedge clk);
-    cycle++;
+  always @(negedge clk) begin
+    if (ticking) begin
+      logic p1_took;
+      logic [SET_W_MAX-1:0] p1_set;
+      cycle++;
 
-    // registered outputs of the cycle
-    if (req_crd_valid) begin
-      if (int'(req_crd_agent) >= int'(NUM_AGENTS)) fail("credit to an unknown agent");
-      else begin
-        credits[int'(req_crd_agent)]++;
-        credits_seen[int'(req_crd_agent)]++;
-        crd_total++;
-        if (credits[int'(req_crd_agent)] > REQ_CREDITS) fail("agent holds more than two credits");
+      // registered outputs of the cycle
+      if (req_crd_valid) begin
+        if (int'(req_crd_agent) >= int'(NUM_AGENTS)) fail("credit to an unknown agent");
+        else begin
+          credits[int'(req_crd_agent)]++;
+          credits_seen[int'(req_crd_agent)]++;
+          crd_total++;
+          if (credits[int'(req_crd_agent)] > REQ_CREDITS) fail("agent holds more than two credits");
+        end
       end
-    end
-    if (csr.err_ingress.valid) begin
-      err_seen++;
-      last_err_code  = csr.err_ingress.code;
-      last_err_agent = csr.err_ingress.agent;
-    end
+      if (csr.err_ingress.valid) begin
+        err_seen++;
+        last_err_code  = csr.err_ingress.code;
+        last_err_agent = csr.err_ingress.agent;
+      end
 
-    // pipeline shift
-    p1_took = taken_last || (inject_set != NONE);
-    p1_set  = taken_last ? cand_last.set : SET_W_MAX'(inject_set);
-    for (int s = int'(STAGES) - 1; s > 0; s--) begin
-      stage_valid[s] = stage_valid[s-1];
-      stage_set[s]   = stage_set[s-1];
-    end
-    stage_valid[0] = p1_took;
-    stage_set[0]   = p1_took ? p1_set : SET_W_MAX'($urandom());
-    inject_set     = NONE;
-    for (int s = 0; s < int'(STAGES); s++) begin
-      p1.blk_set_valid[s] = stage_valid[s];
-      p1.blk_set[s]       = stage_set[s];
-    end
-    p1.blk_bank = block_bank;
-    free_shown = POOL - pool_alloc;
-    pool_alloc = pool_alloc + (taken_last ? 1 : 0) - pool_release;
-    pool_release = 0;
-    p1.free_count = admit ? TRK_W'(free_shown) : '0;
-    unallocated_seen = int'(p1.free_count) - (taken_last ? 1 : 0);
-    resend_taken_now = 1'b0;
-
-    // request port
-    if (!send_valid && resend_q.size() != 0) begin
-      send_valid = 1'b1;
-      send_flit  = resend_q.pop_front();
-    end
-    if (send_valid && send_flit.resend) model_resend_arrives(send_flit);
-    else if (send_valid) model_fresh_arrives(send_flit);
-    req_valid = send_valid;
-    req_flit = send_valid ? send_flit :
-        lhn_req_flit_t'($bits(lhn_req_flit_t)'({$urandom(), $urandom(), $urandom()}));
-    send_valid = 1'b0;
-    #1;
-
-    // candidate
-    cand_last = p1.cand;
-    if (expect_cand) begin
-      if (!p1.cand_valid) fail("expected candidate missing");
-      else if (p1.cand.flit !== expect_flit) fail("candidate is not the expected flit");
-      expect_cand = 1'b0;
-    end
-    if (p1.cand_valid) begin
-      if (p1.cand.set !== ref_set(p1.cand.flit.addr)) fail("candidate set index wrong");
-      if (p1.cand.bank !== p1.cand.set[BANK_W-1:0]) fail("candidate bank wrong");
-      if (block_bank[p1.cand.bank]) fail("candidate in a blocked bank");
+      // pipeline shift
+      p1_took = taken_last || (inject_set != NONE);
+      p1_set  = taken_last ? cand_last.set : SET_W_MAX'(inject_set);
+      for (int s = int'(STAGES) - 1; s > 0; s--) begin
+        stage_valid[s] = stage_valid[s-1];
+        stage_set[s]   = stage_set[s-1];
+      end
+      stage_valid[0] = p1_took;
+      stage_set[0]   = p1_took ? p1_set : SET_W_MAX'($urandom());
+      inject_set     = NONE;
       for (int s = 0; s < int'(STAGES); s++) begin
-        if (stage_valid[s] && stage_set[s] == p1.cand.set) fail("candidate set is in P2..P6");
+        p1.blk_set_valid[s] = stage_valid[s];
+        p1.blk_set[s]       = stage_set[s];
       end
-      if (!admit) fail("candidate while the free count is zero");
-      if (check_admission && !p1.cand.flit.resend && !model_admits(p1.cand.flit.prio))
-        fail($sformatf(
-             "fresh request of agent %0d class %0d admitted against the rule",
-             p1.cand.flit.src,
-             p1.cand.flit.prio
-             ));
-    end
-    taken_last   = p1.cand_valid && take_enable;
-    p1.cand_take = taken_last;
-    if (taken_last) begin
-      take_order.push_back(int'(p1.cand.flit.src));
-      model_taken(p1.cand.flit);
-    end
+      p1.blk_bank = block_bank;
+      free_shown = POOL - pool_alloc;
+      pool_alloc = pool_alloc + (taken_last ? 1 : 0) - pool_release;
+      pool_release = 0;
+      p1.free_count = admit ? TRK_W'(free_shown) : '0;
+      unallocated_seen = int'(p1.free_count) - (taken_last ? 1 : 0);
+      resend_taken_now = 1'b0;
 
-    // home messages
-    p1.msg_take = p1.msg_valid && msg_take_enable && ($urandom_range(99) < msg_take_pct);
-    if (p1.msg_take) model_message(p1.msg);
-    if (p1.msg_take && p1.msg.opcode == RSP_CREDIT_GRANT) begin
-      grant_run = (last_grant_cycle + 1 == cycle) ? grant_run + 1 : 1;
-      if (grant_run > grant_run_max) grant_run_max = grant_run;
-      last_grant_cycle = cycle;
+      // request port
+      if (!send_valid && resend_q.size() != 0) begin
+        send_valid = 1'b1;
+        send_flit  = resend_q.pop_front();
+      end
+      if (send_valid && send_flit.resend) model_resend_arrives(send_flit);
+      else if (send_valid) model_fresh_arrives(send_flit);
+      req_valid = send_valid;
+      req_flit = send_valid ? send_flit :
+          lhn_req_flit_t'($bits(lhn_req_flit_t)'({$urandom(), $urandom(), $urandom()}));
+      send_valid = 1'b0;
+      #1;
+
+      // candidate
+      cand_last = p1.cand;
+      if (expect_cand) begin
+        if (!p1.cand_valid) fail("expected candidate missing");
+        else if (p1.cand.flit !== expect_flit) fail("candidate is not the expected flit");
+        expect_cand = 1'b0;
+      end
+      if (p1.cand_valid) begin
+        if (p1.cand.set !== ref_set(p1.cand.flit.addr)) fail("candidate set index wrong");
+        if (p1.cand.bank !== p1.cand.set[BANK_W-1:0]) fail("candidate bank wrong");
+        if (block_bank[p1.cand.bank]) fail("candidate in a blocked bank");
+        for (int s = 0; s < int'(STAGES); s++) begin
+          if (stage_valid[s] && stage_set[s] == p1.cand.set) fail("candidate set is in P2..P6");
+        end
+        if (!admit) fail("candidate while the free count is zero");
+        if (check_admission && !p1.cand.flit.resend && !model_admits(p1.cand.flit.prio))
+          fail($sformatf(
+               "fresh request of agent %0d class %0d admitted against the rule",
+               p1.cand.flit.src,
+               p1.cand.flit.prio
+               ));
+      end
+      taken_last   = p1.cand_valid && take_enable;
+      p1.cand_take = taken_last;
+      if (taken_last) begin
+        take_order.push_back(int'(p1.cand.flit.src));
+        model_taken(p1.cand.flit);
+      end
+
+      // home messages
+      p1.msg_take = p1.msg_valid && msg_take_enable && ($urandom_range(99) < msg_take_pct);
+      if (p1.msg_take) model_message(p1.msg);
+      if (p1.msg_take && p1.msg.opcode == RSP_CREDIT_GRANT) begin
+        grant_run = (last_grant_cycle + 1 == cycle) ? grant_run + 1 : 1;
+        if (grant_run > grant_run_max) grant_run_max = grant_run;
+        last_grant_cycle = cycle;
+      end
+      model_count_heads(unallocated_seen);
     end
-    model_count_heads(unallocated_seen);
+  end
+
+  task automatic tick();
+    @(negedge clk);
+    #2;
   endtask
+
 
   // MODEL: AGE ORDER
   // Another agent holds a fresh request on the same set that arrived
@@ -616,6 +626,7 @@ module tb_ingress
     lhn_req_flit_t flit;
 
     void'($urandom(7));
+    ticking = 1'b0;
     errors = 0;
     cycle = 0;
     err_seen = 0;
@@ -667,7 +678,8 @@ module tb_ingress
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    ticking = 1'b1;
 
     // NO CREDIT BEFORE THE SWEEP ENDS
     $display("test: flit before init");
