@@ -917,14 +917,14 @@ module tb_ingress
     for (int n = 0; n < 2; n++) begin
       lhn_req_flit_t again;
       wait_cycles = 0;
-      while (m_retried[(4+n)%NUM_AGENTS][1-n].size() == 0 && wait_cycles < 20) begin
+      while (m_retried[(4+n)%NUM_AGENTS][n].size() == 0 && wait_cycles < 20) begin
         tick();
         wait_cycles++;
       end
-      again = m_retried[(4+n)%NUM_AGENTS][1-n].pop_front();
+      again = m_retried[(4+n)%NUM_AGENTS][n].pop_front();
       again.resend = 1'b1;
       wait_cycles = 0;
-      while (m_granted[(4+n)%NUM_AGENTS][1-n] == 0 && wait_cycles < 20) begin
+      while (m_granted[(4+n)%NUM_AGENTS][n] == 0 && wait_cycles < 20) begin
         tick();
         wait_cycles++;
       end

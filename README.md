@@ -83,9 +83,9 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 |---|---|---|---|
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
-| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.5% (0.438 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
+| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 86.8% (0.434 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 | make test (fairness) |
-| Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 with 177 requests counted (dr7_fairness_classes). fairness_retry: 32 (known issue). fairness_headroom: 32 at the ports and 33 by the agents for a low-class request held by the headroom (known issue) | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
+| Fairness with both classes and the tracker pool short, counted from first acceptance, retries included | at most 31 transfers | dr7_fairness_classes: 31 (174 requests, 130 Retry). fairness_retry: 31 by the agents and at the ports (327 requests, 380 Retry). fairness_headroom: 31 by the agents and 30 at the ports for the low-class request held by the headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +628.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires. Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design at commit 09575bb (with the I/O port and the walker, before the DMA merge queue), and not yet after placement | make synth |
 | Size | none given (40,000-cell layout guide) | 782,966 cells, 109 RAM macros and 376,239 um2 at 4,096 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9). The 256-set figure (488,967 cells) is from the design before the I/O port and the walker | make synth |
 | CI time | ten minutes on 8 cores | 16.7 minutes (1,003 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 514 s, then make mutants in 489 s (known issue) | .ci/run |
@@ -105,23 +105,23 @@ The testbench figures below were taken while the -O1 build was introduced, on a 
 
 Both rumur models pass under make model (message model in four mode configurations, pipeline model with the hazard result carried from P4), with the state counts in doc/protocol_check.rst.
 
-The planted-fault table (dv/mutants/table.tsv) holds 65 deliberate test bugs, 33 of them in control logic. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
+The planted-fault table (dv/mutants/table.tsv) holds 76 deliberate test bugs, 39 of them in control logic. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M68 to M78 were drawn on the admission order in ingress (age vectors, candidate register, retry choice, grant records) and M79 on the tracker's RSP-out turn, and M06 left the table with the shifting ingress slots. The free-count register in the tracker has no new row, because its one logic line already carries M36 and draw.sh leaves out reset conditions. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 ## Known issues
 
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
-- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress payloads now sit in a register file, and the ingress flops are estimated at about 12,300 from the declarations, against 18,634 for the old slots, but make synth has not been run on the new ingress. The DMA byte masks of the data buffer are 8,192 flops, not in register-file macros.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
-- fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
-- sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
+- dr5_removal_retry fails. It waits for three Retries of one agent's requests (classes 0, 1 and 0) while every general tracker is held, but the admission order retries no head while its own (agent, class) pair is queued, so the third request waits at its head until trackers free. The test's expectation predates that rule.
+- sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%. bandwidth_retry, with every agent at its outstanding limit, is not yet in the suite.
 - CI takes 16.7 minutes (1,003 s) from a clean clone, above the ten-minute aim, after three attempts (unit benches built in parallel, the top-level testbench at -O1 with the tests as class methods, then the testbench built without Verilator's DFG pass). The DFG pass numbered its temporaries across the whole design, so a mutant on one unit changed most of the generated C++ and a row on tracker lines rebuilt the testbench in about 550 s. Without it a mutant copy differs in one or two files, a tracker row takes about 40 s, and make mutants went from 882 s for 49 rows to 489 s for 65 rows, led by the unit_filter rows (about 170 s each, unit bench builds). The price is about 10% more simulation time. The first four stages take 514 s, of which 369 s is the testbench build and 140 s the 169 top-level tests.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
-- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
+- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy. Rows M68 to M79 (admission order in ingress and the tracker's RSP-out turn) were drawn but not yet run with dv/mutants/run.sh, so their outcomes are unknown.
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
