@@ -85,7 +85,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 |---|---|---|---|
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
-| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 87.5% (0.438 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
+| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 86.8% (0.434 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full, with Retry | 100% (0.500 lines a cycle), no Retry occurred (known issue) | make test (bandwidth_retry) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 by the agents and 31 at the ports | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
@@ -109,7 +109,7 @@ The testbench figures below were taken while the -O1 build was introduced, on a 
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst.
 
-The planted-fault table (dv/mutants/table.tsv) holds 65 deliberate test bugs, 33 of them in control logic. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
+The planted-fault table (dv/mutants/table.tsv) holds 76 deliberate test bugs, 39 of them in control logic. Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M68 to M78 were drawn on the admission order in ingress (age vectors, candidate register, retry choice, grant records) and M79 on the tracker's RSP-out turn, and M06 left the table with the shifting ingress slots. The free-count register in the tracker has no new row, because its one logic line already carries M36 and draw.sh leaves out reset conditions. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
@@ -119,7 +119,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops, not in register-file macros. The snoop unit's answer vectors (8,192 flops) and the hazard line CAM (5,376 flops) stay in flops because they are read at several rows a cycle or whole, as the design note explains under Storage outside the RAM macros (estimates from the RTL).
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
-- sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
+- sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%. bandwidth_retry, with every agent at its outstanding limit, is not yet in the suite.
 - CI takes 16.7 minutes (1,003 s) from a clean clone, above the ten-minute aim, after three attempts (unit benches built in parallel, the top-level testbench at -O1 with the tests as class methods, then the testbench built without Verilator's DFG pass). The DFG pass numbered its temporaries across the whole design, so a mutant on one unit changed most of the generated C++ and a row on tracker lines rebuilt the testbench in about 550 s. Without it a mutant copy differs in one or two files, a tracker row takes about 40 s, and make mutants went from 882 s for 49 rows to 489 s for 65 rows, led by the unit_filter rows (about 170 s each, unit bench builds). The price is about 10% more simulation time. The first four stages take 514 s, of which 369 s is the testbench build and 140 s the 169 top-level tests.
 - The CI time with the coverage stage has not been measured by .ci/run. The coverage run was measured on a host shared with other work (load average 30 to 50 on 8 cores), where its instrumented testbench builds took about 3,000 s wall each with three compile jobs. Its CPU time was 3,390 s for the two testbench builds and the top-level list, about 1,200 s of it in the tests. The instrumented unit benches were not timed. Spread over 8 cores beside the other stages, that adds an estimated 500 s to the first CI phase, for about 25 minutes in all before the formal stage. The estimate assumes the stages share the cores evenly and leaves out the unit benches.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
@@ -127,7 +127,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
-- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
+- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy. Of rows M68 to M79 (admission order in ingress and the tracker's RSP-out turn), only M68, M74 and M76 have been run with dv/mutants/run.sh, and unit_ingress killed all three. The outcomes of the others are unknown.
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. The byte-mask table puts a 128-to-1 selection of the 5-bit entry number in front of the mask read at merge issue. That issue stage lies on the worst setup path of make synth at commit 1441c73 (+324.6 ps, from the I/O port's W engine through the merge issue back into the port), and no synthesis has timed the path with the table yet.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
