@@ -121,7 +121,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - make model takes longer than the five-minute budget for three of the four message-model configurations, and the models leave out what doc/protocol_check.rst lists. The message model was not rerun after the pipeline model took the hazard result at P4, and neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
-- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy. Of rows M68 to M79 (admission order in ingress and the tracker's RSP-out turn), only M68, M74 and M76 have been run with dv/mutants/run.sh, and unit_ingress killed all three. The outcomes of the others are unknown.
+- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy. Of rows M68 to M79 (admission order in ingress and the tracker's RSP-out turn), M68 and M70 to M78 were run with dv/mutants/run.sh and unit_ingress killed all ten. M69 was redrawn onto its line after the line was reworded, and it and M79 (top-level tests) have not been run.
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
