@@ -702,23 +702,28 @@ task automatic t_removal_modified();
 endtask
 
 // DIRECTED: REMOVAL WITH RETRIED REQUESTS PENDING
+// Each (agent, class) pair has at most one retry queued, so the third request of
+// the agent waits at its ingress head behind its queued pair instead of getting Retry.
 task automatic t_removal_retry();
   int victim = 2;
   lhn_request req[3];
   int waited = 0;
   hold_trackers(GENERAL_TRACKERS);
-  for (int i = 0; i < 3; i++) req[i] = issue(victim, REQ_READ_SHARED, fresh_line(), i % 2);
-  for (int i = 0; i < 3; i++) wait_retried(req[i], "Retry of a request of the agent to be removed");
+  for (int i = 0; i < 2; i++) req[i] = issue(victim, REQ_READ_SHARED, fresh_line(), i);
+  for (int i = 0; i < 2; i++) wait_retried(req[i], "Retry of a request of the agent to be removed");
+  req[2] = issue(victim, REQ_READ_SHARED, fresh_line(), 0);
+  wait_cycles(400);
+  check(req[2].retries == 0, "a request retried while its own (agent, class) pair was queued");
 
   // the retries stay queued, and their resends get CompErr
   remove_agents(32'h1 << victim);
   wait_cycles(8);
   free_trackers(8);
-  while (agents[victim].removal_errors < 3) begin
+  while (agents[victim].removal_errors < 2) begin
     @(posedge clk);
-    if (waited_too_long(waited, 5000, "CompErr for the three resends")) break;
+    if (waited_too_long(waited, 5000, "CompErr for the two resends")) break;
   end
-  check(u_mon.resend_count() >= 3, $sformatf("%0d resends at the ports", u_mon.resend_count()));
+  check(u_mon.resend_count() >= 2, $sformatf("%0d resends at the ports", u_mon.resend_count()));
   free_all_trackers();
   wait_agent_idle(victim);
   wait_agent_out(victim);
