@@ -4,6 +4,8 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
 LAYOUT_SETS ?= 256
+LAYOUT_AGENTS ?= 8
+LAYOUT_TRACKERS ?= 32
 
 RTL_F  := rtl/lhn.f
 CHK_F  := rtl/lhn_chk.f
@@ -16,7 +18,8 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab model synth synth-layout pnr \
+        netlist-test netlist-xprop mutants clean
 
 all: lint test elab
 
@@ -49,8 +52,29 @@ test-top:
 
 # SYNTHESIS AND TIMING (outside CI)
 FILTER_SETS ?= 4096
+LAYOUT_FLOW := FILTER_SETS=$(LAYOUT_SETS) NUM_AGENTS=$(LAYOUT_AGENTS) NUM_TRACKERS=$(LAYOUT_TRACKERS)
+LAYOUT_VARIANT := sets$(LAYOUT_SETS)_a$(LAYOUT_AGENTS)_t$(LAYOUT_TRACKERS)
+LAYOUT_NETLIST := $(BUILD)/synth/results/asap7/lhn_top/$(LAYOUT_VARIANT)/1_2_yosys.v
+
 synth:
 	bash syn/synth.sh $(FILTER_SETS) $(BUILD)/synth $(SYNTH_FLOW_ARGS)
+
+synth-layout:
+	bash syn/synth.sh $(LAYOUT_SETS) $(BUILD)/synth NUM_AGENTS=$(LAYOUT_AGENTS) \
+	  NUM_TRACKERS=$(LAYOUT_TRACKERS) $(SYNTH_FLOW_ARGS)
+
+# LAYOUT AND NETLIST TESTS (outside CI)
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr $(LAYOUT_FLOW) $(PNR_FLOW_ARGS)
+
+netlist-test: $(LAYOUT_NETLIST)
+	bash dv/gate/run_netlist.sh test $(LAYOUT_NETLIST) $(BUILD)/gate $(LAYOUT_FLOW)
+
+netlist-xprop: $(LAYOUT_NETLIST)
+	bash dv/gate/run_netlist.sh xprop $(LAYOUT_NETLIST) $(BUILD)/gate $(LAYOUT_FLOW)
+
+$(LAYOUT_NETLIST):
+	$(MAKE) synth-layout BUILD=$(BUILD)
 
 # ELABORATION
 elab:

@@ -1,14 +1,32 @@
-export PLATFORM    = asap7
-export DESIGN_NAME = lhn_top
+export PLATFORM = asap7
 
 # The repository root is found from this file, so DESIGN_CONFIG must be an absolute path.
 LHN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-# FILTER SIZE
-FILTER_SETS ?= 4096
-export FILTER_SETS
-export FLOW_VARIANT ?= sets$(FILTER_SETS)
-export VERILOG_TOP_PARAMS = FILTER_SETS $(FILTER_SETS)
+# UNIT
+# LAYOUT_UNIT names one unit (hazard, filter, ...) to take alone, with its interface
+# ports flattened into plain ports. Empty takes the whole slice.
+LAYOUT_UNIT ?=
+ifeq ($(LAYOUT_UNIT),)
+  export DESIGN_NAME = lhn_top
+else
+  export DESIGN_NAME      = lhn_$(LAYOUT_UNIT)
+  export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+endif
+
+# SIZE
+FILTER_SETS  ?= 4096
+NUM_AGENTS   ?= 32
+NUM_TRACKERS ?= 128
+export FILTER_SETS NUM_AGENTS NUM_TRACKERS
+export VERILOG_TOP_PARAMS = FILTER_SETS $(FILTER_SETS) NUM_AGENTS $(NUM_AGENTS) NUM_TRACKERS $(NUM_TRACKERS)
+
+# Parameters that a unit does not have are ignored.
+ifeq ($(NUM_AGENTS) $(NUM_TRACKERS),32 128)
+  export FLOW_VARIANT ?= sets$(FILTER_SETS)
+else
+  export FLOW_VARIANT ?= sets$(FILTER_SETS)_a$(NUM_AGENTS)_t$(NUM_TRACKERS)
+endif
 
 # SOURCES
 ifneq ($(wildcard $(LHN_ROOT)/rtl/lhn.f),)
@@ -58,3 +76,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# ROUTED REPORTS
+# Worst setup and hold slack per corner for syn/pnr_check.sh, which the flow's
+# own metrics give only as the worst over both corners.
+export POST_FINAL_REPORT_TCL = $(LHN_ROOT)/syn/pnr_report.tcl

@@ -1,5 +1,3 @@
-current_design lhn_top
-
 # CLOCK
 # ASAP7 libraries are in picoseconds.
 set clk_period 3000

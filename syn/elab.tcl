@@ -4,7 +4,11 @@ foreach model [glob syn/models/*.sv] {
 }
 
 # READ AS SYNTHESIS SEES IT, WITH THE RAMS AS MACROS
-yosys read_slang -D LHN_FAKERAM {*}$macros -f rtl/lhn.f --top lhn_top -G FILTER_SETS=$::env(LHN_FILTER_SETS)
+set sizes [list -G FILTER_SETS=$::env(LHN_FILTER_SETS)]
+foreach name {NUM_AGENTS NUM_TRACKERS} {
+  if {[info exists ::env(LHN_$name)]} { lappend sizes -G $name=$::env(LHN_$name) }
+}
+yosys read_slang -D LHN_FAKERAM {*}$macros -f rtl/lhn.f --top lhn_top {*}$sizes
 yosys hierarchy -check -top lhn_top
 yosys proc
 yosys opt_clean

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Usage: syn/synth.sh FILTER_SETS WORK_DIR [FLOW_VARIABLE=VALUE ...]
+# NUM_AGENTS=n and NUM_TRACKERS=n among the flow variables set a reduced slice.
 set -euo pipefail
 
 sets=${1:-4096}
@@ -20,12 +21,17 @@ if [[ -n "${NUM_CORES:-}" ]]; then
   flow+=("NUM_CORES=$NUM_CORES")
 fi
 flow+=("$@")
+variant=$("${flow[@]}" --no-print-directory print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
+if [[ -z "$variant" ]]; then
+  echo "synth.sh: flow variant unknown" >&2
+  exit 1
+fi
 
 # SYNTHESIS
-/usr/bin/time -f '%e %M' -o "synth_sets$sets.time" "${flow[@]}" synth
-read -r seconds kbytes < "synth_sets$sets.time"
+/usr/bin/time -f '%e %M' -o "synth_$variant.time" "${flow[@]}" synth
+read -r seconds kbytes < "synth_$variant.time"
 
-netlist=results/asap7/lhn_top/sets$sets/1_2_yosys.v
+netlist=results/asap7/lhn_top/$variant/1_2_yosys.v
 libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 if [[ ! -s "$netlist" || -z "$libs" ]]; then
   echo "synth.sh: netlist or library list missing" >&2
@@ -33,7 +39,7 @@ if [[ ! -s "$netlist" || -z "$libs" ]]; then
 fi
 
 # TIMING AT THE SLOW CORNER
-cat > "sta_sets$sets.tcl" << EOF
+cat > "sta_$variant.tcl" << EOF
 proc unit_of {name} {
   set parts [split \$name /]
   if {[llength \$parts] > 1} { return [lindex \$parts 0] }
@@ -80,7 +86,7 @@ if {[catch {
       puts "macro: [get_full_name \$inst] (\$ref)"
     }
   }
-  puts "FILTER_SETS $sets"
+  puts "flow variant $variant"
   puts "run time: $seconds s, peak memory: [expr {$kbytes / 1024}] MB"
   puts "cells: \$cells (macros: \$macros)"
   puts [format "area: %.1f um2" \$area]
@@ -117,7 +123,7 @@ if {[catch {
   exit 1
 }
 EOF
-sta -no_splash -exit "sta_sets$sets.tcl" | tee "sta_sets$sets.txt"
+sta -no_splash -exit "sta_$variant.tcl" | tee "sta_$variant.txt"
 for section in '^cells: ' '^area: ' '^worst setup slack: ' '^worst 10 paths:'; do
-  grep -q "$section" "sta_sets$sets.txt" || { echo "synth.sh: report section missing: $section" >&2; exit 1; }
+  grep -q "$section" "sta_$variant.txt" || { echo "synth.sh: report section missing: $section" >&2; exit 1; }
 done

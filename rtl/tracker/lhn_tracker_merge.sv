@@ -53,9 +53,9 @@ module lhn_tracker_merge
   // When they come in the same cycle, the answer returns it.
   vec_t ret_v;
 
-  assign ret_done = done_valid && w_snp[done_trk] && held[done_trk] &&
-      (!done_data || sdata_got[done_trk] || (sdata_valid && sdata_trk == done_trk));
-  assign ret_data = sdata_valid && held[sdata_trk] && !w_snp[sdata_trk];
+  assign ret_done = done_valid && w_snp[IDX_W'(done_trk)] && held[IDX_W'(done_trk)] &&
+      (!done_data || sdata_got[IDX_W'(done_trk)] || (sdata_valid && sdata_trk == done_trk));
+  assign ret_data = sdata_valid && held[IDX_W'(sdata_trk)] && !w_snp[IDX_W'(sdata_trk)];
   assign ret_v = (vec_t'(ret_done) << done_trk) | (vec_t'(ret_data) << sdata_trk);
 
   always_ff @(posedge clk) begin

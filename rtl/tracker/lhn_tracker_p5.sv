@@ -56,6 +56,7 @@ module lhn_tracker_p5
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+  localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
 
   // BACK-INVALIDATION VIEW
   lhn_binv_view_t binv_view;
@@ -124,8 +125,8 @@ module lhn_tracker_p5
       .rsvd_set      (rsvd_set),
       .rsvd_way      (rsvd_way),
       .binv          (binv_view),
-      .w_done        (w_done[p5.trk]),
-      .w_full        (w_full[p5.trk]),
+      .w_done        (w_done[IDX_W'(p5.trk)]),
+      .w_full        (w_full[IDX_W'(p5.trk)]),
       .merge_room    (merge_room),
       .take          (unknown_take_raw),
       .act           (act_unknown)
@@ -173,8 +174,8 @@ module lhn_tracker_p5
       .lk_hit_way  (lk_hit_way),
       .lk_hit_word (lk_hit_word),
       .lk_corrected(lk_corrected),
-      .w_done      (w_done[p5.trk]),
-      .w_full      (w_full[p5.trk]),
+      .w_done      (w_done[IDX_W'(p5.trk)]),
+      .w_full      (w_full[IDX_W'(p5.trk)]),
       .merge_room  (merge_room),
       .act         (act_dma)
   );

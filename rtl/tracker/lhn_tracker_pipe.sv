@@ -348,8 +348,8 @@ module lhn_tracker_pipe
       p1.opcode      = static_rd.opcode;
       p1.atomic      = static_rd.atomic;
       p1.dma         = static_rd.dma;
-      p1.corr_drop   = corr_drop[cq_trk];
-      p1.corr_shared = corr_shared[cq_trk];
+      p1.corr_drop   = corr_drop[IDX_W'(cq_trk)];
+      p1.corr_shared = corr_shared[IDX_W'(cq_trk)];
       p1.install     = !cq_is_binv && cq_install;
       p1.snp_agent   = snp_agent[cq_trk];
     end else if (take_ing) begin

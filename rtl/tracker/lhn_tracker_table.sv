@@ -125,6 +125,7 @@ module lhn_tracker_table
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+  localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
 
   typedef logic [NUM_TRACKERS-1:0] vec_t;
 
@@ -193,6 +194,7 @@ module lhn_tracker_table
 
   logic                                done_ok;
   logic                                ack_seen;
+  logic                                ack_in_range;
   logic                                ack_ok_event;
   logic                                wd_seen;
   logic                                wd_ok_event;
@@ -207,21 +209,25 @@ module lhn_tracker_table
   logic                                done_mwr;
   logic                                done_takes;
 
-  assign done_ok = done_valid && w_snp[done_trk];
-  assign done_takes = takes_dirty[done_trk];
-  assign drop_agent = keep_check[done_trk] && !done_owner_valid && !(|done_keep);
-  assign to_shared  = keep_check[done_trk] && exp_owned[done_trk] && !done_owner_valid &&
+  assign done_ok = done_valid && w_snp[IDX_W'(done_trk)];
+  assign done_takes = takes_dirty[IDX_W'(done_trk)];
+  assign drop_agent = keep_check[IDX_W'(done_trk)] && !done_owner_valid && !(|done_keep);
+  assign to_shared  = keep_check[IDX_W'(done_trk)] && exp_owned[IDX_W'(done_trk)] && !done_owner_valid &&
       (|done_keep);
   assign need_corr = drop_agent || to_shared;
-  assign done_cd = cd_if_nofwd[done_trk] && !done_fwded;
-  assign done_mrd = mrd_if_nodata[done_trk] && !done_data && !done_fwded;
+  assign done_cd = cd_if_nofwd[IDX_W'(done_trk)] && !done_fwded;
+  assign done_mrd = mrd_if_nodata[IDX_W'(done_trk)] && !done_data && !done_fwded;
   assign done_mwr = done_dirty && !done_takes;
 
   assign ack_seen = rsp_in_valid && (rsp_in_flit.opcode == RSPI_COMP_ACK);
-  assign ack_ok_event = ack_seen && alloc[rsp_in_flit.htrk] && need_ack[rsp_in_flit.htrk] &&
-      !ack_ok[rsp_in_flit.htrk];
+
+  // A reduced slice keeps the 7-bit tracker field, so a number past the last tracker
+  // must not alias onto a live one.
+  assign ack_in_range = 32'(rsp_in_flit.htrk) < NUM_TRACKERS;
+  assign ack_ok_event = ack_seen && ack_in_range && alloc[IDX_W'(rsp_in_flit.htrk)] && need_ack[IDX_W'(rsp_in_flit.htrk)] &&
+      !ack_ok[IDX_W'(rsp_in_flit.htrk)];
   assign wd_seen = evt_valid && (evt_kind == EVT_WRITE_DATA);
-  assign wd_ok_event = wd_seen && wd_wait[evt_trk];
+  assign wd_ok_event = wd_seen && wd_wait[IDX_W'(evt_trk)];
 
   assign any_rsvd_free = !(&rsvd_alloc);
 
@@ -234,7 +240,7 @@ module lhn_tracker_table
       act.valid && act.binv_alloc, TRK_W'(GEN_TRACKERS) + TRK_W'(act.binv_idx)
   );
   assign done_v = onehot(done_ok, done_trk);
-  assign evt_v = onehot(evt_valid && alloc[evt_trk], evt_trk);
+  assign evt_v = onehot(evt_valid && alloc[IDX_W'(evt_trk)], evt_trk);
   assign ack_v = onehot(ack_ok_event, rsp_in_flit.htrk);
   assign wr_done_v = onehot(wr_done_valid, wr_done_trk);
   assign atomic_done_v = onehot(atomic_done_valid, atomic_done_trk);
@@ -425,7 +431,7 @@ module lhn_tracker_table
   // A tracker frees in the cycle its release or unlink is presented. A DMA
   // read keeps its buffer line after the release until the port has read it.
   assign free_v = onehot(
-      rel_q_valid && !dma_read[rel_q_trk], rel_q_trk
+      rel_q_valid && !dma_read[IDX_W'(rel_q_trk)], rel_q_trk
   ) | onehot(
       unl_q_valid, unl_q_trk
   ) | free_now | (rd_done_v & dma_read & rel_sent);
@@ -433,8 +439,8 @@ module lhn_tracker_table
   // REPORTS TO THE I/O PORT
   assign wr_ready_valid = ready_q_valid;
   assign wr_ready_trk = rel_q_trk;
-  assign wr_ready_err = mwr_err[rel_q_trk];
-  assign rd_ready_valid = rel_q_valid && dma_read[rel_q_trk];
+  assign wr_ready_err = mwr_err[IDX_W'(rel_q_trk)];
+  assign rd_ready_valid = rel_q_valid && dma_read[IDX_W'(rel_q_trk)];
   assign rd_ready_trk = rel_q_trk;
 
   assign rsvd_free = free_v[NUM_TRACKERS-1:GEN_TRACKERS];

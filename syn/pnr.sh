@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Usage: syn/pnr.sh WORK_DIR [FLOW_VARIABLE=VALUE ...]
+# FILTER_SETS, NUM_AGENTS and NUM_TRACKERS among the flow variables set the slice size.
+set -euo pipefail
+
+work=${1:-build/pnr}
+shift $(($# < 1 ? $# : 1))
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
+
+# Yosys abc can hang when TMPDIR is a long path.
+export TMPDIR=/tmp
+
+mkdir -p "$work"
+cd "$work"
+
+flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk" "NUM_CORES=${NUM_CORES:-4}" "$@")
+variant=$("${flow[@]}" --no-print-directory print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
+design=$("${flow[@]}" --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+if [[ -z "$variant" || -z "$design" ]]; then
+  echo "pnr.sh: flow variant or design unknown" >&2
+  exit 1
+fi
+
+# SYNTHESIS TO ROUTED DESIGN
+echo "pnr.sh: $design, flow variant $variant, started $(date -u '+%Y-%m-%d %H:%M UTC')"
+flow_status=0
+/usr/bin/time -v -o "pnr_${design}_$variant.time" "${flow[@]}" finish > "pnr_${design}_$variant.log" 2>&1 || flow_status=$?
+grep -E 'Elapsed \(wall clock\)|Maximum resident set size' "pnr_${design}_$variant.time" || true
+if [[ $flow_status != 0 ]]; then
+  tail -n 30 "pnr_${design}_$variant.log"
+  echo "pnr.sh: flow failed with status $flow_status"
+fi
+
+# CHECKS
+bash "$root/syn/pnr_check.sh" "reports/asap7/$design/$variant" || exit 1
+exit $flow_status
