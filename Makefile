@@ -29,11 +29,15 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module lhn_top -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --top-module lhn_top -GFILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module lhn_top -GFILTER_SETS=$(LAYOUT_SETS) \
+	  -GNUM_AGENTS=$(LAYOUT_AGENTS) -GNUM_TRACKERS=$(LAYOUT_TRACKERS) syn/layout_lint.vlt -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --assert --timing --top-module lhn_top -f $(RTL_F) -f $(CHK_F)
 
 lint-slang:
 	$(SLANG) --quiet --top lhn_top -f $(RTL_F)
 	$(SLANG) --quiet --top lhn_top -G FILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(SLANG) --quiet --top lhn_top -G FILTER_SETS=$(LAYOUT_SETS) -G NUM_AGENTS=$(LAYOUT_AGENTS) \
+	  -G NUM_TRACKERS=$(LAYOUT_TRACKERS) -f $(RTL_F)
 	$(SLANG) --quiet --top lhn_top -f $(RTL_F) -f $(CHK_F)
 
 lint-format:
@@ -81,6 +85,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	LHN_FILTER_SETS=4096 TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
 	LHN_FILTER_SETS=$(LAYOUT_SETS) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
+	LHN_FILTER_SETS=$(LAYOUT_SETS) LHN_NUM_AGENTS=$(LAYOUT_AGENTS) LHN_NUM_TRACKERS=$(LAYOUT_TRACKERS) \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
 
 # PROTOCOL MODELS (outside CI)
 # MODELS picks runs by name (msg_mesi, msg_mesi_dct, msg_moesi, msg_moesi_dct, pipe)

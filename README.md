@@ -71,11 +71,30 @@ make mutants
 | make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
+| make synth-layout | the same for the layout configuration (outside CI) |
+| make pnr | placement and routing of one unit of the layout configuration, checked by syn/pnr_check.sh (outside CI) |
+| make netlist-test | the synthesized netlist of the layout configuration in the top-level testbench, one mixed random test (outside CI) |
+| make netlist-xprop | the same netlist in Icarus from unknown state, control outputs checked through and after reset (outside CI) |
 | make mutants | planted faults against their tests |
 
 The top-level testbench is built once per filter size, and every test of that size runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
 The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per filter size and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+
+## Synthesis and layout
+
+The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). At that size the DMA quota of the tracker is a quarter of the trackers (8), as 32 is at full size. Even so the whole slice synthesizes to about 430,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
+
+We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice: 30% of the period as the maximum input and output delay, 5% of the period as the minimum input delay and 0 as the minimum output delay, on every port but the clock. The wiring between units is therefore not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
+
+```
+make synth-layout BUILD=build           # whole slice, cells and flops per unit
+make pnr LAYOUT_UNIT=hazard BUILD=build # one unit, NUM_CORES=4 by default
+make netlist-test BUILD=build           # needs the testbench to take LHN_NUM_AGENTS and LHN_NUM_TRACKERS
+make netlist-xprop BUILD=build
+```
+
+make netlist-test compiles the netlist, the ASAP7 cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v) and the fakeram models of syn/models with the top-level testbench, and runs a 4,000-cycle random test with DMA in MOESI with direct transfer. dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
 ## Measured results
 
@@ -112,7 +131,10 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 ## Known issues
 
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
-- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- make pnr has been started on the hazard and register units and had not finished when these notes were written, so no routed figure (DRC count, setup and hold slack per corner, wall time, peak memory) is given yet. The other units have not been run. The machine ran at a load average of 40 to 55 on 8 cores while they ran.
+- At fewer than 32 agents, ingress indexes its per-agent arrays with whole 5-bit agent numbers (lhn_ingress_reject.sv lines 49 and 58, lhn_ingress_retry.sv lines 125, 127 and 194), which truncates correctly only while no request names an agent at or above NUM_AGENTS, and it widens its busy vector after inverting it (lhn_ingress.sv line 547), so agents at or above NUM_AGENTS always show as busy to the walker. The layout-size lint waives these warnings in syn/layout_lint.vlt, together with the unused upper bits of agent and tracker numbers.
+- The top-level tests have not been run at the layout configuration, because the testbench does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. make netlist-xprop has not been run on the netlist of this commit.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
