@@ -698,4 +698,4 @@ Other budgets for that test:
 * Data buffer: 0.9 flits a cycle written from memory and 0.9 read to DAT out, 1.8 accesses a cycle over four banks.
 * Filter coverage: 32 agents with 1 MiB each hold 32,768 lines of one slice's memory, half of its 65,536 entries.
 
-The rest of the slice is expected to need about 70,000 cells, above the layout guide of 40,000, whatever the filter size (finding DR9). Trackers and agents are therefore parameters, and static tracker fields and ingress buffers are meant for register-file macros. The layout configuration has 256 sets, 8 agents and 32 trackers, and it is laid out unit by unit because the data buffer, the I/O port and the filter do not shrink with the agent and tracker counts. At 32 trackers the DMA quota is 8, a quarter of the trackers as at full size.
+The rest of the slice is expected to need about 70,000 cells, above the layout guide of 40,000, whatever the filter size (finding DR9). Trackers and agents are therefore parameters, and static tracker fields and ingress buffers are meant for register-file macros. The layout configuration has 256 sets, 8 agents and 32 trackers, and it is laid out unit by unit because the data buffer, the I/O port and the filter do not shrink with the agent and tracker counts. The DMA quota stays at 32 trackers, so at the layout configuration DMA bursts may hold every general tracker.

@@ -251,26 +251,28 @@ module lhn_gate_xprop
   // Bits that must be low from the first clock edge with rst_n low, in control order.
   localparam logic [CONTROL_W-1:0] LOW_IN_RESET = 18'b111111111111111100;
 
-  localparam string NAMES[CONTROL_W] = '{
-      "req_crd_valid",
-      "snp_valid",
-      "rsp_out_valid",
-      "dat_out_valid",
-      "m_axi_awvalid",
-      "m_axi_wvalid",
-      "m_axi_bready",
-      "m_axi_arvalid",
-      "m_axi_rready",
-      "s_axi_awready",
-      "s_axi_wready",
-      "s_axi_bvalid",
-      "s_axi_arready",
-      "s_axi_rvalid",
-      "pready",
-      "irq",
-      "pslverr",
-      "req_crd_agent"
-  };
+  function automatic string name_of(input int index);
+    case (index)
+      0: return "req_crd_valid";
+      1: return "snp_valid";
+      2: return "rsp_out_valid";
+      3: return "dat_out_valid";
+      4: return "m_axi_awvalid";
+      5: return "m_axi_wvalid";
+      6: return "m_axi_bready";
+      7: return "m_axi_arvalid";
+      8: return "m_axi_rready";
+      9: return "s_axi_awready";
+      10: return "s_axi_wready";
+      11: return "s_axi_bvalid";
+      12: return "s_axi_arready";
+      13: return "s_axi_rvalid";
+      14: return "pready";
+      15: return "irq";
+      16: return "pslverr";
+      default: return "req_crd_agent";
+    endcase
+  endfunction
 
   // CLOCK
   initial clk = 1'b0;
@@ -304,10 +306,10 @@ module lhn_gate_xprop
       checks++;
       if ($isunknown(value)) begin
         errors++;
-        if (errors <= 20) $display("xprop: cycle %0d: %s is %b", cycle, NAMES[i], value);
+        if (errors <= 20) $display("xprop: cycle %0d: %s is %b", cycle, name_of(i), value);
       end else if (in_reset && LOW_IN_RESET[bit_index] && value) begin
         errors++;
-        if (errors <= 20) $display("xprop: cycle %0d: %s is high in reset", cycle, NAMES[i]);
+        if (errors <= 20) $display("xprop: cycle %0d: %s is high in reset", cycle, name_of(i));
       end
     end
   endtask

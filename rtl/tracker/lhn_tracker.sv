@@ -82,8 +82,7 @@ module lhn_tracker
   logic                                                gen_free_any;
 
   // DMA STATE
-  // A reduced slice gives DMA a quarter of its trackers, as the full one does.
-  localparam int unsigned DMA_QUOTA = (NUM_TRACKERS / 4 < 32) ? NUM_TRACKERS / 4 : 32;
+  localparam int unsigned DMA_QUOTA = 32;
   localparam int unsigned DMA_CNT_W = $clog2(DMA_QUOTA + 1);
   logic [NUM_TRACKERS-1:0] w_done;
   logic [NUM_TRACKERS-1:0] w_full;

@@ -83,7 +83,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 
 ## Synthesis and layout
 
-The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). At that size the DMA quota of the tracker is a quarter of the trackers (8), as 32 is at full size. Even so the whole slice synthesizes to about 430,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
+The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 430,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
 
 We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice: 30% of the period as the maximum input and output delay, 5% of the period as the minimum input delay and 0 as the minimum output delay, on every port but the clock. The wiring between units is therefore not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
 
