@@ -294,6 +294,16 @@ module lhn_gate_xprop
     {paddr, psel, penable, pwrite, pwdata, pstrb, pprot} = '0;
   end
 
+  // DATA OUTPUTS
+  logic [$bits(lhn_snp_flit_t)+$bits(lhn_rsp_flit_t)+$bits(lhn_dat_flit_t)+PA_W+PA_W+31:0] data;
+  assign data = {snp_flit, rsp_out_flit, dat_out_flit, m_axi_awaddr, m_axi_araddr, prdata};
+
+  function automatic int unsigned count_unknown(input logic [$bits(data)-1:0] value);
+    int unsigned count = 0;
+    for (int i = 0; i < $bits(value); i++) if ($isunknown(value[i])) count++;
+    return count;
+  endfunction
+
   // CHECKS
   int unsigned cycle;
   int unsigned checks;
@@ -318,6 +328,20 @@ module lhn_gate_xprop
     cycle  = 0;
     checks = 0;
     errors = 0;
+    // Unknown data outputs show that the netlist did start from unknown state.
+    #0.5
+$display(
+        "xprop: before the first clock edge, %0d unknown control bits, %0d of %0d data bits unknown",
+        count_unknown(
+            control
+        ),
+        count_unknown(
+            data
+        ),
+        $bits(
+            data
+        )
+    );
     repeat (RESET_CYCLES) begin
       @(posedge clk);
       #0.5 check(1'b1);
