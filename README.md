@@ -110,6 +110,8 @@ make netlist-test compiles the netlist, the ASAP7 cell models ($FLOW_HOME/platfo
 | CI time | ten minutes on 8 cores | 16.7 minutes (1,003 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 514 s, then make mutants in 489 s (known issue) | .ci/run |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 429,879 cells, 32 RAM macros and 105,572 um2 for the whole slice, worst setup slack +454.9 ps at the slow corner on the netlist, on the RTL of commit 1441c73. Largest units: data buffer 155,788, I/O port 68,303, tracker 55,820, filter 44,983 (per unit in DR9) | make synth-layout |
+| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not finished (see the known issues) | make pnr |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 1441c73) | make netlist-xprop |
 | Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
 
