@@ -137,7 +137,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
 - make pnr has been started on the hazard and register units and had not finished when these notes were written, so no routed figure (DRC count, setup and hold slack per corner, wall time, peak memory) is given yet. The other units have not been run. The machine ran at a load average of 40 to 55 on 8 cores while they ran.
 - At fewer than 32 agents, ingress indexes its per-agent arrays with whole 5-bit agent numbers (lhn_ingress_reject.sv lines 49 and 58, lhn_ingress_retry.sv lines 125, 127 and 194), which truncates correctly only while no request names an agent at or above NUM_AGENTS, and it widens its busy vector after inverting it (lhn_ingress.sv line 547), so agents at or above NUM_AGENTS always show as busy to the walker. The layout-size lint waives these warnings in syn/layout_lint.vlt, together with the unused upper bits of agent and tracker numbers.
-- The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
+- The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (all 18 control bits and 498 of 515 data output bits unknown before the first clock edge, then 8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - fairness_headroom fails: agent 0's low-class ReadUnique for a line that agents 1 to 31 keep asking for in the high class waits at its ingress head while the pool is three trackers short of the headroom, is retried, and sees 32 ownership transfers from its first REQ flit at the ports (33 counted by the agents). Agents whose requests complete ask again and are admitted ahead of it while it waits. The bound of 31 is argued from the Retry on, and the specification does not bound the wait at the ingress head before it. fairness_retry fails for the same reason with 32 transfers since the starved-agent lock in ingress changed its timing (31 before). dr7_fairness_classes and fairness give 31.
 - sr3_retry_bandwidth misses its target after two attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 116 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 87.5%, the best figure. dr8_bandwidth, without the late CompAck, reaches 100%.
