@@ -111,7 +111,7 @@ make netlist-test compiles the netlist, the ASAP7 cell models ($FLOW_HOME/platfo
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 429,879 cells, 32 RAM macros and 105,572 um2 for the whole slice, worst setup slack +454.9 ps at the slow corner on the netlist, on the RTL of commit 1441c73. Largest units: data buffer 155,788, I/O port 68,303, tracker 55,820, filter 44,983 (per unit in DR9) | make synth-layout |
-| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not finished (see the known issues) | make pnr |
+| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min wall time on 4 cores under a load average of 40 to 55, 3.9 GB peak memory, commit 4ca3b62. The other units are not finished or not run (see the known issues) | make pnr LAYOUT_UNIT=regs |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 1441c73) | make netlist-xprop |
 | Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
 
@@ -135,7 +135,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
 - The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
-- make pnr has been started on the hazard and register units and had not finished when these notes were written, so no routed figure (DRC count, setup and hold slack per corner, wall time, peak memory) is given yet. The other units have not been run. The machine ran at a load average of 40 to 55 on 8 cores while they ran.
+- Of the ten units only the register unit has a routed result (make pnr passed, see the results table). The hazard unit (13,409 cells) was in detailed routing and the walker in placement when these notes were written, and the memory port, ingress and snoop units were queued behind them. The filter, tracker, I/O port and data buffer have not been run. The machine ran at a load average of 40 to 55 on 8 cores meanwhile, so the wall times are not representative.
 - At fewer than 32 agents, ingress indexes its per-agent arrays with whole 5-bit agent numbers (lhn_ingress_reject.sv lines 49 and 58, lhn_ingress_retry.sv lines 125, 127 and 194), which truncates correctly only while no request names an agent at or above NUM_AGENTS, and it widens its busy vector after inverting it (lhn_ingress.sv line 547), so agents at or above NUM_AGENTS always show as busy to the walker. The layout-size lint waives these warnings in syn/layout_lint.vlt, together with the unused upper bits of agent and tracker numbers.
 - The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (all 18 control bits and 498 of 515 data output bits unknown before the first clock edge, then 8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
