@@ -4,6 +4,8 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
 LAYOUT_SETS ?= 256
+LAYOUT_AGENTS ?= 8
+LAYOUT_TRACKERS ?= 32
 
 RTL_F  := rtl/lhn.f
 CHK_F  := rtl/lhn_chk.f
@@ -16,7 +18,8 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top coverage elab model synth mutants formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top coverage elab model synth synth-layout pnr \
+        netlist-test netlist-xprop mutants formal clean
 
 all: lint test elab
 
@@ -26,11 +29,15 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module lhn_top -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --top-module lhn_top -GFILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module lhn_top -GFILTER_SETS=$(LAYOUT_SETS) \
+	  -GNUM_AGENTS=$(LAYOUT_AGENTS) -GNUM_TRACKERS=$(LAYOUT_TRACKERS) syn/layout_lint.vlt -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --assert --timing --top-module lhn_top -f $(RTL_F) -f $(CHK_F)
 
 lint-slang:
 	$(SLANG) --quiet --top lhn_top -f $(RTL_F)
 	$(SLANG) --quiet --top lhn_top -G FILTER_SETS=$(LAYOUT_SETS) -f $(RTL_F)
+	$(SLANG) --quiet --top lhn_top -G FILTER_SETS=$(LAYOUT_SETS) -G NUM_AGENTS=$(LAYOUT_AGENTS) \
+	  -G NUM_TRACKERS=$(LAYOUT_TRACKERS) -f $(RTL_F)
 	$(SLANG) --quiet --top lhn_top -f $(RTL_F) -f $(CHK_F)
 
 lint-format:
@@ -53,14 +60,37 @@ coverage:
 
 # SYNTHESIS AND TIMING (outside CI)
 FILTER_SETS ?= 4096
+LAYOUT_FLOW := FILTER_SETS=$(LAYOUT_SETS) NUM_AGENTS=$(LAYOUT_AGENTS) NUM_TRACKERS=$(LAYOUT_TRACKERS)
+LAYOUT_VARIANT := sets$(LAYOUT_SETS)_a$(LAYOUT_AGENTS)_t$(LAYOUT_TRACKERS)
+LAYOUT_NETLIST := $(BUILD)/synth/results/asap7/lhn_top/$(LAYOUT_VARIANT)/1_2_yosys.v
+
 synth:
 	bash syn/synth.sh $(FILTER_SETS) $(BUILD)/synth $(SYNTH_FLOW_ARGS)
+
+synth-layout:
+	bash syn/synth.sh $(LAYOUT_SETS) $(BUILD)/synth NUM_AGENTS=$(LAYOUT_AGENTS) \
+	  NUM_TRACKERS=$(LAYOUT_TRACKERS) $(SYNTH_FLOW_ARGS)
+
+# LAYOUT AND NETLIST TESTS (outside CI)
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr $(LAYOUT_FLOW) $(PNR_FLOW_ARGS)
+
+netlist-test: $(LAYOUT_NETLIST)
+	bash dv/gate/run_netlist.sh test $(LAYOUT_NETLIST) $(BUILD)/gate $(LAYOUT_FLOW)
+
+netlist-xprop: $(LAYOUT_NETLIST)
+	bash dv/gate/run_netlist.sh xprop $(LAYOUT_NETLIST) $(BUILD)/gate $(LAYOUT_FLOW)
+
+$(LAYOUT_NETLIST):
+	$(MAKE) synth-layout BUILD=$(BUILD)
 
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab
 	LHN_FILTER_SETS=4096 TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
 	LHN_FILTER_SETS=$(LAYOUT_SETS) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/layout.log -c syn/elab.tcl
+	LHN_FILTER_SETS=$(LAYOUT_SETS) LHN_NUM_AGENTS=$(LAYOUT_AGENTS) LHN_NUM_TRACKERS=$(LAYOUT_TRACKERS) \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
 
 # PROTOCOL MODELS (outside CI)
 # MODELS picks runs by name (msg_mesi, msg_mesi_dct, msg_moesi, msg_moesi_dct, pipe)

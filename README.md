@@ -73,11 +73,30 @@ make mutants
 | make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits and retry queue, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
+| make synth-layout | the same for the layout configuration (outside CI) |
+| make pnr | placement and routing of one unit of the layout configuration, checked by syn/pnr_check.sh (outside CI) |
+| make netlist-test | the synthesized netlist of the layout configuration in the top-level testbench, one mixed random test (outside CI) |
+| make netlist-xprop | the same netlist in Icarus from unknown state, control outputs checked through and after reset (outside CI) |
 | make mutants | planted faults against their tests |
 
 The top-level testbench is built once per filter size and agent and tracker count (``+sets``, ``+agents`` and ``+trackers`` in the testlist, 32 agents and 128 trackers when a test names none), and every test of that configuration runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
 The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per configuration and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+
+## Synthesis and layout
+
+The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 430,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
+
+We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice: 30% of the period as the maximum input and output delay, 5% of the period as the minimum input delay and 0 as the minimum output delay, on every port but the clock. The wiring between units is therefore not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
+
+```
+make synth-layout BUILD=build           # whole slice, cells and flops per unit
+make pnr LAYOUT_UNIT=hazard BUILD=build # one unit, NUM_CORES=4 by default
+make netlist-test BUILD=build           # needs the testbench to take LHN_NUM_AGENTS and LHN_NUM_TRACKERS
+make netlist-xprop BUILD=build
+```
+
+make netlist-test compiles the netlist, the ASAP7 cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v) and the fakeram models of syn/models with the top-level testbench, and runs a 4,000-cycle random test with DMA in MOESI with direct transfer. dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
 ## Measured results
 
@@ -95,6 +114,9 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 | Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 98.5% (573/582) of line points and 98.4% (868/882) of branch points (per unit in doc/verification.rst) | make coverage |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 429,879 cells, 32 RAM macros and 105,572 um2 for the whole slice, worst setup slack +454.9 ps at the slow corner on the netlist, on the RTL of commit 1441c73. Largest units: data buffer 155,788, I/O port 68,303, tracker 55,820, filter 44,983 (per unit in DR9) | make synth-layout |
+| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min wall time on 4 cores under a load average of 40 to 55, 3.9 GB peak memory, commit 4ca3b62. The other units are not finished or not run (see the known issues) | make pnr LAYOUT_UNIT=regs |
+| Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 1441c73) | make netlist-xprop |
 | Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
@@ -116,7 +138,10 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 ## Known issues
 
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
-- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and no reduced layout configuration has been synthesized (see DR9 in doc/design_review.rst). The ingress request and resend slots are 18,634 flops, not in register-file macros. The snoop unit's answer vectors (8,192 flops) and the hazard line CAM (5,376 flops) stay in flops because they are read at several rows a cycle or whole, as the design note explains under Storage outside the RAM macros (estimates from the RTL).
+- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
+- Of the ten units only the register unit has a routed result (make pnr passed, see the results table). The hazard unit (13,409 cells) was in detailed routing and the walker in placement when these notes were written, and the memory port, ingress and snoop units were queued behind them. The filter, tracker, I/O port and data buffer have not been run. The machine ran at a load average of 40 to 55 on 8 cores meanwhile, so the wall times are not representative.
+- At fewer than 32 agents, ingress indexes its per-agent arrays with whole 5-bit agent numbers (lhn_ingress_reject.sv lines 49 and 58, lhn_ingress_retry.sv lines 125, 127 and 194), which truncates correctly only while no request names an agent at or above NUM_AGENTS, and it widens its busy vector after inverting it (lhn_ingress.sv line 547), so agents at or above NUM_AGENTS always show as busy to the walker. The layout-size lint waives these warnings in syn/layout_lint.vlt, together with the unused upper bits of agent and tracker numbers.
+- The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (all 18 control bits and 498 of 515 data output bits unknown before the first clock edge, then 8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
 - sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%. bandwidth_retry, with every agent at its outstanding limit, is not yet in the suite.
