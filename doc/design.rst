@@ -203,6 +203,8 @@ Trackers 0 to 123 are general and serve agent and DMA requests. Trackers 124 to 
 
 A tracker holds the request, the set and way of its entry, the expected entry, its outstanding work (snoop answers, memory read data, memory write response, WriteData, CompAck, CompData sent) and, for a read that took a victim, the victim way and a flag that its entry is installed. Static fields (request, line, set) go into a register file. The line is released to the hazard unit when the rules of the interface specification are met.
 
+A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked on the buffer's line event, which carries the agent of the message. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged.
+
 DMA requests
 ------------
 
@@ -305,12 +307,14 @@ The snoop unit takes one job a tracker (opcode, 32-bit target vector, line, keep
 
 Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 0 flit. After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
 
+An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register.
+
 Data buffer
 ===========
 
 The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit storage is split into four one-port banks selected by (tracker bit 0, flit idx), so the two flits of one line sit in different banks. Each 64-bit word carries SECDED (72 bits) and a poison bit. Writers are DAT in, memory R, the AXI slave W and the atomic unit. Readers are DAT out, memory W, the AXI slave R and the atomic unit. Each bank serves one access a cycle, and small FIFOs in front of the writers that cannot be stalled (DAT in) absorb bank conflicts. Memory R may be held with RREADY.
 
-A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode cannot wait, and its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison and cancel).
+A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode (CompData or opcode 3) is dropped and logged as ERR_BAD_OPCODE. It cannot wait, so its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison, cancel and the agent of a DAT-in message).
 
 The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a 64-bit byte mask and a DMA-write flag for every line, both set at allocation. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 

@@ -17,6 +17,7 @@ interface lhn_dataout_if;
   logic                            evt_poison;  // some word of the line is poisoned
   logic                            evt_cancel;  // WriteData without valid data, nothing stored
   logic                            evt_full;  // the DMA write covered all 64 bytes
+  logic           [   AGENT_W-1:0] evt_agent;  // sender of a DAT-in message
 
   // ALLOCATION: the byte mask of the tracker's line starts empty
   logic                            al_valid;
@@ -47,6 +48,7 @@ interface lhn_dataout_if;
       output evt_poison,
       output evt_cancel,
       output evt_full,
+      output evt_agent,
       input al_valid,
       input al_trk,
       input al_dma_write,
@@ -72,6 +74,7 @@ interface lhn_dataout_if;
       input evt_poison,
       input evt_cancel,
       input evt_full,
+      input evt_agent,
       output al_valid,
       output al_trk,
       output al_dma_write,

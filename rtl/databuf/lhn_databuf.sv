@@ -530,7 +530,7 @@ module lhn_databuf
   always_comb begin
     din_err          = '0;
     din_err.valid    = din_in_bad;
-    din_err.code     = ERR_UNEXPECTED;
+    din_err.code     = ERR_BAD_OPCODE;
     din_err.agent    = din_in_agent;
     din_err.trk      = din_in_trk;
     atomic_err       = '0;
@@ -569,6 +569,7 @@ module lhn_databuf
       .din_kind      (din_head.kind),
       .din_poison    (din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
       .din_cancel    (din_head.cancel),
+      .din_agent     (din_head.agent),
       .din_push_ready(din_evt_push_ready),
       .mem_push      (mem_evt_push),
       .mem_trk       (mem_evt_trk),
@@ -586,6 +587,7 @@ module lhn_databuf
       .evt_poison    (dout.evt_poison),
       .evt_cancel    (dout.evt_cancel),
       .evt_full      (dout.evt_full),
+      .evt_agent     (dout.evt_agent),
       .err_in        (err_source),
       .err_busy      (err_busy),
       .err           (csr.err_databuf)

@@ -49,5 +49,9 @@ bind lhn_databuf lhn_databuf_chk #(
     .bank_grant(bank_grant),
     .credits(credits),
     .dat_out_lcrd(dat_out_lcrd),
-    .send(send)
+    .send(send),
+    .dat_in_valid(dat_in_valid),
+    .dat_in_op(dat_in_flit.opcode),
+    .err_valid(csr.err_databuf.valid),
+    .err_code(csr.err_databuf.code)
 );

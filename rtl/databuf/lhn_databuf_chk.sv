@@ -50,7 +50,13 @@ module lhn_databuf_chk
     input logic [ NUM_PORTS-1:0] bank_grant  [4],
     input logic [LINK_CRD_W-1:0] credits,
     input logic                  dat_out_lcrd,
-    input logic                  send
+    input logic                  send,
+
+    // DAT IN OPCODES
+    input logic          dat_in_valid,
+    input lhn_dat_op_e   dat_in_op,
+    input logic          err_valid,
+    input lhn_err_code_e err_code
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
@@ -118,6 +124,12 @@ module lhn_databuf_chk
   // Every error event reaches the log.
   a_err_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) (err_push & ~err_push_ready) == '0);
+
+  // A flit with a bad opcode stores nothing, and its event goes ahead of the queued ones.
+  a_dat_bad_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_in_valid && dat_in_op != DAT_SNP_RESP_DATA && dat_in_op != DAT_WRITE_DATA |=>
+      !din_push ##1 err_valid && err_code == ERR_BAD_OPCODE);
 
   // BANK ARBITRATION
   for (genvar b = 0; b < 4; b++) begin : g_bank

@@ -10,16 +10,17 @@ module lhn_databuf_evt
     input logic rst_n,
 
     // DAT-IN AND MEMORY EVENTS
-    input  logic                     din_push,
-    input  logic         [TRK_W-1:0] din_trk,
-    input  lhn_buf_evt_e             din_kind,
-    input  logic                     din_poison,
-    input  logic                     din_cancel,
-    output logic                     din_push_ready,
-    input  logic                     mem_push,
-    input  logic         [TRK_W-1:0] mem_trk,
-    input  logic                     mem_poison,
-    output logic                     mem_push_ready,
+    input  logic                       din_push,
+    input  logic         [  TRK_W-1:0] din_trk,
+    input  lhn_buf_evt_e               din_kind,
+    input  logic                       din_poison,
+    input  logic                       din_cancel,
+    input  logic         [AGENT_W-1:0] din_agent,
+    output logic                       din_push_ready,
+    input  logic                       mem_push,
+    input  logic         [  TRK_W-1:0] mem_trk,
+    input  logic                       mem_poison,
+    output logic                       mem_push_ready,
 
     // MERGE EVENTS: DMA WRITE COMPLETE OR MERGED SNOOP DATA
     input  logic                     dma_valid,
@@ -30,12 +31,13 @@ module lhn_databuf_evt
     output logic                     dma_pop,
 
     // TO THE TRACKER
-    output logic                     evt_valid,
-    output logic         [TRK_W-1:0] evt_trk,
-    output lhn_buf_evt_e             evt_kind,
-    output logic                     evt_poison,
-    output logic                     evt_cancel,
-    output logic                     evt_full,
+    output logic                       evt_valid,
+    output logic         [  TRK_W-1:0] evt_trk,
+    output lhn_buf_evt_e               evt_kind,
+    output logic                       evt_poison,
+    output logic                       evt_cancel,
+    output logic                       evt_full,
+    output logic         [AGENT_W-1:0] evt_agent,
 
     // ERRORS
     input  lhn_err_evt_t                   err_in  [ERR_SOURCES],
@@ -47,10 +49,11 @@ module lhn_databuf_evt
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   typedef struct packed {
-    logic [TRK_W-1:0] trk;
-    lhn_buf_evt_e     kind;
-    logic             poison;
-    logic             cancel;
+    logic [TRK_W-1:0]   trk;
+    lhn_buf_evt_e       kind;
+    logic               poison;
+    logic               cancel;
+    logic [AGENT_W-1:0] agent;
   } evt_t;
 
   // LINE EVENT FIFOS
@@ -72,8 +75,20 @@ module lhn_databuf_evt
   logic               dma_turn;
   logic               din_urgent;
 
-  assign din_evt = '{trk: din_trk, kind: din_kind, poison: din_poison, cancel: din_cancel};
-  assign mem_evt = '{trk: mem_trk, kind: EVT_MEM_DATA, poison: mem_poison, cancel: 1'b0};
+  assign din_evt = '{
+          trk: din_trk,
+          kind: din_kind,
+          poison: din_poison,
+          cancel: din_cancel,
+          agent: din_agent
+      };
+  assign mem_evt = '{
+          trk: mem_trk,
+          kind: EVT_MEM_DATA,
+          poison: mem_poison,
+          cancel: 1'b0,
+          agent: '0
+      };
 
   lhn_fifo #(
       .WIDTH($bits(evt_t)),
@@ -144,12 +159,14 @@ module lhn_databuf_evt
       evt_poison <= dma_poison;
       evt_cancel <= 1'b0;
       evt_full   <= dma_full;
+      evt_agent  <= '0;
     end else if (din_pop || mem_pop) begin
       evt_trk    <= din_pop ? din_head.trk : mem_head.trk;
       evt_kind   <= din_pop ? din_head.kind : mem_head.kind;
       evt_poison <= din_pop ? din_head.poison : mem_head.poison;
       evt_cancel <= din_pop ? din_head.cancel : mem_head.cancel;
       evt_full   <= 1'b0;
+      evt_agent  <= din_pop ? din_head.agent : mem_head.agent;
     end
   end
 

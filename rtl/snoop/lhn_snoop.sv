@@ -245,6 +245,7 @@ module lhn_snoop
   } snp_data_t;
 
   logic           rsp_valid;
+  logic           rsp_bad;  // opcode 3
   lhn_rspi_flit_t rsp;
   logic           dat_valid;
   snp_data_t      dat;
@@ -252,10 +253,12 @@ module lhn_snoop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
+      rsp_bad   <= 1'b0;
       dat_valid <= 1'b0;
     end else begin
       rsp_valid <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
                                     rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
+      rsp_bad <= rsp_in_valid && rsp_in_flit.opcode == lhn_rspi_op_e'(2'd3);
       dat_valid <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
     end
   end
@@ -280,6 +283,7 @@ module lhn_snoop
   logic                  rsp_hit;
   logic                  dat_hit;
   logic                  rsp_unexpected;
+  logic                  rsp_error;
   logic                  dat_unexpected;
   logic                  dat_twice;
 
@@ -294,6 +298,7 @@ module lhn_snoop
   assign rsp_hit = rsp_valid && waiting[rsp_trk][rsp.src];
   assign dat_hit = dat_valid && waiting[dat_trk][dat.agent] && !dat_twice;
   assign rsp_unexpected = rsp_valid && !rsp_hit;
+  assign rsp_error = rsp_unexpected || rsp_bad;
   assign dat_unexpected = dat_valid && !dat_hit;
 
   // PER-TRACKER COLLECTION
@@ -406,7 +411,7 @@ module lhn_snoop
     end
   end
 
-  // UNEXPECTED ANSWERS
+  // UNEXPECTED ANSWERS AND BAD RSP OPCODES
   // One event leaves a cycle. A second one in the same cycle waits in a hold
   // register, and a third is dropped because regs only keep the first anyway.
   logic         hold_valid;
@@ -416,8 +421,8 @@ module lhn_snoop
 
   always_comb begin
     rsp_evt       = '0;
-    rsp_evt.valid = rsp_unexpected;
-    rsp_evt.code  = ERR_UNEXPECTED;
+    rsp_evt.valid = rsp_error;
+    rsp_evt.code  = rsp_bad ? ERR_BAD_OPCODE : ERR_UNEXPECTED;
     rsp_evt.agent = rsp.src;
     rsp_evt.trk   = rsp.htrk;
     dat_evt       = '0;
@@ -434,8 +439,8 @@ module lhn_snoop
     end else begin
       if (hold_valid) begin
         csr.err_snoop <= hold_evt;
-        hold_valid    <= rsp_unexpected || dat_unexpected;
-      end else if (rsp_unexpected) begin
+        hold_valid    <= rsp_error || dat_unexpected;
+      end else if (rsp_error) begin
         csr.err_snoop <= rsp_evt;
         hold_valid    <= dat_unexpected;
       end else begin
@@ -447,7 +452,7 @@ module lhn_snoop
 
   always_ff @(posedge clk) begin
     if (hold_valid) begin
-      hold_evt <= rsp_unexpected ? rsp_evt : dat_evt;
+      hold_evt <= rsp_error ? rsp_evt : dat_evt;
     end else begin
       hold_evt <= dat_evt;
     end

@@ -22,5 +22,9 @@ bind lhn_snoop lhn_snoop_chk #(
     .agent_out       (csr.agent_out),
     .owed_add        (owed_add),
     .owed_sub        (owed_sub),
-    .owed            (owed)
+    .owed            (owed),
+    .rsp_in_valid    (rsp_in_valid),
+    .rsp_in_op       (rsp_in_flit.opcode),
+    .err_valid       (csr.err_snoop.valid),
+    .err_code        (csr.err_snoop.code)
 );

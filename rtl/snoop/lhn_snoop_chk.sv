@@ -4,27 +4,31 @@ module lhn_snoop_chk
 #(
     parameter int unsigned NUM_TRACKERS = 128
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              job_valid,
-    input logic [                 TRK_W-1:0] job_trk,
-    input logic [            MAX_AGENTS-1:0] job_targets,
-    input logic [          NUM_TRACKERS-1:0] active,
-    input logic [            LINK_CRD_W-1:0] credits,
-    input logic                              snp_lcrd,
-    input logic                              send,
-    input logic                              queue_push,
-    input logic                              queue_push_ready,
-    input logic                              cand_valid,
-    input logic [            MAX_AGENTS-1:0] cand_targets,
-    input logic                              done_valid,
-    input logic [                 TRK_W-1:0] done_trk,
-    input logic                              snp_valid,
-    input logic [               AGENT_W-1:0] snp_tgt,
-    input logic [            MAX_AGENTS-1:0] agent_out,
-    input logic [            MAX_AGENTS-1:0] owed_add,
-    input logic [            MAX_AGENTS-1:0] owed_sub,
-    input logic [$clog2(NUM_TRACKERS+1)-1:0] owed            [MAX_AGENTS]
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       job_valid,
+    input logic          [                 TRK_W-1:0] job_trk,
+    input logic          [            MAX_AGENTS-1:0] job_targets,
+    input logic          [          NUM_TRACKERS-1:0] active,
+    input logic          [            LINK_CRD_W-1:0] credits,
+    input logic                                       snp_lcrd,
+    input logic                                       send,
+    input logic                                       queue_push,
+    input logic                                       queue_push_ready,
+    input logic                                       cand_valid,
+    input logic          [            MAX_AGENTS-1:0] cand_targets,
+    input logic                                       done_valid,
+    input logic          [                 TRK_W-1:0] done_trk,
+    input logic                                       snp_valid,
+    input logic          [               AGENT_W-1:0] snp_tgt,
+    input logic          [            MAX_AGENTS-1:0] agent_out,
+    input logic          [            MAX_AGENTS-1:0] owed_add,
+    input logic          [            MAX_AGENTS-1:0] owed_sub,
+    input logic          [$clog2(NUM_TRACKERS+1)-1:0] owed            [MAX_AGENTS],
+    input logic                                       rsp_in_valid,
+    input lhn_rspi_op_e                               rsp_in_op,
+    input logic                                       err_valid,
+    input lhn_err_code_e                              err_code
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
@@ -61,6 +65,13 @@ module lhn_snoop_chk
   // AGENTS THAT ARE OUT
   a_no_snoop_to_out :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> !agent_out[snp_tgt]);
+
+  // RSP IN OPCODE 3
+  // The event waits at most one cycle in the hold register.
+  a_rsp_bad_opcode_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3) |->
+      ##[2:3] err_valid && err_code == ERR_BAD_OPCODE);
 
   // OWED FLIT COUNTS
   for (genvar a = 0; a < int'(MAX_AGENTS); a++) begin : g_owed

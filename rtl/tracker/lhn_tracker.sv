@@ -330,6 +330,7 @@ module lhn_tracker
       .evt_kind         (dout.evt_kind),
       .evt_cancel       (dout.evt_cancel),
       .evt_full         (dout.evt_full),
+      .evt_agent        (dout.evt_agent),
       .rsp_in_valid     (rsp_in_valid),
       .rsp_in_flit      (rsp_in_flit),
       .wr_done_valid    (mem.wr_done_valid),

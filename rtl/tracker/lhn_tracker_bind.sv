@@ -77,5 +77,22 @@ bind lhn_tracker lhn_tracker_chk #(
     .msg_valid       (p1.msg_valid),
     .msg_take        (p1.msg_take),
     .rsp_out_lcrd    (rsp_out_lcrd),
-    .rsp_credits     (rsp_credits)
+    .rsp_credits     (rsp_credits),
+    .rsp_in_valid    (rsp_in_valid),
+    .rsp_in_op       (rsp_in_flit.opcode),
+    .rsp_in_src      (rsp_in_flit.src),
+    .rsp_in_trk      (rsp_in_flit.htrk),
+    .evt_valid       (dout.evt_valid),
+    .evt_kind        (dout.evt_kind),
+    .evt_trk         (dout.evt_trk),
+    .evt_agent       (dout.evt_agent),
+    .at_done_valid   (dout.at_done_valid),
+    .at_done_trk     (dout.at_done_trk),
+    .requester       (u_table.agent),
+    .ack_ok          (u_table.ack_ok),
+    .wd_wait         (u_table.wd_wait),
+    .err_valid       (u_table.err.valid),
+    .err_code        (u_table.err.code),
+    .err_agent       (u_table.err.agent),
+    .err_trk         (u_table.err.trk)
 );

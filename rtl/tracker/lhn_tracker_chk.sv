@@ -96,7 +96,26 @@ module lhn_tracker_chk
     input logic                  msg_valid,
     input logic                  msg_take,
     input logic                  rsp_out_lcrd,
-    input logic [LINK_CRD_W-1:0] rsp_credits
+    input logic [LINK_CRD_W-1:0] rsp_credits,
+
+    // COMPACK AND WRITEDATA SENDERS
+    input logic                                          rsp_in_valid,
+    input lhn_rspi_op_e                                  rsp_in_op,
+    input logic          [     AGENT_W-1:0]              rsp_in_src,
+    input logic          [       TRK_W-1:0]              rsp_in_trk,
+    input logic                                          evt_valid,
+    input lhn_buf_evt_e                                  evt_kind,
+    input logic          [       TRK_W-1:0]              evt_trk,
+    input logic          [     AGENT_W-1:0]              evt_agent,
+    input logic                                          at_done_valid,
+    input logic          [       TRK_W-1:0]              at_done_trk,
+    input logic          [NUM_TRACKERS-1:0][AGENT_W-1:0] requester,
+    input logic          [NUM_TRACKERS-1:0]              ack_ok,
+    input logic          [NUM_TRACKERS-1:0]              wd_wait,
+    input logic                                          err_valid,
+    input lhn_err_code_e                                 err_code,
+    input logic          [     AGENT_W-1:0]              err_agent,
+    input logic          [       TRK_W-1:0]              err_trk
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
@@ -300,5 +319,39 @@ module lhn_tracker_chk
   assert property (rsp_send && msg_valid ##1 msg_valid && rsp_credits != '0 |-> msg_take);
   a_trk_turn :
   assert property (msg_take ##1 rsp_go_any && rsp_credits != '0 |-> rsp_send);
+
+  // MESSAGES FROM ANOTHER AGENT
+  logic               stray_ack;
+  logic               stray_wd;
+  logic [  TRK_W-1:0] ack_trk_q;
+  logic [AGENT_W-1:0] ack_src_q;
+  logic [  TRK_W-1:0] evt_trk_q;
+  logic [AGENT_W-1:0] evt_agent_q;
+
+  assign stray_ack = rsp_in_valid && rsp_in_op == RSPI_COMP_ACK &&
+      requester[rsp_in_trk] != rsp_in_src;
+  assign stray_wd = evt_valid && evt_kind == EVT_WRITE_DATA && requester[evt_trk] != evt_agent;
+
+  always_ff @(posedge clk) begin
+    ack_trk_q   <= rsp_in_trk;
+    ack_src_q   <= rsp_in_src;
+    evt_trk_q   <= evt_trk;
+    evt_agent_q <= evt_agent;
+  end
+
+  a_stray_ack_ignored :
+  assert property (stray_ack && !ack_ok[rsp_in_trk] |=> !ack_ok[ack_trk_q]);
+  a_stray_ack_logged :
+  assert property (stray_ack |=> err_valid && err_code == ERR_UNEXPECTED &&
+      err_agent == ack_src_q && err_trk == ack_trk_q);
+
+  // An Atomic stops waiting for its operand when the operation is done.
+  a_stray_write_data_ignored :
+  assert property (stray_wd && wd_wait[evt_trk] && !(at_done_valid && at_done_trk == evt_trk) |=>
+      wd_wait[evt_trk_q]);
+  a_stray_write_data_logged :
+  assert property (stray_wd && !(rsp_in_valid && rsp_in_op == RSPI_COMP_ACK) |=>
+      err_valid && err_code == ERR_UNEXPECTED && err_agent == evt_agent_q &&
+      err_trk == evt_trk_q);
 
 endmodule

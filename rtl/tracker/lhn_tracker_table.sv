@@ -45,18 +45,19 @@ module lhn_tracker_table
     input logic                  done_fwded,
 
     // BUFFER EVENTS, COMPACK, WRITE RESPONSES
-    input logic                       evt_valid,
-    input logic           [TRK_W-1:0] evt_trk,
-    input lhn_buf_evt_e               evt_kind,
-    input logic                       evt_cancel,
-    input logic                       evt_full,
-    input logic                       rsp_in_valid,
-    input lhn_rspi_flit_t             rsp_in_flit,
-    input logic                       wr_done_valid,
-    input logic           [TRK_W-1:0] wr_done_trk,
-    input logic                       wr_done_err,
-    input logic                       atomic_done_valid,
-    input logic           [TRK_W-1:0] atomic_done_trk,
+    input logic                         evt_valid,
+    input logic           [  TRK_W-1:0] evt_trk,
+    input lhn_buf_evt_e                 evt_kind,
+    input logic                         evt_cancel,
+    input logic                         evt_full,
+    input logic           [AGENT_W-1:0] evt_agent,
+    input logic                         rsp_in_valid,
+    input lhn_rspi_flit_t               rsp_in_flit,
+    input logic                         wr_done_valid,
+    input logic           [  TRK_W-1:0] wr_done_trk,
+    input logic                         wr_done_err,
+    input logic                         atomic_done_valid,
+    input logic           [  TRK_W-1:0] atomic_done_trk,
 
     // JOB GRANTS
     input logic             mem_grant_valid,
@@ -196,6 +197,8 @@ module lhn_tracker_table
   logic                                ack_ok_event;
   logic                                wd_seen;
   logic                                wd_ok_event;
+  logic                                wd_from_writer;
+  logic                                wd_taken;
   logic                                any_rsvd_free;
 
   // FIELDS OF THE ANSWERED TRACKER
@@ -219,9 +222,11 @@ module lhn_tracker_table
 
   assign ack_seen = rsp_in_valid && (rsp_in_flit.opcode == RSPI_COMP_ACK);
   assign ack_ok_event = ack_seen && alloc[rsp_in_flit.htrk] && need_ack[rsp_in_flit.htrk] &&
-      !ack_ok[rsp_in_flit.htrk];
+      !ack_ok[rsp_in_flit.htrk] && agent[rsp_in_flit.htrk] == rsp_in_flit.src;
   assign wd_seen = evt_valid && (evt_kind == EVT_WRITE_DATA);
   assign wd_ok_event = wd_seen && wd_wait[evt_trk];
+  assign wd_from_writer = evt_agent == agent[evt_trk];
+  assign wd_taken = wd_ok_event && wd_from_writer;
 
   assign any_rsvd_free = !(&rsvd_alloc);
 
@@ -262,9 +267,9 @@ module lhn_tracker_table
   assign w_full    = w_full_q | (evt_full ? dma_evt_v : '0);
   assign dma_held  = alloc & (dma_read | dma_write);
 
-  // WriteData counts only when expected and not cancelled.
+  // WriteData counts only when expected from its sender and not cancelled.
   vec_t data_set_v;
-  assign data_set_v = wd_seen ? ((wd_ok_event && !evt_cancel) ? evt_v : '0) : evt_v;
+  assign data_set_v = wd_seen ? ((wd_taken && !evt_cancel) ? evt_v : '0) : evt_v;
 
   // A back-invalidation that finds its victim way quarantined hands the
   // read a new pass to pick a way instead of an installed entry.
@@ -510,11 +515,11 @@ module lhn_tracker_table
       mrd_if_nodata <= (mrd_if_nodata & ~free_v) | (act.mrd_if_nodata ? dec_v : '0);
 
       mwr_todo <= (mwr_todo & ~(mem_grant_write ? mem_grant_v : '0) & ~free_v &
-          ~((wd_ok_event && evt_cancel) ? evt_v : '0)) |
+          ~((wd_taken && evt_cancel) ? evt_v : '0)) |
           (act.write_back ? dec_v : '0) | (act.mwr_todo ? dec_v : '0) |
           (done_mwr ? done_v : '0);
       w_mwr <= (w_mwr & ~wr_done_v & ~free_v) | (mem_grant_write ? mem_grant_v : '0);
-      wd_wait <= (wd_wait & ~(wd_ok_event ? evt_v : '0) & ~atomic_done_v & ~free_v) |
+      wd_wait <= (wd_wait & ~(wd_taken ? evt_v : '0) & ~atomic_done_v & ~free_v) |
           (act.write_back ? dec_v : '0);
       atomic <= (atomic & ~free_v) | (act.atomic ? dec_v : '0);
 
@@ -573,8 +578,9 @@ module lhn_tracker_table
       .ack_ok_event(ack_ok_event),
       .rsp_in_flit (rsp_in_flit),
       .wd_seen     (wd_seen),
-      .wd_ok_event (wd_ok_event),
+      .wd_taken    (wd_taken),
       .evt_trk     (evt_trk),
+      .evt_agent   (evt_agent),
       .agent       (agent),
       .txn         (txn),
       .cd_state    (cd_state),
