@@ -395,7 +395,7 @@ module tb_databuf;
       dat_in_flit = '0;
       dat_in_flit.opcode = DAT_COMP_DATA;
       dat_in_flit.htrk = TRK_W'($urandom());
-      err.code = ERR_UNEXPECTED;
+      err.code = ERR_BAD_OPCODE;
       err.trk = dat_in_flit.htrk;
       err_expected.push_back(err);
     end
