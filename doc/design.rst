@@ -307,7 +307,7 @@ The snoop unit takes one job a tracker (opcode, 32-bit target vector, line, keep
 
 Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 0 flit. After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
 
-An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register.
+An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register. When the hold register is full and both channels bring an event, the DAT-in event is dropped.
 
 Data buffer
 ===========
