@@ -32,5 +32,9 @@ bind lhn_snoop lhn_snoop_chk #(
     .dat_agent       (dat.agent),
     .finish          (finish),
     .report_valid    (report_valid),
-    .report_idx      (report_idx)
+    .report_idx      (report_idx),
+    .rsp_in_valid    (rsp_in_valid),
+    .rsp_in_op       (rsp_in_flit.opcode),
+    .err_valid       (csr.err_snoop.valid),
+    .err_code        (csr.err_snoop.code)
 );

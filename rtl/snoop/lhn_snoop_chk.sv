@@ -34,7 +34,11 @@ module lhn_snoop_chk
     input logic [               AGENT_W-1:0] dat_agent,
     input logic [          NUM_TRACKERS-1:0] finish,
     input logic                              report_valid,
-    input logic [  $clog2(NUM_TRACKERS)-1:0] report_idx
+    input logic [  $clog2(NUM_TRACKERS)-1:0] report_idx,
+    input logic                              rsp_in_valid,
+    input lhn_rspi_op_e                      rsp_in_op,
+    input logic                              err_valid,
+    input lhn_err_code_e                     err_code
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
@@ -71,6 +75,13 @@ module lhn_snoop_chk
   // AGENTS THAT ARE OUT
   a_no_snoop_to_out :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> !agent_out[snp_tgt]);
+
+  // RSP IN OPCODE 3
+  // The event waits at most one cycle in the hold register.
+  a_rsp_bad_opcode_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3) |->
+      ##[2:3] err_valid && err_code == ERR_BAD_OPCODE);
 
   // OWED FLIT COUNTS
   for (genvar a = 0; a < int'(MAX_AGENTS); a++) begin : g_owed
