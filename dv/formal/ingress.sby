@@ -8,7 +8,7 @@ credits: mode prove
 grants: mode bmc
 grants: depth 12
 progress: mode prove
-progress: depth 4
+progress: depth 8
 
 [engines]
 credits: abc pdr
@@ -20,10 +20,14 @@ progress: smtbmc yices
 # substitution does not apply, so that the proof stops on a missing file.
 !sed -e 's/HEAD_WAIT = 64;/HEAD_WAIT = 4;/' lhn_ingress.sv > lhn_ingress_scaled.sv
 !grep -q 'HEAD_WAIT = 4;' lhn_ingress_scaled.sv || rm -f lhn_ingress_scaled.sv
-credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
-grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
-progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
+# The SMT2 writer reports a loop through the arrays of the retry queue, so
+# they are mapped to flops first.
+memory_map
+opt_clean
 
 [files]
 ../../rtl/common/lhn_pkg.sv
@@ -31,8 +35,10 @@ prep -top lhn_ingress_fv
 ../../rtl/common/lhn_csr_if.sv
 ../../rtl/common/lhn_fifo.sv
 ../../rtl/common/lhn_rr_arb.sv
+../../rtl/common/lhn_ram_1r1w.sv
 ../../rtl/ingress/lhn_ingress_retry.sv
 ../../rtl/ingress/lhn_ingress_credit.sv
 ../../rtl/ingress/lhn_ingress_reject.sv
+../../rtl/ingress/lhn_ingress_age.sv
 ../../rtl/ingress/lhn_ingress.sv
 lhn_ingress_fv.sv

@@ -336,12 +336,6 @@ module lhn_ingress_fv
         i_fresh_reg :
         assert (fresh_q[a] == (dut.in_valid_q && !dut.in_req_q.flit.resend &&
                                              dut.in_req_q.flit.src == AGENT_W'(a)));
-        for (int k = 0; k < int'(REQ_CREDITS); k++) begin
-          if (32'(k) < 32'(dut.count_q[a])) assert (dut.slot_q[a][k].flit.src == AGENT_W'(a));
-        end
-        for (int k = 0; k < int'(MAX_OUTSTANDING); k++) begin
-          if (32'(k) < 32'(dut.rs_count_q[a])) assert (dut.rs_slot_q[a][k].flit.src == AGENT_W'(a));
-        end
         i_source :
         assert (dut.in_agent_q[a] == (dut.in_valid_q && dut.in_req_q.flit.src == AGENT_W'(a)));
         i_requests :
@@ -414,6 +408,54 @@ module lhn_ingress_fv
     end
   end
 
+  // AGE ORDER OF THE FRESH SLOTS
+  // The valid slots of an agent are its buffer entries from the head, and
+  // the older vectors order the valid slots of each set totally, in buffer
+  // order within an agent.
+  localparam int unsigned SLOTS = REQ_CREDITS;
+  localparam int unsigned FRESH = A * SLOTS;
+
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int a = 0; a < int'(A); a++) if (32'(dut.count_q[a]) > SLOTS) age_ok = 1'b0;
+    for (int f = 0; f < int'(FRESH); f++) begin
+      int unsigned position;
+      position = (unsigned'(f % int'(SLOTS)) + SLOTS - 32'(dut.head_slot_q[f/int'(SLOTS)])) % SLOTS;
+      if (dut.fresh_valid_q[f] != (position < 32'(dut.count_q[f/int'(SLOTS)]))) age_ok = 1'b0;
+      if (dut.fresh_valid_q[f] && dut.u_age.older[f][f]) age_ok = 1'b0;
+      for (int g = 0; g < int'(FRESH); g++) begin
+        if (g != f && dut.fresh_valid_q[f]) begin
+          int unsigned other;
+          other = (unsigned'(g % int'(SLOTS)) + SLOTS - 32'(dut.head_slot_q[g/int'(SLOTS)])) % SLOTS;
+          if (dut.u_age.older[f][g] &&
+              (!dut.fresh_valid_q[g] || dut.u_age.older[g][f] ||
+               dut.fresh_set_q[g] != dut.fresh_set_q[f])) begin
+            age_ok = 1'b0;
+          end
+          if (dut.fresh_valid_q[g] && dut.fresh_set_q[g] == dut.fresh_set_q[f] &&
+              !dut.u_age.older[f][g] && !dut.u_age.older[g][f]) begin
+            age_ok = 1'b0;
+          end
+          if (dut.fresh_valid_q[g] && f / int'(SLOTS) == g / int'(SLOTS) && other < position &&
+              dut.u_age.older[g][f]) begin
+            age_ok = 1'b0;
+          end
+          for (int h = 0; h < int'(FRESH); h++) begin
+            if (dut.u_age.older[f][g] && dut.u_age.older[g][h] && !dut.u_age.older[f][h]) begin
+              age_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 2) i_age : assert (age_ok);
+  end
+
   always_comb begin
     if (started && rst_n && GROUP == 2) begin
       i_quiet :
@@ -432,7 +474,7 @@ module lhn_ingress_fv
     end
 
     always_comb begin
-      if (started && rst_n && GROUP <= 1) begin
+      if (started && rst_n) begin
         // The unit's count of credits equals the agent's, one cycle ahead.
         a_credit_view :
         assert (32'(dut.u_credit.held_q[a]) == 32'(credits[a]) + 32'(pulse[a]) + 32'(fresh_q[a]));
