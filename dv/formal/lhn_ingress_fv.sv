@@ -1,10 +1,10 @@
-// Proof harness for lhn_ingress: credit, grant and promise accounting and the retry-queue order.
+// Proof harness for lhn_ingress: credit, grant and promise accounting, the retry-queue order and the admission order.
 module lhn_ingress_fv
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_AGENTS  = 2,
+    parameter int unsigned NUM_AGENTS = 2,
     parameter int unsigned FILTER_SETS = 16,
-    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants and promises, 2 head progress
+    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants and promises, 2 head progress, 3 admission order
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -454,6 +454,190 @@ module lhn_ingress_fv
 
   always_comb begin
     if (started && rst_n && GROUP == 2) i_age : assert (age_ok);
+  end
+
+  // ADMISSION ORDER
+  // The reference keeps each agent's waiting fresh requests in arrival order,
+  // each with its set and its rank, the number of waiting fresh requests of
+  // any agent that arrived before it. A fresh request that P1 takes must have
+  // no waiting request of lower rank on its set.
+  localparam int unsigned RANK_W = $clog2(FRESH + 1);
+  localparam int unsigned WAIT_CNT_W = $clog2(SLOTS + 1);
+
+  typedef logic [RANK_W-1:0] rank_t;
+
+  logic [SET_W_MAX-1:0] wait_set[A][SLOTS];
+  rank_t wait_rank[A][SLOTS];
+  logic [WAIT_CNT_W-1:0] wait_count[A];
+  logic [SET_W_MAX-1:0] wait_set_d[A][SLOTS];
+  rank_t wait_rank_d[A][SLOTS];
+  logic [WAIT_CNT_W-1:0] wait_count_d[A];
+  logic [SET_W_MAX-1:0] arrival_set;
+  logic [A-1:0] fresh_taken;  // P1 takes the agent's oldest fresh request
+  logic [A-1:0] head_gone;  // taken, retried or refused
+  logic order_ok;
+  logic order_room;
+
+  always_comb begin
+    arrival_set = set_index(addr_to_line(req_flit.addr), $clog2(FILTER_SETS));
+    fresh_taken = '0;
+    if (p1.cand_valid && cand_take && !p1.cand.flit.resend) fresh_taken[p1.cand.flit.src] = 1'b1;
+    head_gone = fresh_taken | dut.retried | dut.reject_head;
+  end
+
+  always_comb begin
+    int unsigned kept;
+    order_ok   = 1'b1;
+    order_room = 1'b1;
+    kept       = 0;
+    for (int a = 0; a < int'(A); a++) begin
+      if (head_gone[a] && wait_count[a] == '0) order_room = 1'b0;
+      if (fresh_taken[a] && wait_count[a] != '0) begin
+        for (int b = 0; b < int'(A); b++) begin
+          for (int j = 0; j < int'(SLOTS); j++) begin
+            if (32'(j) < 32'(wait_count[b]) && !(b == a && j == 0) &&
+                wait_set[b][j] == wait_set[a][0] && wait_rank[b][j] < wait_rank[a][0]) begin
+              order_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Survivors move up in their agent's list and lose one rank for every
+    // earlier request that leaves.
+    for (int a = 0; a < int'(A); a++) begin
+      int unsigned gone;
+      gone = (head_gone[a] && wait_count[a] != '0) ? 1 : 0;
+      wait_count_d[a] = wait_count[a] - WAIT_CNT_W'(gone);
+      for (int j = 0; j < int'(SLOTS); j++) begin
+        wait_set_d[a][j]  = wait_set[a][j];
+        wait_rank_d[a][j] = wait_rank[a][j];
+        if (32'(j) + gone < 32'(wait_count[a])) begin
+          rank_t rank;
+          rank = wait_rank[a][32'(j)+gone];
+          wait_set_d[a][j] = wait_set[a][32'(j)+gone];
+          wait_rank_d[a][j] = rank;
+          for (int b = 0; b < int'(A); b++) begin
+            if (head_gone[b] && wait_count[b] != '0 && wait_rank[b][0] < rank) begin
+              wait_rank_d[a][j] = wait_rank_d[a][j] - 1'b1;
+            end
+          end
+        end
+      end
+      kept = kept + 32'(wait_count_d[a]);
+    end
+
+    for (int a = 0; a < int'(A); a++) begin
+      if (fresh[a]) begin
+        if (32'(wait_count_d[a]) >= SLOTS) order_room = 1'b0;
+        else begin
+          wait_set_d[a][wait_count_d[a]] = arrival_set;
+          wait_rank_d[a][wait_count_d[a]] = rank_t'(kept);
+          wait_count_d[a] = wait_count_d[a] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int a = 0; a < int'(A); a++) wait_count[a] <= '0;
+    end else begin
+      for (int a = 0; a < int'(A); a++) begin
+        wait_count[a] <= wait_count_d[a];
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          wait_set[a][j]  <= wait_set_d[a][j];
+          wait_rank[a][j] <= wait_rank_d[a][j];
+        end
+      end
+    end
+  end
+
+  // The lists hold the buffer entries from the head and then a fresh
+  // request in the input register, the ranks are distinct and below the
+  // number of waiting requests, and they agree with the older vectors.
+  logic list_ok;
+
+  always_comb begin
+    int unsigned total;
+    int unsigned row[A][SLOTS+1];
+    list_ok = 1'b1;
+    total   = 0;
+    for (int a = 0; a < int'(A); a++) begin
+      total = total + 32'(wait_count[a]);
+      if (32'(wait_count[a]) != 32'(dut.count_q[a]) + 32'(fresh_q[a])) list_ok = 1'b0;
+      if (fresh_q[a] != (dut.in_valid_q && !dut.in_req_q.flit.resend &&
+                         dut.in_req_q.flit.src == AGENT_W'(a))) begin
+        list_ok = 1'b0;
+      end
+      for (int j = 0; j <= int'(SLOTS); j++) begin
+        row[a][j] = 32'(a) * SLOTS + (32'(dut.head_slot_q[a]) + 32'(j)) % SLOTS;
+      end
+      for (int j = 0; j < int'(SLOTS); j++) begin
+        if (32'(j) < 32'(dut.count_q[a]) && wait_set[a][j] != dut.fresh_set_q[row[a][j]]) begin
+          list_ok = 1'b0;
+        end
+      end
+      if (fresh_q[a] && 32'(dut.count_q[a]) < SLOTS &&
+          wait_set[a][dut.count_q[a]] != dut.in_req_q.set) begin
+        list_ok = 1'b0;
+      end
+    end
+    for (int a = 0; a < int'(A); a++) begin
+      for (int j = 0; j < int'(SLOTS); j++) begin
+        if (32'(j) < 32'(wait_count[a])) begin
+          if (32'(wait_rank[a][j]) >= total) list_ok = 1'b0;
+          if (fresh_q[a] && 32'(j) + 1 == 32'(wait_count[a]) && 32'(wait_rank[a][j]) + 1 != total) begin
+            list_ok = 1'b0;
+          end
+          for (int b = 0; b < int'(A); b++) begin
+            for (int k = 0; k < int'(SLOTS); k++) begin
+              if (32'(k) < 32'(wait_count[b]) && !(a == b && j == k)) begin
+                if (wait_rank[a][j] == wait_rank[b][k]) list_ok = 1'b0;
+                if (32'(j) < 32'(dut.count_q[a]) && 32'(k) < 32'(dut.count_q[b]) &&
+                    dut.u_age.older[row[a][j]][row[b][k]] !=
+                    (wait_set[a][j] == wait_set[b][k] && wait_rank[b][k] < wait_rank[a][j])) begin
+                  list_ok = 1'b0;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A registered fresh candidate is its agent's buffer head, and the oldest
+  // waiting request on its set.
+  logic cand_ok;
+
+  always_comb begin
+    cand_ok = 1'b1;
+    if (dut.cand_valid_q && !dut.cand_resend_q) begin
+      if ((dut.cand_agent_q & (dut.cand_agent_q - 1'b1)) != '0 || dut.cand_agent_q == '0) begin
+        cand_ok = 1'b0;
+      end
+      for (int a = 0; a < int'(A); a++) begin
+        if (dut.cand_agent_q[a] && (dut.count_q[a] == '0 || !dut.head_oldest[a] ||
+            32'(dut.cand_row_q) != 32'(a) * SLOTS + 32'(dut.head_slot_q[a]))) begin
+          cand_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 3) begin
+      i_cand : assert (cand_ok);
+      i_order_lock : assert ((dut.lock_q & (dut.lock_q - 1'b1)) == '0);
+      i_lists : assert (list_ok);
+      i_age_order : assert (age_ok);
+      // Every request that leaves was waiting, and credits keep the lists
+      // within the buffer size.
+      a_order_room : assert (order_room);
+      a_age_order : assert (order_ok);
+    end
   end
 
   always_comb begin
