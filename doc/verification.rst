@@ -436,9 +436,13 @@ Proofs
      - a CreditGrant goes only to a pair with a Retry outstanding, and to the pair at the head of a reference queue built from the Retry and CreditGrant flits at RSP out (first-retry order, back to the tail while retries remain). Every grant is held on RSP out, by its agent or by its resend, and every promised tracker belongs to a grant or to a resend not yet taken. The credit properties hold here too
      - removal (CompErr of a request or a resend), malformed opcodes and the DMA turn's effect on when a grant goes
    * - ingress_progress
-     - 2 agents, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
-     - with free trackers, a buffer head leaves within 2 x NUM_AGENTS + 2 cycles of its arrival
-     - a pool that is short, where a head may also wait for the retry queue, and the admission order
+     - 2 agents, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 8
+     - with free trackers, a buffer head leaves within 2 x NUM_AGENTS + 2 cycles of its arrival, and the older vectors order the valid fresh slots of each set totally, in buffer order within an agent
+     - a pool that is short, where a head may also wait for the retry queue
+   * - ingress_order
+     - 2 agents with two credited slots each, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
+     - a fresh request that P1 takes has no older fresh request waiting on its set, head or second slot, in any agent. The reference keeps every agent's waiting fresh requests in arrival order with their sets and ranks (the number of waiting fresh requests that arrived before). A registered fresh candidate is its agent's head and the oldest waiting request on its set, and at most one agent holds the starved-agent lock
+     - the choice of the head to retry (AO1) and the order of resends on a set (AO4), which unit_ingress and the admission tests check. Removal, and more than two agents
    * - ioport_order
      - one direction's same-ID order unit, 4 slots, 2 AXI IDs, smtbmc k-induction, depth 3
      - a new burst gets a free slot, and a burst issues once, when it is ready, with its own ID and only after every earlier burst of its ID. A burst that is ready with every predecessor gone issues within DMA_QUOTA + 1 cycles in which the port takes issues. Writes release and get B at their issue, so this is the order of write release and B
@@ -505,72 +509,65 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
 Results
 -------
 
-``make formal`` passed all ten proofs. The run took 640 s of wall time on the shared 8-core host under a load average of 36 to 48 from other builds, so the times below are upper figures. The aim of about five minutes was not met in that run, and ingress_grants and hazard set its length.
+``make formal`` passed all eleven proofs in 529 s of wall time with four proofs at a time, on the shared 8-core host under a load average of 15 to 19 from other builds. The hazard proof sets the length.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 30 15 15
+   :widths: 30 16 34 20
 
    * - Proof
      - Result
      - Engine and depth
      - Wall time
-     - Process time
    * - fifo
      - PASS
      - abc pdr, unbounded
-     - 33 s
-     - 2 s
+     - 10 s
    * - rr_arb_n4, rr_arb_n5
      - PASS
      - abc pdr, unbounded
-     - 18 s, 23 s
-     - under 1 s
+     - 6 s, 6 s
    * - hazard
      - PASS
      - abc pdr, unbounded
-     - 536 s
-     - 189 s
+     - 526 s
    * - snoop
      - PASS
      - abc pdr, unbounded
-     - 80 s
-     - 11 s
+     - 53 s
    * - ingress_credits
      - PASS
      - abc pdr, unbounded
-     - 57 s
-     - 6 s
+     - 36 s
    * - ingress_grants
      - PASS
      - smtbmc Yices, bounded at 12
-     - 631 s
-     - 272 s
+     - 44 s
    * - ingress_progress
      - PASS
+     - smtbmc Yices, k-induction at 8
+     - 19 s
+   * - ingress_order
+     - PASS
      - smtbmc Yices, k-induction at 4
-     - 48 s
-     - 6 s
+     - 28 s
    * - ioport_order
      - PASS
      - smtbmc Yices, k-induction at 3
-     - 164 s
-     - 36 s
+     - 129 s
    * - tracker
      - PASS
      - abc pdr, unbounded
-     - 83 s
-     - 14 s
+     - 79 s
 
-The process time is the one SymbiYosys reports for the proof.
 
 Not proved
 ----------
 
-* The admission order of the ingress rework has no proof, because the reworked RTL was not yet on its branch. The grant proofs rely on these ingress signals: the candidate and its take (cand_valid, cand, cand_take), the message port (msg_valid, msg, msg_take), req_crd_valid and req_crd_agent, and inside the unit the credit counts (held_q, owed_q, crd_grant, credits_given_q, out_q), the buffer and resend counts (count_q, rs_count_q, slot_q, rs_slot_q), the input register (in_valid_q, in_req_q, in_agent_q), the retry block's counts, queue and message queue (count_q, granted_q, promised_q, queue_q, msg_q and their pointers, grant_fire, head), the head events (taken_credit, retried, reject_head, wait_q), lock_q and the CompErr count.
+* The admission order is proved for fresh requests taken by P1 only. Which head is retried (AO1), the hold of a head whose pair is queued (AO3) and the order of resends on a set (AO4) have no proof.
 * The retry-queue order and the grant counts are checked only to 12 cycles (see above).
 * The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
-* The ingress properties are not written as concurrent SVA in the ingress checker, which is being reworked. The other groups have theirs in the hazard, snoop, FIFO, I/O port and tracker checkers (the arbiter's checker already held them).
+* The ingress checker carries the credit, grant and admission properties as concurrent SVA at full size, but not the reference lists and ranks of the order proof.
 * The head bound of ingress is proved only with free trackers, where no head is retried.
 
 Coverage
