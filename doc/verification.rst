@@ -499,6 +499,9 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
    * - ingress_grants
      - a grant that promises no tracker
      - a_promises at step 11
+   * - ingress_order
+     - a fresh head offered to P1 without being the oldest waiting request on its set
+     - i_cand in the induction step, and i_cand at step 8 in a bounded run of depth 16
    * - ioport_order
      - the tail of an ID cleared when any burst of the ID issues
      - i_tail_valid at step 4, and a_issue_order at step 5 with the invariants taken out (bounded run, depth 12)
