@@ -92,6 +92,8 @@ typedef struct {
   /* prediction */
   int row;
   uint32_t targets;
+  uint32_t fixed;    /* targets of a U snoop that the slice never leaves out (the requester) */
+  int u_open;        /* targets are U, and agents that joined or left it near the start may be left out */
   int snoop_op;
   int keep_dirty;
   int response;
@@ -459,7 +461,9 @@ static void want_victim(home_line_t *record, long long since) {
 /* UNKNOWN PRESENCE */
 /* Every request snoops U with SnpUnique and reads memory only when no data came. */
 static void predict_unknown(trk_t *t) {
-  t->targets = maint_everyone_at(t->start_cycle);
+  t->targets = maint_everyone_at(t->start_cycle) | maint_everyone_edge(t->start_cycle);
+  t->fixed = 1u << t->agent;
+  t->u_open = 1;
   t->snoop_op = LHN_SNP_UNIQUE;
   t->keep_dirty = 0;
   t->grant_shared = 0;
@@ -486,6 +490,7 @@ static void predict_unknown(trk_t *t) {
       if (!t->atomic_legal) {
         t->response = EXPECT_COMP_ERR;
         t->targets = 0;
+        t->u_open = 0;
         t->read_rule = READ_NONE;
         t->row = COV_AT_COMP_ERR;
       }
@@ -539,6 +544,7 @@ static void predict(trk_t *t) {
   int owner_other = owned_by_other(e, t->agent);
 
   t->targets = 0;
+  t->u_open = 0;
   t->snoop_op = -1;
   t->keep_dirty = 0;
   t->read_rule = READ_NONE;
@@ -718,6 +724,20 @@ static entry_t final_entry(const trk_t *t) {
   return make_entry(presence | q, t->answer_owner, 0, e->evicting);
 }
 
+/* Targets still due. An agent that joined or left U near the start and has no snoop yet may be one that the
+ * slice left out. AGENT_OUT may be seen after the start, so the edge is taken again at each use. */
+static uint32_t due_targets(const trk_t *t) {
+  if (!t->u_open) return t->targets;
+  return t->targets & ~(maint_everyone_edge(t->start_cycle) & ~t->snooped & ~t->fixed);
+}
+
+/* Every snoop of the decision has left once a step that waits for the answers comes, so an agent near a
+ * change of U that was not snooped then was left out. */
+static void settle_targets(trk_t *t) {
+  t->targets = due_targets(t);
+  t->u_open = 0;
+}
+
 /* SNOOP CHECK */
 static void check_snoop(trk_t *t, const snoop_seen_t *s) {
   uint32_t bit = 1u << s->tgt;
@@ -768,6 +788,7 @@ static int write_allowed(const trk_t *t) {
 }
 
 static void check_write(trk_t *t) {
+  if (t->dma >= DMA_FULL && t->writes) settle_targets(t);
   if (t->dma >= DMA_FULL && t->writes && (t->answered_at_write & t->targets) != t->targets)
     fail(t, "memory write before the answers of agents 0x%08x", t->targets & ~t->answered_at_write);
   if (t->writes > 1) fail(t, "memory write %d, one at most is due", t->writes);
@@ -788,6 +809,7 @@ static void check_read(trk_t *t) {
       if (t->reads) fail(t, "memory read that is not due");
       break;
     case READ_IF_NO_DATA:
+      if (t->reads) settle_targets(t);
       if (t->reads && (t->data_answers || t->forwarded))
         fail(t, "memory read although %s", t->forwarded ? "the owner forwarded" : "snoop data came");
       else if (t->reads && (t->answered_at_read & t->targets) != t->targets)
@@ -801,6 +823,7 @@ static void check_read(trk_t *t) {
 
 /* All predicted snoops sent and answered before the home completes. */
 static void check_answers_in(trk_t *t, const char *what) {
+  settle_targets(t);
   uint32_t missing = t->targets & ~t->snooped;
   uint32_t waiting = t->snooped & ~t->answered;
   if (missing) fail(t, "%s sent without the %s to agents 0x%08x", what, snoop_name[t->snoop_op & 7], missing);
@@ -836,8 +859,8 @@ static void release(trk_t *t, int forced, const char *when) {
   if (forced) {
     char what[256] = "";
     int used = 0;
-    if ((t->targets & ~t->snooped) && (t->bound || t->back_inval))
-      used += snprintf(what + used, sizeof(what) - used, " snoops to 0x%08x", t->targets & ~t->snooped);
+    if ((due_targets(t) & ~t->snooped) && (t->bound || t->back_inval))
+      used += snprintf(what + used, sizeof(what) - used, " snoops to 0x%08x", due_targets(t) & ~t->snooped);
     if (t->snooped & ~t->answered)
       used += snprintf(what + used, sizeof(what) - used, " answers from 0x%08x", t->snooped & ~t->answered);
     if (!t->bound && !t->back_inval) used += snprintf(what + used, sizeof(what) - used, " a response naming the request");
@@ -893,7 +916,7 @@ static void release(trk_t *t, int forced, const char *when) {
 static void try_release(trk_t *t) {
   if (!t->active) return;
   if (!t->bound && !t->back_inval) return;
-  if ((t->snooped & t->targets) != t->targets || t->answered != t->snooped) return;
+  if ((t->snooped & due_targets(t)) != due_targets(t) || t->answered != t->snooped) return;
   if (write_allowed(t) && t->write_acks < 1) return;
   if (t->writes > t->write_acks) return;
   if (t->dma == DMA_READ && (t->reads ? t->read_data < t->reads : !t->data_answers)) return;
@@ -1087,7 +1110,9 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     if (maint_state_error(line)) {
       t->unknown = 1;
       t->walk_agents = 0;
-      t->targets = maint_everyone_at(t->start_cycle);
+      t->targets = maint_everyone_at(t->start_cycle) | maint_everyone_edge(t->start_cycle);
+      t->fixed = 0;
+      t->u_open = 1;
     }
     t->response = EXPECT_NONE;
     cover(COV_BACK_INVAL_SNOOP);
@@ -1149,10 +1174,13 @@ static void dma_predict(trk_t *t) {
   t->response = EXPECT_NONE;
   t->keep_dirty = 0;
   t->targets = 0;
+  t->u_open = 0;
   t->snoop_op = -1;
   t->read_rule = READ_NONE;
   if (t->unknown) {
-    t->targets = maint_everyone();
+    t->targets = maint_everyone() | maint_everyone_edge(t->start_cycle);
+    t->fixed = 0;
+    t->u_open = 1;
     t->snoop_op = t->dma == DMA_FULL ? LHN_SNP_INVALIDATE : LHN_SNP_UNIQUE;
     t->read_rule = t->dma == DMA_READ ? READ_IF_NO_DATA : READ_NONE;
     t->row = t->dma == DMA_READ ? COV_UNKNOWN_DMA_READ : COV_UNKNOWN_DMA_WRITE;

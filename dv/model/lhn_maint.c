@@ -11,6 +11,7 @@
 #define WAYS 16
 #define MAX_LINES 4096
 #define EDGE_CYCLES 2 /* a request this close to the AGENT_EN write may be decided either way */
+#define U_WINDOW 64   /* cycles either side of a transaction's start in which a change of U may or may not apply */
 
 /* MODEL STATE */
 typedef struct {
@@ -75,6 +76,21 @@ uint32_t maint_everyone_at(long long cycle) {
         out_then = maint.on_cycle[a] >= maint.out_cycle[a] && cycle >= maint.out_cycle[a] && cycle < maint.on_cycle[a];
     }
     if (!out_then) set |= 1u << a;
+  }
+  return set;
+}
+
+/* Agents that left or joined U close to a transaction's start. The slice takes U at its decision, which comes
+ * before the first snoop that starts the transaction here, and the testbench sees AGENT_OUT some cycles after
+ * the slice set it. Either choice is right for these agents. */
+uint32_t maint_everyone_edge(long long cycle) {
+  uint32_t set = 0;
+  for (int a = 0; a < maint.num_agents; a++) {
+    if (!maint.was_out[a]) continue;
+    long long out = maint.out_cycle[a];
+    long long on = maint.on_cycle[a];
+    if (out >= cycle - U_WINDOW && out <= cycle + U_WINDOW) set |= 1u << a;
+    if (on >= out && on >= cycle - U_WINDOW && on <= cycle + U_WINDOW) set |= 1u << a;
   }
   return set;
 }

@@ -15,6 +15,7 @@ void maint_request(int agent, int txn, int op);
 int maint_refusal(int agent, int txn, int op);
 uint32_t maint_everyone(void);
 uint32_t maint_everyone_at(long long cycle);
+uint32_t maint_everyone_edge(long long cycle);
 uint32_t maint_removing(void);
 int maint_is_out(int agent);
 int maint_unknown(uint64_t line, int has_entry);

@@ -1442,6 +1442,32 @@ static void unknown_read(int skip_requester, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* ReadShared under unknown presence after agent 3 is enabled again. A slice that decided just before the enable
+ * may leave agent 3 out, but not one that decided long after it. */
+static void unknown_read_enabled(int gap, int snoop_enabled, const char *name, int errors) {
+  long long line = 0x7800;
+  maint_start(1);
+  remove_agent(3);
+  lhn_home_agent_out(3);
+  port();
+  lhn_home_agent_enable(0xF);
+  for (int i = 0; i < gap; i++) port();
+  lhn_home_quarantine(set_of(line), 0, 0);
+  lhn_home_request(2, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  for (int a = 0; a < 4; a++)
+    if (a != 3 || snoop_enabled) lhn_home_snoop(6, a, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  for (int a = 0; a < 4; a++)
+    if (a != 3 || snoop_enabled) lhn_home_answer(a, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_read(6, line);
+  comp_data(2, 1, 6, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 2, 0x4);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 /* WriteBack of a line whose state word is bad: its own data comes back by the snoop, Comp(I), no GoWrite */
 static void unknown_writeback(int go_write, const char *name, int errors) {
   long long line = 0x7900;
@@ -1761,6 +1787,9 @@ int main(void) {
   maint_snoop_out();
   unknown_read(0, "home: ReadShared under unknown presence", 0);
   unknown_read(1, "home: unknown presence without the requester's snoop", 3);
+  unknown_read_enabled(1, 0, "home: unknown presence decided before an enable", 0);
+  unknown_read_enabled(1, 1, "home: unknown presence decided after an enable", 0);
+  unknown_read_enabled(200, 0, "home: unknown presence without an enabled agent", 3);
   unknown_writeback(0, "home: WriteBack under unknown presence", 0);
   unknown_writeback(1, "home: GoWrite under unknown presence", 2);
   unknown_dma_read_dirty(DMA_LEGAL, "home: DMA read of a dirty line, bad state word", 0);
