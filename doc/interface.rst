@@ -878,6 +878,8 @@ Unknown presence
 
 An entry whose state word is uncorrectable, and a lookup that misses the good ways of a set that has a quarantined way, give unknown presence. The line is then treated as held by U, the set of every agent that is enabled or still being removed, the requester included. Every request type then follows one rule: snoop U, collect any dirty data, and finish as below. The memory read, where needed, is issued after the last answer and only when no data came.
 
+U is taken when the transaction is decided at P5. An agent that goes out, or whose AGENT_EN bit is set again, while such a transaction is in flight holds no line at that time, so whether it is in that transaction's U is free.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 20 34 30
