@@ -334,6 +334,24 @@ Tests
      - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words), followed by an Upgrade from a sharer or a legal Atomic as the first request on that line. Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
    * - reenable_credits
      - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle A of the AGENT_EN write to its two request credits are printed and checked against the bound of the register description: the first in A+4 to A+4+(NUM_AGENTS-1), the second at most NUM_AGENTS cycles after the first
+   * - walker_full_set_*
+     - an agent removed while it holds a line in all 16 ways of one set (M, E, S beside two sharers, and O with a sharer in MOESI or S beside the former owner in MESI) and an M line elsewhere: exactly one SnpUnique from a reserved tracker for each line it holds and no snoop to any other agent, AGENT_OUT never read together with AGENT_REMOVING or AGENT_FLUSH_WAIT, the other holders left in the stored entries as the reference model holds them, dirty data in memory, the agent_out interrupt, and eight new lines of the set placed in the freed ways without a back-invalidation
+   * - walker_removal_flush
+     - a flush started while a removal walk waits for the removed agent's held answer, then a removal started while a flush waits for another agent's held answer. FLUSH_CTRL written 0 and then 1 during the flush keeps reading 1. The two walks together send exactly one SnpUnique to every holder of every line, the flush ends within 16 x FILTER_SETS + 10,000 cycles, no entry is left, dirty data is in memory, and flush_done and agent_out are set
+   * - walker_two_removals
+     - two agents removed by back-to-back AGENT_EN writes (access cycles 3 cycles apart) while they hold lines alone, together, beside a third agent, and owned by one of them or by the third agent: each gets one SnpUnique for each line it holds, the third agent is never snooped and keeps its copies (its Owned line stays Owned), and both come back with two credits
+   * - walker_scrub_removal
+     - scrub at SCRUB_INTERVAL 5 (``+scrub_interval`` changes it) while a removal walk waits 1,500 cycles for the removed agent's held answer: the walk's first snoop within 4,000 cycles, scrub rounds going on meanwhile, five rows with a flipped check bit (four of another agent's lines, one of the removed agent's) each counted once as ERR_FLT_CE and rewritten, the log naming a walker pass and one of the flipped lines, and the walk's snoops and entries as in walker_full_set
+   * - walker_window_walk
+     - window reads of lines that the removed agent shares with another agent, one in every set, from the AGENT_EN write on while the walk waits for the removed agent's answers: each shows the line's tag and either the entry before the walk (marked evicting or not) or the entry after it, and both kinds are seen. A FLT_WIN_SEL write reads busy and not valid right after, a second write during that read replaces the selection and the window shows the later way as stored. After the walk the window of every line equals the stored way and its presence the holders in the reference model
+   * - walker_reenable
+     - the AGENT_EN bit set again while the agent drains (its ReadShared waits for a late owner): AGENT_EN reads 1, AGENT_REMOVING stays set and AGENT_OUT clear, the request completes, the agent is walked and comes back holding nothing, with exactly two credits, none of them before it left removal. Then a second removal to AGENT_OUT, after which AGENT_OUT reads 0 in the first read after the enabling write
+   * - walker_flush_wait
+     - a removal with a quarantined way: AGENT_FLUSH_DONE written a few cycles after the removal starts, and AGENT_FLUSH_DONE of an enabled agent, change nothing. AGENT_FLUSH_WAIT and its interrupt come with MAINT_STATUS showing only the quarantine. After the software flush a miss in the quarantined set is sent with the SNP link credits held, so that its snoop to the agent is owed when AGENT_FLUSH_DONE is written: the agent is not out for 300 cycles, and it is out only after that snoop has left
+   * - walker_apb_reset
+     - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets no request credit from the post-sweep return, goes out and comes back with two
+   * - walker_share
+     - 256 sets with every agent streaming ReadShared misses: a scrub round at SCRUB_INTERVAL 1 within 17 x FILTER_SETS + 200 cycles (one pass in sixteen and the counted cycle), and the removal walk of an idle agent that holds a few lines within 16 x FILTER_SETS + 200 cycles, with the idle round time and both figures printed
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable

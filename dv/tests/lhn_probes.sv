@@ -135,3 +135,30 @@ lhn_snp_flit_t snoop_watch_last;
 always @(posedge clk) begin
   if (rst_n && snp_valid && snp_flit.line == snoop_watch_line) snoop_watch_last = snp_flit;
 end
+
+// SNOOPS OF THE RESERVED TRACKERS, AND THE LAST SNOOP TO EACH AGENT
+// The last four trackers serve only back-invalidations, so in a test without
+// victims their snoops are the walker's.
+typedef struct {
+  longint at;
+  int target;
+  line_t line;
+  lhn_snp_op_e opcode;
+} walk_snoop_t;
+
+walk_snoop_t walk_snoops[$];
+longint last_snoop_at[MAX_AGENTS];
+always @(posedge clk) begin
+  if (rst_n && snp_valid) begin
+    last_snoop_at[int'(snp_flit.tgt)] = cycle;
+    if (int'(snp_flit.htrk) >= NUM_TRACKERS - 4)
+      walk_snoops.push_back('{cycle, int'(snp_flit.tgt), snp_flit.line, snp_flit.opcode});
+  end
+end
+
+// ACCESS CYCLES OF THE AGENT_EN WRITES
+longint enable_writes_at[$];
+always @(posedge clk) begin
+  if (rst_n && psel && penable && pwrite && paddr == REG_AGENT_EN)
+    enable_writes_at.push_back(cycle);
+end

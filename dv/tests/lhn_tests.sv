@@ -767,6 +767,7 @@ endtask
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
 `include "lhn_tests_errors.sv"
+`include "lhn_tests_walker.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -851,6 +852,7 @@ task automatic run_test(string name);
     if (is_dma_test(name)) run_dma_test(name);
     else if (is_reduced_test(name)) run_reduced_test(name);
     else if (is_error_test(name)) run_error_test(name);
+    else if (is_walker_test(name)) run_walker_test(name);
     else run_maint_test(name);
   endcase
   finish_test(1, end_errors_expected);

@@ -1,0 +1,1142 @@
+// WALKER TEST HELPERS
+
+// A line of the given set that no other test of this file uses
+function automatic line_t walk_line(int set, int k);
+  return line_at(set, 40 + k);
+endfunction
+
+function automatic logic [MAX_AGENTS-1:0] holders_now(line_t line);
+  logic [MAX_AGENTS-1:0] holders = '0;
+  for (int a = 0; a < NUM_AGENTS; a++) holders[a] = lhn_ref::state_of(a, line) != ST_I;
+  return holders;
+endfunction
+
+// FILTER CONTENTS
+// The stored entry of a line against the holders in the reference model. A line that
+// nobody holds must have no entry, not even a tombstone.
+function automatic void expect_entry(line_t line, string what);
+  logic [MAX_AGENTS-1:0] holders = holders_now(line);
+  int way = way_of(line);
+  int uniques = 0;
+  int owners = 0;
+  int owner = 0;
+  lhn_fword_t word;
+  lhn_fstate_e fstate;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    lhn_state_e st = lhn_ref::state_of(a, line);
+    if (is_unique(st)) begin
+      uniques++;
+      owner = a;
+    end
+    if (st == ST_O) begin
+      owners++;
+      owner = a;
+    end
+  end
+  if (holders == 0) begin
+    check(way < 0, $sformatf(
+          "%s: line %h has an entry in way %0d of set %0d and no holder",
+          what,
+          line,
+          way,
+          set_of(
+              line
+          )
+          ));
+    return;
+  end
+  if (way < 0) begin
+    tb_error($sformatf("%s: line %h is held by %h and has no filter entry", what, line, holders));
+    return;
+  end
+  word   = word_of(entry_of(row_peek(set_of(line)), way));
+  fstate = uniques != 0 ? FS_UNIQUE : owners != 0 ? FS_OWNED : FS_SHARED;
+  check(word.presence == holders, $sformatf(
+        "%s: line %h has presence %h in the filter, holders %h in the model",
+        what,
+        line,
+        word.presence,
+        holders
+        ));
+  check(word.fstate == fstate, $sformatf(
+        "%s: line %h is %s in the filter, %s expected from the holders",
+        what,
+        line,
+        word.fstate.name(),
+        fstate.name()
+        ));
+  if (fstate != FS_SHARED)
+    check(int'(word.owner) == owner, $sformatf(
+          "%s: line %h has owner %0d in the filter, %0d in the model", what, line, word.owner, owner
+          ));
+  check(!word.evicting, $sformatf("%s: line %h is left evicting", what, line));
+endfunction
+
+// SNOOPS OF THE WALK
+// Every (agent, line) pair of the expected set gets exactly one SnpUnique from a
+// reserved tracker from entry first of walk_snoops on, and nothing else is snooped there.
+typedef int walk_pairs_t[string];
+
+function automatic string pair_key(int agent, line_t line);
+  return $sformatf("%0d:%h", agent, line);
+endfunction
+
+function automatic void add_pairs(ref walk_pairs_t pairs, input line_t line,
+                                  input logic [31:0] agents_mask);
+  logic [MAX_AGENTS-1:0] holders = holders_now(line);
+  for (int a = 0; a < NUM_AGENTS; a++)
+  if (holders[a] && agents_mask[a]) pairs[pair_key(a, line)] = 0;
+endfunction
+
+function automatic void expect_walk_snoops(int first, ref walk_pairs_t pairs, input string what);
+  for (int i = first; i < walk_snoops.size(); i++) begin
+    string key = pair_key(walk_snoops[i].target, walk_snoops[i].line);
+    check(walk_snoops[i].opcode == SNP_UNIQUE, $sformatf(
+          "%s: back-invalidation snoop of opcode %0d to agent %0d line %h",
+          what,
+          walk_snoops[i].opcode,
+          walk_snoops[i].target,
+          walk_snoops[i].line
+          ));
+    if (!pairs.exists(key)) begin
+      tb_error($sformatf(
+               "%s: back-invalidation snoop to agent %0d line %h, which it must not get",
+               what,
+               walk_snoops[i].target,
+               walk_snoops[i].line
+               ));
+      continue;
+    end
+    pairs[key]++;
+    check(pairs[key] == 1, $sformatf("%s: second back-invalidation snoop for %s", what, key));
+  end
+  foreach (pairs[key])
+  check(pairs[key] != 0, $sformatf("%s: no back-invalidation snoop for agent:line %s", what, key));
+endfunction
+
+function automatic int walk_snoops_to(int first, int agent);
+  int count = 0;
+  for (int i = first; i < walk_snoops.size(); i++) if (walk_snoops[i].target == agent) count++;
+  return count;
+endfunction
+
+task automatic wait_walk_snoop(int first, int agent, string what, int limit = 4000);
+  longint since = cycle;
+  while (walk_snoops_to(
+      first, agent
+  ) == 0) begin
+    @(posedge clk);
+    if (cycle - since > limit) begin
+      tb_error($sformatf(
+               "%s: no back-invalidation snoop to agent %0d in %0d cycles", what, agent, limit));
+      return;
+    end
+  end
+endtask
+
+// REMOVAL STATUS IN ITS ORDER
+// Each round reads AGENT_OUT, then AGENT_REMOVING and AGENT_FLUSH_WAIT. An agent
+// seen out in the first read must already have left removal in the later ones. An
+// agent that leaves removal between the reads shows out in the next round. One whose
+// enable bit was set again during its removal may show out for one cycle only, so
+// with enabled_again leaving AGENT_REMOVING ends its removal.
+task automatic follow_removal(logic [31:0] victims, bit wait_allowed, int limit,
+                              output longint left_at[MAX_AGENTS], input bit quiet = 0,
+                              input bit enabled_again = 0);
+  logic [31:0] out;
+  logic [31:0] removing;
+  logic [31:0] waiting;
+  logic [31:0] maint;
+  logic [31:0] left = '0;
+  bit busy_seen = 0;
+  longint since = cycle;
+  for (int a = 0; a < MAX_AGENTS; a++) left_at[a] = -1;
+  while ((left & victims) != victims) begin
+    longint out_read_at;
+    apb_read(REG_AGENT_OUT, out);
+    out_read_at = cycle;
+    apb_read(REG_AGENT_REMOVING, removing);
+    apb_read(REG_AGENT_FLUSH_WAIT, waiting);
+    apb_read(REG_MAINT_STATUS, maint);
+    if (maint[1]) busy_seen = 1;
+    check((out & ~victims) == 0, $sformatf(
+          "AGENT_OUT %h names agents not removed (%h)", out, victims));
+    check((removing & ~victims) == 0, $sformatf(
+          "AGENT_REMOVING %h names agents not removed (%h)", removing, victims));
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (!victims[a] || left[a]) continue;
+      if (out[a]) begin
+        check(!removing[a], $sformatf("agent %0d shown out and then still in AGENT_REMOVING", a));
+        check(!waiting[a], $sformatf("agent %0d shown out and then still in AGENT_FLUSH_WAIT", a));
+      end
+      if (waiting[a] && !wait_allowed)
+        tb_error($sformatf("agent %0d in AGENT_FLUSH_WAIT with no quarantined way", a));
+      if (out[a] || (enabled_again && !removing[a])) begin
+        left[a] = 1'b1;
+        left_at[a] = out_read_at;
+        if (!quiet)
+          $display("removal: agent %0d left removal at cycle %0d, AGENT_OUT %0d", a, cycle, out[a]);
+        if (enabled_again) begin
+          if (lhn_home_agent_status(a) == 1) void'(lhn_home_agent_out(a));
+        end else if (out[a]) begin
+          agents[a].credits = 0;
+          u_mon.agent_out(a);
+        end
+      end
+    end
+    if (cycle - since > limit) begin
+      tb_error($sformatf(
+               "agents %h still in removal after %0d cycles (left %h)", victims, limit, left));
+      break;
+    end
+  end
+  if (!quiet && busy_seen) $display("removal: MAINT_STATUS.removal_busy seen by the polls");
+  else if (!quiet) $display("removal: MAINT_STATUS.removal_busy never seen by the polls");
+endtask
+
+task automatic remove_now(logic [31:0] victims, string what);
+  for (int a = 0; a < NUM_AGENTS; a++) if (victims[a]) agents[a].stop_requests();
+  remove_agents(victims);
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, victims, what);
+endtask
+
+task automatic enable_again(logic [31:0] victims);
+  enable_agents(victims);
+  for (int a = 0; a < NUM_AGENTS; a++)
+    if (victims[a]) begin
+      wait_returned_credits(a);
+      agents[a].resume_requests();
+    end
+endtask
+
+// DIRECTED: AN AGENT THAT HOLDS A LINE IN EVERY WAY OF A SET
+// Ways 0 to 15 of one set hold the agent's lines in M, E, S beside two sharers, and
+// O with a sharer (MOESI) or S beside a former owner (MESI). The walk must snoop
+// the agent once for each line and nobody else, leave the other holders, and free the
+// ways that only the agent held, so that eight new lines fit without a
+// back-invalidation.
+task automatic t_walk_full_set();
+  int victim = 3;
+  int group = 2;
+  line_t lines[$];
+  line_t outside[2];
+  walk_pairs_t pairs;
+  int first;
+  longint left_at[MAX_AGENTS];
+  for (int k = 0; k < WAYS; k++) begin
+    line_t line = set_line(group, k);
+    lines.push_back(line);
+    case (k % 4)
+      0: make_dirty(victim, line);
+      1: do_request(victim, REQ_READ_UNIQUE, line);
+      2: begin
+        do_request(victim, REQ_READ_SHARED, line);
+        do_request(10, REQ_READ_SHARED, line);
+        do_request(11, REQ_READ_SHARED, line);
+      end
+      default:
+      if (cfg_moesi) begin
+        make_dirty(victim, line);
+        do_request(10, REQ_READ_SHARED, line);
+      end else begin
+        make_dirty(10, line);
+        do_request(victim, REQ_READ_SHARED, line);
+      end
+    endcase
+  end
+  for (int k = 0; k < WAYS; k++)
+    check(way_of(lines[k]) >= 0, $sformatf("line %0d of the full set has no entry", k));
+  outside[0] = walk_line((set_of(lines[0]) + 3) % FILTER_SETS, 0);
+  outside[1] = walk_line((set_of(lines[0]) + 5) % FILTER_SETS, 0);
+  make_dirty(victim, outside[0]);
+  do_request(12, REQ_READ_SHARED, outside[1]);
+  foreach (lines[i]) add_pairs(pairs, lines[i], 32'h1 << victim);
+  add_pairs(pairs, outside[0], 32'h1 << victim);
+
+  u_mesh.clear_stats();
+  first = walk_snoops.size();
+  remove_now(32'h1 << victim, "full set");
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+  wait_idle();
+  expect_walk_snoops(first, pairs, "full set");
+  for (int a = 0; a < NUM_AGENTS; a++)
+    if (a != victim)
+      check(u_mesh.snoop_to[a] == 0, $sformatf(
+            "agent %0d snooped during the removal of agent %0d", a, victim));
+  check(agents[victim].resident() == 0, $sformatf(
+        "agent %0d out holding %0d lines", victim, agents[victim].resident()));
+  foreach (lines[i]) begin
+    expect_entry(lines[i], $sformatf("full set, way line %0d after the walk", i));
+    if (i % 4 == 0) expect_memory(lines[i], "M line of the removed agent");
+  end
+  expect_entry(outside[0], "M line outside the set");
+  expect_entry(outside[1], "line of another agent outside the set");
+  expect_memory(outside[0], "M line outside the set");
+  for (int k = 2; k < WAYS; k += 4) begin
+    expect_state(10, lines[k], ST_S, "sharer beside the removed agent");
+    expect_state(11, lines[k], ST_S, "sharer beside the removed agent");
+    expect_state(10, lines[k+1], ST_S, "sharer of a line the removed agent owned or shared");
+    if (cfg_moesi) expect_memory(lines[k+1], "Owned line of the removed agent");
+  end
+  expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h0, "full set");
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h0, "full set");
+  expect_reg(REG_IRQ_STATUS, 32'h4, 32'h4, "full set");
+  apb_write(REG_IRQ_STATUS, 32'h4);
+
+  // the eight freed ways take new lines without a victim
+  first = walk_snoops.size();
+  for (int k = WAYS; k < WAYS + 8; k++) do_request(12, REQ_READ_UNIQUE, set_line(group, k));
+  check(walk_snoops.size() == first, $sformatf(
+        "%0d back-invalidation snoops while eight new lines took the freed ways",
+        walk_snoops.size() - first
+        ));
+  for (int k = WAYS; k < WAYS + 8; k++) expect_state(12, set_line(group, k), ST_E, "freed way");
+
+  enable_again(32'h1 << victim);
+  do_request(victim, REQ_READ_SHARED, lines[2]);
+  expect_state(victim, lines[2], ST_S, "agent enabled again");
+endtask
+
+// DIRECTED: A FLUSH WHILE A REMOVAL WALKS, AND A REMOVAL WHILE A FLUSH RUNS
+// Snoop answers are held so that the first walk is still running when the second
+// starts. Together they must snoop every holder of every line exactly once.
+task automatic walk_holdings(int base, int victim, ref line_t lines[$], ref bit dirty[$]);
+  for (int i = 0; i < 12; i++) begin
+    line_t line = walk_line((base + i) % FILTER_SETS, base);
+    lines.push_back(line);
+    dirty.push_back(i < 4 || (i >= 6 && i < 8));
+    case (i)
+      0, 1, 2, 3: make_dirty(victim, line);
+      4, 5: begin
+        do_request(victim, REQ_READ_SHARED, line);
+        do_request(9, REQ_READ_SHARED, line);
+      end
+      6, 7: make_dirty(9, line);
+      8, 9: do_request(13, REQ_READ_UNIQUE, line);
+      default: begin
+        do_request(13, REQ_READ_SHARED, line);
+        do_request(9, REQ_READ_SHARED, line);
+      end
+    endcase
+  end
+endtask
+
+task automatic t_walk_flush();
+  int victim = 4;
+  for (int order = 0; order < 2; order++) begin
+    line_t lines[$];
+    bit dirty[$];
+    walk_pairs_t pairs;
+    int first;
+    longint left_at[MAX_AGENTS];
+    longint flush_start;
+    int holder = order == 0 ? victim : 9;
+    walk_holdings(order * 3, victim, lines, dirty);
+    foreach (lines[i]) add_pairs(pairs, lines[i], 32'hFFFF_FFFF);
+    apb_write(REG_IRQ_STATUS, 32'h6);
+    first = walk_snoops.size();
+    agents[holder].hold_snoops = 1;
+    if (order == 0) begin
+      remove_now(32'h1 << victim, "flush during a removal");
+      wait_walk_snoop(first, victim, "removal before the flush");
+      expect_reg(REG_MAINT_STATUS, 32'h1, 32'h0, "walk waiting for a held answer");
+      flush_start = cycle;
+      apb_write(REG_FLUSH_CTRL, 32'h1);
+    end else begin
+      flush_start = cycle;
+      apb_write(REG_FLUSH_CTRL, 32'h1);
+      wait_walk_snoop(first, holder, "flush before the removal");
+      expect_reg(REG_MAINT_STATUS, 32'h1, 32'h1, "flush waiting for a held answer");
+      remove_now(32'h1 << victim, "removal during a flush");
+    end
+    expect_reg(REG_FLUSH_CTRL, 32'hFFFF_FFFF, 32'h1, "flush started");
+
+    // writing 0, and 1 again, during the flush changes nothing
+    apb_write(REG_FLUSH_CTRL, 32'h0);
+    expect_reg(REG_FLUSH_CTRL, 32'hFFFF_FFFF, 32'h1, "FLUSH_CTRL written 0 during a flush");
+    apb_write(REG_FLUSH_CTRL, 32'h1);
+    expect_reg(REG_FLUSH_CTRL, 32'hFFFF_FFFF, 32'h1, "FLUSH_CTRL written 1 during a flush");
+    expect_reg(REG_MAINT_STATUS, 32'h1, 32'h1, "flush and removal together");
+    wait_cycles(300);
+    expect_reg(REG_FLUSH_CTRL, 32'h1, 32'h1, "flush held by an answer");
+    begin
+      logic [31:0] maint;
+      apb_read(REG_MAINT_STATUS, maint);
+      $display("walker: order %0d, MAINT_STATUS %h while an answer is held", order, maint);
+    end
+    agents[holder].hold_snoops = 0;
+
+    follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+    poll_bit(REG_FLUSH_CTRL, 0, 1'b0, 16 * FILTER_SETS + 10000, "flush end");
+    $display("walker: order %0d, flush ended %0d cycles after its write", order,
+             cycle - flush_start);
+    wait_idle();
+    expect_walk_snoops(first, pairs,
+                       order == 0 ? "flush during a removal" : "removal during a flush");
+    foreach (lines[i]) begin
+      for (int a = 0; a < NUM_AGENTS; a++)
+      check(agents[a].state(lines[i]) == ST_I, $sformatf(
+            "agent %0d holds line %h after the flush", a, lines[i]));
+      expect_entry(lines[i], "after the flush and the removal");
+      if (dirty[i]) expect_memory(lines[i], "dirty line after the flush and the removal");
+    end
+    expect_reg(REG_IRQ_STATUS, 32'h6, 32'h6, "flush done and agent out");
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h0, "flush done and agent out");
+    apb_write(REG_IRQ_STATUS, 32'h6);
+    enable_again(32'h1 << victim);
+  end
+  do_request(victim, REQ_READ_UNIQUE, walk_line(1, 9));
+endtask
+
+// DIRECTED: TWO AGENTS REMOVED BY BACK-TO-BACK WRITES
+// Lines held by both, by both beside a third agent, and owned by one of them or by
+// the third agent. Each removed agent gets one SnpUnique for each line it holds.
+task automatic t_walk_two();
+  int one = 5;
+  int two = 6;
+  int third = 7;
+  logic [31:0] victims = (32'h1 << one) | (32'h1 << two);
+  line_t lines[8];
+  walk_pairs_t pairs;
+  int first;
+  int writes;
+  longint left_at[MAX_AGENTS];
+  for (int i = 0; i < 8; i++) lines[i] = walk_line(2 * i, 1);
+  make_dirty(one, lines[0]);
+  make_dirty(one, lines[1]);
+  make_dirty(two, lines[2]);
+  do_request(two, REQ_READ_UNIQUE, lines[3]);
+  do_request(one, REQ_READ_SHARED, lines[4]);
+  do_request(two, REQ_READ_SHARED, lines[4]);
+  do_request(one, REQ_READ_SHARED, lines[5]);
+  do_request(two, REQ_READ_SHARED, lines[5]);
+  do_request(third, REQ_READ_SHARED, lines[5]);
+  make_dirty(one, lines[6]);
+  do_request(two, REQ_READ_SHARED, lines[6]);
+  make_dirty(third, lines[7]);
+  do_request(one, REQ_READ_SHARED, lines[7]);
+  do_request(two, REQ_READ_SHARED, lines[7]);
+  foreach (lines[i]) add_pairs(pairs, lines[i], victims);
+
+  u_mesh.clear_stats();
+  first  = walk_snoops.size();
+  writes = enable_writes_at.size();
+  agents[one].stop_requests();
+  agents[two].stop_requests();
+  apb_write(REG_AGENT_EN, 32'hFFFF_FFFF & ~(32'h1 << one));
+  apb_write(REG_AGENT_EN, 32'hFFFF_FFFF & ~victims);
+  $display("removal: AGENT_EN writes %0d cycles apart",
+           enable_writes_at[writes+1] - enable_writes_at[writes]);
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, victims, "two removals");
+  follow_removal(victims, 0, 20 * FILTER_SETS + 20000, left_at);
+  wait_idle();
+  expect_walk_snoops(first, pairs, "two removals");
+  for (int a = 0; a < NUM_AGENTS; a++)
+    if (!victims[a])
+      check(u_mesh.snoop_to[a] == 0, $sformatf("agent %0d snooped during the two removals", a));
+  check(agents[one].resident() == 0 && agents[two].resident() == 0, "a removed agent holds lines");
+  foreach (lines[i]) expect_entry(lines[i], "after two removals");
+  expect_state(third, lines[5], ST_S, "sharer beside two removed agents");
+  expect_state(third, lines[7], cfg_moesi ? ST_O : ST_S, "owner beside two removed sharers");
+  for (int i = 0; i < 3; i++) expect_memory(lines[i], "M line of a removed agent");
+  expect_memory(lines[6], "line owned or shared by the removed agents");
+  enable_again(victims);
+  do_request(one, REQ_READ_SHARED, lines[5]);
+  do_request(two, REQ_READ_UNIQUE, lines[0]);
+endtask
+
+// DIRECTED: SCRUB PASSES DURING A REMOVAL WALK
+// A check bit is flipped in four rows of another agent's lines and in one row of a
+// line of the agent to be removed. The walk waits on a held answer while scrub runs
+// at a short interval. Scrub rounds must go on, every flipped row must be corrected
+// exactly once, and the walk must still snoop the agent once for each line.
+task automatic t_walk_scrub();
+  int victim = 6;
+  int other = 9;
+  line_t own[6];
+  line_t theirs[4];
+  filter_row_t clean[4];
+  walk_pairs_t pairs;
+  logic [31:0] value;
+  logic [31:0] info;
+  logic [31:0] line_lo;
+  int first;
+  int rounds_before;
+  int rounds_held;
+  int interval;
+  int floor_rounds;
+  longint started;
+  int count;
+  bit line_known = 0;
+  longint left_at[MAX_AGENTS];
+  for (int i = 0; i < 6; i++) begin
+    own[i] = walk_line(i, 2);
+    make_dirty(victim, own[i]);
+  end
+  for (int i = 0; i < 4; i++) begin
+    theirs[i] = walk_line(8 + i, 2);
+    do_request(other, REQ_READ_SHARED, theirs[i]);
+  end
+  foreach (own[i]) add_pairs(pairs, own[i], 32'h1 << victim);
+  wait_idle();
+  clear_error_log();
+  for (int i = 0; i < 4; i++) begin
+    clean[i] = row_peek(set_of(theirs[i]));
+    flip_tag(set_of(theirs[i]), way_of(theirs[i]), FILTER_TAG_W + i);
+  end
+  flip_state(set_of(own[0]), way_of(own[0]), FWORD_W + 2);
+
+  apb_read(REG_MAINT_STATUS, value);
+  rounds_before = int'(value[31:16]);
+  if (!$value$plusargs("scrub_interval=%d", interval)) interval = 5;
+  apb_write(REG_SCRUB_INTERVAL, 32'(interval));
+  agents[victim].hold_snoops = 1;
+  first = walk_snoops.size();
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  remove_now(32'h1 << victim, "scrub during a removal");
+  started = cycle;
+  wait_walk_snoop(first, victim, $sformatf("walk beside a scrub at interval %0d", interval));
+  $display("walker: first walk snoop %0d cycles after the removal with scrub at interval %0d",
+           cycle - started, interval);
+
+  // scrub is switched off to let the rest of the case run when the walk is starved
+  if (walk_snoops_to(first, victim) == 0) begin
+    apb_write(REG_SCRUB_CTRL, 32'h0);
+    wait_walk_snoop(first, victim, "walk with scrub switched off");
+    apb_write(REG_SCRUB_CTRL, 32'h1);
+  end
+  apb_read(REG_MAINT_STATUS, value);
+  $display("walker: %0d scrub rounds before the walk's first snoop",
+           int'(value[31:16]) - rounds_before);
+  rounds_before = int'(value[31:16]);
+  wait_cycles(1500);
+  apb_read(REG_MAINT_STATUS, value);
+  rounds_held = int'(value[31:16]) - rounds_before;
+  $display("walker: %0d scrub rounds while the walk waited 1,500 cycles for an answer",
+           rounds_held);
+  $display("walker: MAINT_STATUS %h while the walk waits for an answer", value);
+  // a pass waits at most 16 cycles for the pipeline, and one round may be partial
+  floor_rounds = 1500 / (16 * (interval + 17)) - 1;
+  if (floor_rounds < 0) floor_rounds = 0;
+  check(rounds_held >= floor_rounds, $sformatf(
+        "%0d scrub rounds at interval %0d over 1,500 cycles while a removal walk waited, %0d expected",
+        rounds_held,
+        interval,
+        floor_rounds
+        ));
+  agents[victim].hold_snoops = 0;
+  started = cycle;
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+  if (left_at[victim] < 0) begin
+    apb_write(REG_SCRUB_CTRL, 32'h0);
+    follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+    apb_write(REG_SCRUB_CTRL, 32'h1);
+  end
+  $display("walker: agent %0d out %0d cycles after its answers were released", victim,
+           left_at[victim] - started);
+  apb_read(REG_MAINT_STATUS, value);
+  wait_scrub_rounds(int'(value[31:16]) + 2, 8 * FILTER_SETS + 20000);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_idle();
+
+  expect_walk_snoops(first, pairs, "scrub during a removal");
+  read_count(ERR_FLT_CE, count);
+  check(count == 5, $sformatf("ERR_CNT_FLT_CE %0d after five flipped rows", count));
+  for (int i = 0; i < 4; i++)
+    check(row_peek(set_of(theirs[i])) == clean[i], $sformatf(
+          "row of set %0d not rewritten as it was before the flip", set_of(theirs[i])));
+  foreach (own[i]) begin
+    expect_entry(own[i], "M line after the removal beside the scrub");
+    expect_memory(own[i], "M line after the removal beside the scrub");
+  end
+  foreach (theirs[i]) expect_entry(theirs[i], "line with a corrected row");
+
+  // the first correction was made by a walker pass: agent and tracker 0
+  apb_read(REG_ERR_INFO0, info);
+  apb_read(REG_ERR_LINE_LO, line_lo);
+  check(info[15:0] == 16'(ERR_FLT_CE), $sformatf(
+        "ERR_INFO0 %h, a correction by a walker pass (agent and tracker 0) expected", info));
+  foreach (theirs[i]) if (line_lo == theirs[i][31:0]) line_known = 1;
+  if (line_lo == own[0][31:0]) line_known = 1;
+  check(line_known, $sformatf("ERR_LINE_LO %h names none of the flipped lines", line_lo));
+  enable_again(32'h1 << victim);
+  do_request(victim, REQ_READ_SHARED, theirs[0]);
+  end_errors_expected = 1;
+endtask
+
+// DIRECTED: THE READ WINDOW WHILE THE WALK PASSES THE SETS
+// The removed agent shares a line of every set with another agent and holds its
+// snoop answers, so the walk stops after four back-invalidations and the window reads,
+// which start right after the AGENT_EN write, meet sets before and after their walk
+// pass. Each read must show the entry before the walk (perhaps marked evicting) or
+// after it, never anything else. A second FLT_WIN_SEL write during a read replaces
+// the selection.
+task automatic window_collect(output logic [31:0] status, output filter_entry_t shown);
+  logic [31:0] tag_lo;
+  logic [31:0] tag_hi;
+  logic [31:0] presence;
+  logic [31:0] state;
+  lhn_fword_t word;
+  logic [LINE_W-1:0] tag;
+  longint since = cycle;
+  forever begin
+    apb_read(REG_FLT_WIN_STATUS, status);
+    if (status[1]) break;
+    if (cycle - since > 2000) begin
+      tb_error("filter window never valid");
+      break;
+    end
+  end
+  check(!status[0], "FLT_WIN_STATUS busy and valid together");
+  apb_read(REG_FLT_WIN_TAG_LO, tag_lo);
+  apb_read(REG_FLT_WIN_TAG_HI, tag_hi);
+  apb_read(REG_FLT_WIN_PRESENCE, presence);
+  apb_read(REG_FLT_WIN_STATE, state);
+  tag = LINE_W'({tag_hi[1:0], tag_lo});
+  word = '0;
+  word.presence = presence;
+  word.fstate = lhn_fstate_e'(state[1:0]);
+  word.owner = state[8:4];
+  word.evicting = state[12];
+  shown = '0;
+  shown[FILTER_TAG_W-1:0] = tag[FILTER_TAG_W-1:0];
+  shown[FILTER_TAG_W+:7] = tag_hi[14:8];
+  shown[FILTER_TAG_CW+:FWORD_W] = word;
+  shown[FILTER_TAG_CW+FWORD_W+:7] = state[22:16];
+endtask
+
+task automatic window_fields(int set, int way, output logic [31:0] status,
+                             output filter_entry_t shown);
+  apb_write(REG_FLT_WIN_SEL, {12'd0, 4'(way), 4'd0, 12'(set)});
+  window_collect(status, shown);
+endtask
+
+function automatic filter_entry_t comparable(filter_entry_t entry);
+  filter_entry_t kept = '0;
+  kept[FILTER_TAG_W+7-1:0] = entry[FILTER_TAG_W+7-1:0];
+  kept[FILTER_TAG_CW+:FWORD_W+7] = entry[FILTER_TAG_CW+:FWORD_W+7];
+  return kept;
+endfunction
+
+task automatic t_walk_window();
+  int victim = 7;
+  int other = 9;
+  line_t shared_lines[$];
+  line_t own_line = walk_line(4, 3);
+  line_t owned_line = walk_line(5, 3);
+  line_t steady = walk_line(6, 3);
+  int steady_way;
+  logic [31:0] status;
+  logic [31:0] value;
+  filter_entry_t shown;
+  lhn_fword_t word;
+  int first;
+  int before_walk = 0;
+  int marked = 0;
+  int after_walk = 0;
+  longint left_at[MAX_AGENTS];
+  for (int s = 0; s < FILTER_SETS; s++) begin
+    shared_lines.push_back(walk_line(s, 4));
+    do_request(victim, REQ_READ_SHARED, shared_lines[s]);
+    do_request(other, REQ_READ_SHARED, shared_lines[s]);
+  end
+  make_dirty(victim, own_line);
+  make_dirty(victim, owned_line);
+  do_request(other, REQ_READ_SHARED, owned_line);
+  do_request(other, REQ_READ_SHARED, steady);
+  steady_way = way_of(steady);
+
+  agents[victim].hold_snoops = 1;
+  first = walk_snoops.size();
+  remove_now(32'h1 << victim, "window during a walk");
+  for (int round = 0; round < 2 * FILTER_SETS; round++) begin
+    line_t line = shared_lines[(FILTER_SETS-1-round)%FILTER_SETS];
+    window_fields(set_of(line), way_of(line), status, shown);
+    word = word_of(shown);
+    check(status[7:4] == 0, $sformatf("window status %b for a clean way", status[7:4]));
+    check(shown[FILTER_TAG_W-1:0] == FILTER_TAG_W'(line >> SET_W), $sformatf(
+          "window tag %h during the walk, line %h expected", shown[FILTER_TAG_W-1:0], line));
+    check(word.fstate == FS_SHARED, $sformatf("window state %s during the walk", word.fstate.name()
+          ));
+    if (word.presence == ((32'h1 << victim) | (32'h1 << other))) begin
+      if (word.evicting) marked++;
+      else before_walk++;
+    end else begin
+      check(word.presence == 32'h1 << other && !word.evicting, $sformatf(
+            "window shows presence %h evicting %0d during the walk, neither the entry before nor after it",
+            word.presence,
+            word.evicting
+            ));
+      after_walk++;
+    end
+
+    // the later of two selections wins
+    if (round == FILTER_SETS) begin
+      apb_write(REG_FLT_WIN_SEL, {12'd0, 4'(way_of(line)), 4'd0, 12'(set_of(line))});
+      expect_reg(REG_FLT_WIN_STATUS, 32'h3, 32'h1, "FLT_WIN_STATUS right after a write");
+      apb_write(REG_FLT_WIN_SEL, {12'd0, 4'(steady_way), 4'd0, 12'(set_of(steady))});
+      window_collect(status, shown);
+      expect_reg(REG_FLT_WIN_SEL, 32'hFFFF_FFFF, {12'd0, 4'(steady_way), 4'd0, 12'(set_of(steady))},
+                 "selection replaced");
+      check(comparable(shown) == comparable(entry_of(row_peek(set_of(steady)), steady_way)),
+            "window after a replaced selection does not show the later way as stored");
+    end
+  end
+  $display("walker: window of the walked lines: %0d reads before the walk, %0d marked, %0d after",
+           before_walk, marked, after_walk);
+  check(before_walk + marked != 0 && after_walk != 0,
+        "the window reads did not meet sets both before and after their walk pass");
+  agents[victim].hold_snoops = 0;
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+  wait_idle();
+
+  // after the walk the window shows the stored rows, as the model holds them
+  begin
+    line_t checked[$] = shared_lines;
+    checked.push_back(own_line);
+    checked.push_back(owned_line);
+    checked.push_back(steady);
+    foreach (checked[i]) begin
+      int at = way_of(checked[i]);
+      expect_entry(checked[i], "after the walk");
+      if (at < 0) continue;
+      window_fields(set_of(checked[i]), at, status, shown);
+      check(comparable(shown) == comparable(entry_of(row_peek(set_of(checked[i])), at)), $sformatf(
+            "window of line %h after the walk differs from the stored way", checked[i]));
+      word = word_of(shown);
+      check(word.presence == holders_now(checked[i]), $sformatf(
+            "window presence %h for line %h, holders %h in the model",
+            word.presence,
+            checked[i],
+            holders_now(
+                checked[i]
+            )
+            ));
+    end
+  end
+  expect_memory(own_line, "M line of the removed agent");
+  expect_memory(owned_line, "line the removed agent owned");
+  enable_again(32'h1 << victim);
+endtask
+
+// DIRECTED: ENABLED AGAIN DURING THE DRAIN, AND AFTER AGENT_OUT
+// The agent has a ReadShared waiting behind an owner that answers late when its bit
+// is cleared, and the bit is set again before that request completes. It must still
+// be walked and go out, then come back with two credits.
+task automatic t_walk_reenable();
+  int victim = 8;
+  int owner = 9;
+  line_t late = walk_line(2, 4);
+  line_t held = walk_line(3, 4);
+  logic [31:0] value;
+  int credits_seen;
+  longint left_at[MAX_AGENTS];
+  make_dirty(owner, late);
+  make_dirty(victim, held);
+
+  agents[owner].answer_hold_until = cycle + 400;
+  agents[victim].request(REQ_READ_SHARED, late);
+  wait_cycles(40);
+  check(agents[victim].credits == REQ_CREDITS, $sformatf(
+        "agent %0d holds %0d credits with its request in a tracker", victim, agents[victim].credits
+        ));
+  remove_now(32'h1 << victim, "enabled again during the drain");
+  agents[victim].credits = 0;
+  u_mon.forget_credits(victim);
+  credit_agent = victim;
+  credit_at.delete();
+  apb_write(REG_AGENT_EN, 32'hFFFF_FFFF);
+  expect_reg(REG_AGENT_EN, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "bit set during the drain reads back");
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << victim, "bit set during the drain");
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "bit set during the drain");
+  check(agents[victim].pend.num() == 1,
+        "the request of the agent completed before the late answer");
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at, 0, 1);
+  wait_idle();
+  credits_seen = credit_at.size();
+  credit_agent = -1;
+  check(credits_seen == REQ_CREDITS, $sformatf(
+        "%0d request credits to agent %0d between the removal and its return", credits_seen, victim
+        ));
+  if (credits_seen != 0)
+    check(credit_at[0] >= left_at[victim] - 4 * 16, $sformatf(
+          "credit at cycle %0d, the agent left removal only by cycle %0d",
+          credit_at[0],
+          left_at[victim]
+          ));
+  check(agents[victim].resident() == 0, $sformatf(
+        "agent %0d enabled again holding %0d lines", victim, agents[victim].resident()));
+  expect_memory(held, "M line of the agent enabled during its drain");
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "back after a bit set during the drain");
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h0, "back after a bit set during the drain");
+  check(agents[victim].credits == REQ_CREDITS, $sformatf(
+        "agent %0d holds %0d credits after it came back", victim, agents[victim].credits));
+  agents[victim].resume_requests();
+  do_request(victim, REQ_READ_UNIQUE, held);
+  expect_state(victim, held, ST_E, "request after the return");
+
+  // removed again, out, and enabled after AGENT_OUT
+  remove_now(32'h1 << victim, "second removal");
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h1 << victim, "out");
+  expect_reg(REG_AGENT_EN, 32'hFFFF_FFFF, 32'hFFFF_FFFF & ~(32'h1 << victim), "out");
+  apb_write(REG_AGENT_EN, 32'hFFFF_FFFF);
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "read right after the enabling write");
+  wait_returned_credits(victim);
+  agents[victim].resume_requests();
+  do_request(victim, REQ_READ_SHARED, late);
+  expect_memory(held, "line written back by the second walk");
+endtask
+
+// DIRECTED: THE AGENT_FLUSH_WAIT HANDSHAKE
+// AGENT_FLUSH_DONE written before the walk ends must do nothing, and one written
+// while a snoop flit to the agent is still owed must not make it out before that
+// flit leaves. The SNP link credits are held so that the unknown-presence snoops of a
+// later miss in the quarantined set queue in the slice.
+task automatic t_walk_flush_wait();
+  int victim = NUM_AGENTS - 1;
+  int group = 2;
+  line_t lost = set_line(group, 0);
+  line_t found = walk_line(6, 5);
+  line_t probe = set_line(group, 3);
+  logic [31:0] value;
+  int first;
+  longint left_at[MAX_AGENTS];
+  longint out_at;
+  make_dirty(victim, lost);
+  make_dirty(victim, found);
+  quarantine_line(lost);
+  apb_write(REG_IRQ_EN, 32'h8);
+
+  // written a few cycles after the removal, before sixteen sets can have been walked
+  agents[victim].hold_snoops = 1;
+  first = walk_snoops.size();
+  remove_now(32'h1 << victim, "flush handshake");
+  expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h0, "walk just started");
+  apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+  wait_walk_snoop(first, victim, "flush handshake");
+  agents[victim].hold_snoops = 0;
+  poll_bit(REG_AGENT_FLUSH_WAIT, victim, 1'b1, 20 * FILTER_SETS + 20000, "AGENT_FLUSH_WAIT");
+  wait_cycles(200);
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "AGENT_FLUSH_DONE written before the wait");
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << victim, "waiting for the flush");
+  expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h1 << victim, "waiting for the flush");
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "waiting for the flush");
+  expect_reg(REG_IRQ_STATUS, 32'h8, 32'h8, "waiting for the flush");
+  check(agents[victim].state(found) == ST_I, "the walk left the agent's line outside the set");
+  expect_memory(found, "M line walked before the wait");
+
+  // another agent's bit does nothing
+  apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << 2);
+  wait_cycles(20);
+  expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "AGENT_FLUSH_DONE of an enabled agent");
+  expect_reg(REG_AGENT_EN, 32'h4, 32'h4, "AGENT_FLUSH_DONE of an enabled agent");
+
+  // the software flush of the agent
+  agents[victim].evict(lost);
+  wait_idle();
+  check(agents[victim].resident() == 0, "the agent holds lines after its flush");
+
+  // a snoop to the agent is owed when AGENT_FLUSH_DONE is written
+  u_mesh.lcrd_stop[0] = 1;
+  wait_cycles(20);
+  u_mesh.clear_stats();
+  agents[12].request(REQ_READ_SHARED, probe);
+  wait_cycles(200);
+  $display("walker: %0d snoops left with the SNP link credits held, %0d to agent %0d",
+           snoop_total(), u_mesh.snoop_to[victim], victim);
+  if (u_mesh.snoop_to[victim] != 0)
+    tb_error("the snoop to the agent left before AGENT_FLUSH_DONE, so none was owed");
+  apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+  wait_cycles(300);
+  expect_reg(REG_AGENT_OUT, 32'h1 << victim, 32'h0, "a snoop flit still owed to the agent");
+  expect_reg(REG_AGENT_REMOVING, 32'h1 << victim, 32'h1 << victim, "a snoop flit still owed");
+  u_mesh.lcrd_stop[0] = 0;
+  follow_removal(32'h1 << victim, 1, 20000, left_at);
+  out_at = left_at[victim];
+  wait_idle();
+  check(
+      u_mesh.snoop_to[victim] == 1, $sformatf(
+      "%0d snoops to agent %0d for the miss in the quarantined set", u_mesh.snoop_to[victim], victim
+      ));
+  check(last_snoop_at[victim] < out_at, $sformatf(
+        "agent %0d shown out by cycle %0d, its last snoop left at cycle %0d",
+        victim,
+        out_at,
+        last_snoop_at[victim]
+        ));
+  expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h0, "out after AGENT_FLUSH_DONE");
+  expect_reg(REG_IRQ_STATUS, 32'h8, 32'h0, "out after AGENT_FLUSH_DONE");
+  expect_memory(lost, "line of the quarantined way");
+  apb_write(REG_IRQ_EN, 32'h0);
+  enable_again(32'h1 << victim);
+  end_errors_expected = 1;
+endtask
+
+// DIRECTED: WALKER REGISTERS FROM THE FIRST CYCLE AFTER RESET
+// The first transfer is posted one edge before reset ends, so that its setup cycle is
+// cycle 0. Each case resets the slice again.
+task automatic reset_with_first_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                                       output logic [31:0] rdata, output bit error);
+  rst_n <= 1'b0;
+  repeat (9) @(posedge clk);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].reset();
+  latest.delete();
+  errors_before_reset += lhn_ref::errors();
+  lhn_ref::reset();
+  lhn_ref::configure(NUM_AGENTS, cfg_moesi, cfg_dct, FILTER_SETS);
+
+  // posted after the driver has looked at this edge, so that it starts at the next one
+  #1;
+  apb_write_q = write;
+  apb_addr_q = addr;
+  apb_wdata_q = wdata;
+  apb_done = 0;
+  apb_go = 1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  while (!apb_done) @(posedge clk);
+  rdata = apb_rdata_q;
+  error = apb_error_q;
+endtask
+
+task automatic wait_credits_except(int agent, int limit = 2000);
+  longint since = cycle;
+  forever begin
+    bit all = 1;
+    for (int a = 0; a < NUM_AGENTS; a++) if (a != agent && agents[a].credits < REQ_CREDITS) all = 0;
+    if (all) break;
+    @(posedge clk);
+    if (cycle - since > limit) begin
+      tb_error("request credits not returned after reset");
+      break;
+    end
+  end
+endtask
+
+task automatic t_walk_apb_reset();
+  logic [31:0] value;
+  bit error;
+  int victim = 9;
+  longint left_at[MAX_AGENTS];
+  filter_entry_t shown;
+  logic [31:0] status;
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] reset;
+  } reset_value_t;
+  reset_value_t reads[$];
+  reads.push_back('{REG_MAINT_STATUS, 32'h0});
+  reads.push_back('{REG_AGENT_REMOVING, 32'h0});
+  reads.push_back('{REG_AGENT_OUT, 32'h0});
+  reads.push_back('{REG_AGENT_FLUSH_WAIT, 32'h0});
+  reads.push_back('{REG_FLUSH_CTRL, 32'h0});
+  reads.push_back('{REG_SCRUB_CTRL, 32'h0});
+  reads.push_back('{REG_SCRUB_INTERVAL, 32'h0000_1000});
+  reads.push_back('{REG_FLT_WIN_STATUS, 32'h0});
+  reads.push_back('{REG_AGENT_EN, 32'hFFFF_FFFF});
+
+  // reads of every walker register as the first transfer
+  foreach (reads[i]) begin
+    reset_with_first_access(0, reads[i].addr, '0, value, error);
+    check(!error && value == reads[i].reset, $sformatf(
+          "%s reads %h (PSLVERR %0d) in the first transfer after reset, %h expected",
+          reg_name(
+              reads[i].addr
+          ),
+          value,
+          error,
+          reads[i].reset
+          ));
+  end
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+
+  // a flush started in cycle 0 runs after the sweep
+  reset_with_first_access(1, REG_FLUSH_CTRL, 32'h1, value, error);
+  check(!error, "FLUSH_CTRL write in the first cycle got PSLVERR");
+  expect_reg(REG_FLUSH_CTRL, 32'h1, 32'h1, "flush written in the first cycle");
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  poll_bit(REG_FLUSH_CTRL, 0, 1'b0, 16 * FILTER_SETS + 10000, "flush from the first cycle");
+  expect_reg(REG_IRQ_STATUS, 32'h2, 32'h2, "flush from the first cycle");
+  wait_credits();
+  do_request(1, REQ_READ_UNIQUE, walk_line(1, 6));
+
+  // scrub enabled in the sweep with interval zero, which acts as one
+  reset_with_first_access(1, REG_SCRUB_INTERVAL, 32'h0, value, error);
+  check(!error, "SCRUB_INTERVAL write in the first cycle got PSLVERR");
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_scrub_rounds(3, 3 * 32 * FILTER_SETS + 2000);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  expect_reg(REG_SCRUB_INTERVAL, 32'hFFFF_FFFF, 32'h0, "interval zero");
+  wait_credits();
+
+  // a window read asked in cycle 0 shows a swept way
+  reset_with_first_access(1, REG_FLT_WIN_SEL, {12'd0, 4'd3, 4'd0, 12'(5 % FILTER_SETS)}, value,
+                          error);
+  check(!error, "FLT_WIN_SEL write in the first cycle got PSLVERR");
+  window_collect(status, shown);
+  check(status[7:4] == 0 && shown == '0, $sformatf(
+        "window of a swept way shows status %h entry %h", status, shown));
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+
+  // an agent removed in cycle 0 gets no credit and is out, then comes back
+  credit_agent = victim;
+  credit_at.delete();
+  reset_with_first_access(1, REG_AGENT_EN, 32'hFFFF_FFFF & ~(32'h1 << victim), value, error);
+  check(!error, "AGENT_EN write in the first cycle got PSLVERR");
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << victim,
+             "removal written in the first cycle");
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at);
+  wait_credits_except(victim);
+  wait_cycles(100);
+  foreach (credit_at[i])
+    $display(
+        "walker: credit to agent %0d at cycle %0d, reset released at cycle %0d, AGENT_EN access cycle %0d",
+        victim,
+        credit_at[i],
+        rst_release_at,
+        enable_writes_at[enable_writes_at.size()-1]
+    );
+  check(credit_at.size() == 0, $sformatf(
+        "%0d request credits to agent %0d, removed in the first cycle after reset",
+        credit_at.size(),
+        victim
+        ));
+  check(agents[victim].credits == 0, "the agent removed in cycle 0 holds request credits");
+  credit_agent = -1;
+  expect_reg(REG_IRQ_STATUS, 32'h4, 32'h4, "agent out after a removal in cycle 0");
+  apb_write(REG_IRQ_STATUS, 32'h4);
+  enable_again(32'h1 << victim);
+  do_request(victim, REQ_READ_SHARED, walk_line(1, 6));
+  do_request(2, REQ_READ_SHARED, walk_line(1, 6));
+endtask
+
+// TARGET: THE WALKER'S SHARE OF THE PIPELINE UNDER STREAMING TRAFFIC
+// Every agent streams ReadShared misses. Scrub at interval 1 asks for a pass each cycle
+// in which no pass waits, so a round of FILTER_SETS passes may take at most 16 cycles
+// a set plus the one counted cycle. A removal of an idle agent that holds a few lines
+// must walk every set within 16 cycles a set and the time of its back-invalidations.
+localparam int SHARE_SLACK = 200;
+
+task automatic stream_all(int except);
+  u_mesh.in_delay_max  = 1;
+  u_mesh.out_delay_max = 1;
+  u_mesh.lcrd_hold_pct = 0;
+  u_mem.read_latency   = 120;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    if (a == except) continue;
+    agents[a].capacity = 8;
+    agents[a].stream_next = line_t'(42'h0_0100_0000 + a);
+    agents[a].stream_stride = NUM_AGENTS;
+    agents[a].stream_on = 1;
+  end
+endtask
+
+task automatic scrub_round_time(output longint best, output longint worst);
+  logic [31:0] value;
+  int start_round;
+  longint marks[$];
+  longint since = cycle;
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  apb_read(REG_MAINT_STATUS, value);
+  start_round = int'(value[31:16]);
+  while (marks.size() < 4 && cycle - since < 40 * FILTER_SETS + 20000) begin
+    apb_read(REG_MAINT_STATUS, value);
+    if (int'(value[31:16]) != start_round + marks.size()) marks.push_back(cycle);
+  end
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  best  = 0;
+  worst = 0;
+  if (marks.size() < 4) begin
+    tb_error($sformatf("%0d scrub rounds in %0d cycles", marks.size(), cycle - since));
+    return;
+  end
+  for (int i = 1; i < marks.size(); i++) begin
+    longint span = marks[i] - marks[i-1];
+    if (best == 0 || span < best) best = span;
+    if (span > worst) worst = span;
+  end
+endtask
+
+task automatic t_walk_share();
+  int victim = NUM_AGENTS - 1;
+  longint idle_best;
+  longint idle_worst;
+  longint best;
+  longint worst;
+  longint beats0;
+  longint cycle0;
+  longint start;
+  longint walk;
+  longint left_at[MAX_AGENTS];
+  real fill;
+  for (int i = 0; i < 4; i++) make_dirty(victim, walk_line(i * FILTER_SETS / 4, 7));
+
+  scrub_round_time(idle_best, idle_worst);
+  $display("walker share: idle scrub round of %0d sets in %0d to %0d cycles", FILTER_SETS,
+           idle_best, idle_worst);
+
+  stream_all(-1);
+  wait_cycles(3000);
+  beats0 = u_mem.r_beats;
+  cycle0 = cycle;
+  scrub_round_time(best, worst);
+  fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
+  $display(
+      "walker share: scrub round of %0d sets in %0d to %0d cycles with every agent streaming, R channel %0.1f%% full (limit %0d)",
+      FILTER_SETS, best, worst, fill * 100.0, 17 * FILTER_SETS + SHARE_SLACK);
+  check(worst <= 17 * FILTER_SETS + SHARE_SLACK, $sformatf(
+        "a scrub round of %0d sets took %0d cycles under streaming traffic, one pass in sixteen allows %0d",
+        FILTER_SETS,
+        worst,
+        17 * FILTER_SETS + SHARE_SLACK
+        ));
+  check(fill >= 0.5, $sformatf("streaming traffic filled the R channel only %0.1f%%", fill * 100.0
+        ));
+
+  // the removed agent stays idle while the others stream
+  agents[victim].stream_on = 0;
+  wait_agent_idle(victim);
+  start = cycle;
+  remove_now(32'h1 << victim, "walk under streaming traffic");
+  follow_removal(32'h1 << victim, 0, 20 * FILTER_SETS + 20000, left_at, 1);
+  walk = left_at[victim] - start;
+  $display(
+      "walker share: removal walk of %0d sets in %0d cycles with the other agents streaming (limit %0d)",
+      FILTER_SETS, walk, 16 * FILTER_SETS + SHARE_SLACK);
+  check(walk <= 16 * FILTER_SETS + SHARE_SLACK, $sformatf(
+        "a removal walk of %0d sets took %0d cycles under streaming traffic, one pass in sixteen allows %0d",
+        FILTER_SETS,
+        walk,
+        16 * FILTER_SETS + SHARE_SLACK
+        ));
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].stream_on = 0;
+  wait_idle();
+  check(agents[victim].resident() == 0, "the removed agent holds lines");
+  enable_again(32'h1 << victim);
+endtask
+
+// DISPATCH
+function automatic bit is_walker_test(string name);
+  return name.substr(0, 4) == "walk_";
+endfunction
+
+task automatic run_walker_test(string name);
+  case (name)
+    "walk_full_set": t_walk_full_set();
+    "walk_flush": t_walk_flush();
+    "walk_two": t_walk_two();
+    "walk_scrub": t_walk_scrub();
+    "walk_window": t_walk_window();
+    "walk_reenable": t_walk_reenable();
+    "walk_flush_wait": t_walk_flush_wait();
+    "walk_apb_reset": t_walk_apb_reset();
+    "walk_share": t_walk_share();
+    default: report(0, $sformatf("unknown test '%s'", name));
+  endcase
+endtask
