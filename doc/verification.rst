@@ -344,6 +344,8 @@ Tests
      - scrub at SCRUB_INTERVAL 5 (``+scrub_interval`` changes it) while a removal walk waits 1,500 cycles for the removed agent's held answer: the walk's first snoop within 4,000 cycles, scrub rounds going on meanwhile, five rows with a flipped check bit (four of another agent's lines, one of the removed agent's) each counted once as ERR_FLT_CE and rewritten, the log naming a walker pass and one of the flipped lines, and the walk's snoops and entries as in walker_full_set
    * - walker_window_walk
      - window reads of lines that the removed agent shares with another agent, one in every set, from the AGENT_EN write on while the walk waits for the removed agent's answers: each shows the line's tag and either the entry before the walk (marked evicting or not) or the entry after it, and both kinds are seen. A FLT_WIN_SEL write reads busy and not valid right after, a second write during that read replaces the selection and the window shows the later way as stored. After the walk the window of every line equals the stored way and its presence the holders in the reference model
+   * - walker_window_errors
+     - window reads of an idle way with a flipped tag bit, with an uncorrectable state word and with an uncorrectable tag word: the error bits of FLT_WIN_STATUS, the words as stored before the read, and the event logged by the window's pass as a walker pass (agent and tracker 0), with the way's line for the first two and the line with tag zero in the set for the tag word. MAINT_STATUS shows the quarantine, and the lines are served afterwards
    * - walker_reenable
      - the AGENT_EN bit set again while the agent drains (its ReadShared waits for a late owner): AGENT_EN reads 1, AGENT_REMOVING stays set and AGENT_OUT clear, the request completes, the agent is walked and comes back holding nothing, with exactly two credits, none of them before it left removal. Then a second removal to AGENT_OUT, after which AGENT_OUT reads 0 in the first read after the enabling write
    * - walker_flush_wait

@@ -719,6 +719,66 @@ task automatic t_walk_window();
   enable_again(32'h1 << victim);
 endtask
 
+// DIRECTED: THE READ WINDOW OVER BROKEN WORDS
+// A correctable tag word, an uncorrectable state word and an uncorrectable tag word,
+// each read through the window of an idle set. The window shows the words as they
+// were stored, with the error bits, and its pass logs the error as a walker pass:
+// agent and tracker 0, and for a tag word the line with tag zero in the set.
+task automatic window_broken(int set, int way, logic [3:0] errors, int code, line_t logged,
+                             string what);
+  filter_entry_t stored;
+  filter_entry_t shown;
+  logic [31:0] status;
+  wait_idle();
+  clear_error_log();
+  stored = entry_of(row_peek(set), way);
+  window_fields(set, way, status, shown);
+  check(status[7:4] == errors, $sformatf(
+        "%s: window error bits %b, %b expected", what, status[7:4], errors));
+  check(comparable(shown) == comparable(stored), $sformatf(
+        "%s: window shows %h, the way stored %h", what, comparable(shown), comparable(stored)));
+  expect_reg(REG_ERR_STATUS, 32'h1, 32'h1, what);
+  expect_reg(REG_ERR_INFO0, 32'hFFFF, 32'(code), what);
+  expect_reg(REG_ERR_LINE_LO, 32'hFFFF_FFFF, logged[31:0], what);
+  expect_reg(REG_ERR_LINE_HI, 32'hFFFF_FFFF, 32'(logged >> 32), what);
+endtask
+
+task automatic t_walk_window_errors();
+  line_t tag_ce_line = walk_line(2, 5);
+  line_t state_line = walk_line(3, 5);
+  line_t lost = walk_line(4, 5);
+  int set;
+  int way;
+  make_dirty(1, tag_ce_line);
+  make_dirty(2, state_line);
+  make_dirty(3, lost);
+
+  set = set_of(tag_ce_line);
+  way = way_of(tag_ce_line);
+  flip_tag(set, way, 3);
+  window_broken(set, way, 4'b0001, ERR_FLT_CE, tag_ce_line, "correctable tag word");
+
+  set = set_of(state_line);
+  way = way_of(state_line);
+  break_state(state_line);
+  window_broken(set, way, 4'b1000, ERR_FLT_UE_STATE, state_line, "uncorrectable state word");
+
+  set = set_of(lost);
+  way = way_of(lost);
+  quarantine_line(lost);
+  window_broken(set, way, 4'b0010, ERR_FLT_UE_TAG, tag_to_line(LINE_W'(0), SET_W_MAX'(set), SET_W),
+                "uncorrectable tag word");
+  expect_reg(REG_MAINT_STATUS, 32'h4, 32'h4, "window over a quarantined way");
+
+  // the lines are still served
+  do_request(4, REQ_READ_SHARED, tag_ce_line);
+  do_request(5, REQ_READ_SHARED, state_line);
+  agents[3].evict(lost);
+  wait_idle();
+  expect_memory(lost, "line of the quarantined way");
+  end_errors_expected = 1;
+endtask
+
 // DIRECTED: ENABLED AGAIN DURING THE DRAIN, AND AFTER AGENT_OUT
 // The agent has a ReadShared waiting behind an owner that answers late when its bit
 // is cleared, and the bit is set again before that request completes. It must still
@@ -1133,6 +1193,7 @@ task automatic run_walker_test(string name);
     "walk_two": t_walk_two();
     "walk_scrub": t_walk_scrub();
     "walk_window": t_walk_window();
+    "walk_window_errors": t_walk_window_errors();
     "walk_reenable": t_walk_reenable();
     "walk_flush_wait": t_walk_flush_wait();
     "walk_apb_reset": t_walk_apb_reset();
