@@ -342,6 +342,8 @@ Tests
      - two agents removed by back-to-back AGENT_EN writes (access cycles 3 cycles apart) while they hold lines alone, together, beside a third agent, and owned by one of them or by the third agent: each gets one SnpUnique for each line it holds, the third agent is never snooped and keeps its copies (its Owned line stays Owned), and both come back with two credits
    * - walker_scrub_removal
      - scrub at SCRUB_INTERVAL 5 (``+scrub_interval`` changes it) while a removal walk waits 1,500 cycles for the removed agent's held answer: the walk's first snoop within 4,000 cycles, scrub rounds going on meanwhile, five rows with a flipped check bit (four of another agent's lines, one of the removed agent's) each counted once as ERR_FLT_CE and rewritten, the log naming a walker pass and one of the flipped lines, and the walk's snoops and entries as in walker_full_set
+   * - walker_scrub_interval
+     - scrub on an idle slice: a round over two rows with a flipped check bit counts two ERR_FLT_CE and logs one of their lines, rounds at SCRUB_INTERVAL 1, 7 and 50 each take at least 16 intervals and at most 16 x (interval + 17) + 64 cycles, and with SCRUB_CTRL clear no round is counted and a new flip stays uncorrected until scrub is switched on again
    * - walker_window_walk
      - window reads of lines that the removed agent shares with another agent, one in every set, from the AGENT_EN write on while the walk waits for the removed agent's answers: each shows the line's tag and either the entry before the walk (marked evicting or not) or the entry after it, and both kinds are seen. A FLT_WIN_SEL write reads busy and not valid right after, a second write during that read replaces the selection and the window shows the later way as stored. After the walk the window of every line equals the stored way and its presence the holders in the reference model
    * - walker_window_errors

@@ -933,6 +933,101 @@ task automatic t_walk_flush_wait();
   end_errors_expected = 1;
 endtask
 
+// DIRECTED: SCRUB INTERVAL AND ENABLE
+// A round takes at least 16 counted intervals and at most 16 intervals and 16-cycle
+// waits on an idle slice. With SCRUB_CTRL clear no round is counted and no flipped
+// row is corrected.
+task automatic scrub_spans(int interval, output longint shortest, output longint longest);
+  logic [31:0] value;
+  int last;
+  longint marks[$];
+  longint since = cycle;
+  apb_write(REG_SCRUB_INTERVAL, 32'(interval));
+  apb_read(REG_MAINT_STATUS, value);
+  last = int'(value[31:16]);
+  while (marks.size() < 4 && cycle - since < 8 * 16 * (interval + 17) + 2000) begin
+    apb_read(REG_MAINT_STATUS, value);
+    if (int'(value[31:16]) != last) begin
+      marks.push_back(cycle);
+      last = int'(value[31:16]);
+    end
+  end
+  shortest = 0;
+  longest  = 0;
+  if (marks.size() < 4) begin
+    tb_error($sformatf(
+             "%0d scrub rounds at interval %0d in %0d cycles", marks.size(), interval, cycle - since
+             ));
+    return;
+  end
+  for (int i = 2; i < marks.size(); i++) begin
+    longint span = marks[i] - marks[i-1];
+    if (shortest == 0 || span < shortest) shortest = span;
+    if (span > longest) longest = span;
+  end
+endtask
+
+task automatic t_walk_scrub_interval();
+  line_t low_line = walk_line(3, 6);
+  line_t high_line = walk_line(12 % FILTER_SETS, 6);
+  int intervals[3] = '{1, 7, 50};
+  logic [31:0] value;
+  logic [31:0] line_lo;
+  int count;
+  int rounds;
+  make_dirty(1, low_line);
+  make_dirty(2, high_line);
+  wait_idle();
+  clear_error_log();
+  flip_tag(set_of(high_line), way_of(high_line), FILTER_TAG_W + 1);
+  flip_tag(set_of(low_line), way_of(low_line), FILTER_TAG_W + 2);
+  apb_write(REG_SCRUB_INTERVAL, 32'd7);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  wait_scrub_rounds(1, 4 * 16 * (7 + 17) + 2000);
+  read_count(ERR_FLT_CE, count);
+  check(count == 2, $sformatf("ERR_CNT_FLT_CE %0d after a round over two flipped rows", count));
+  apb_read(REG_ERR_LINE_LO, line_lo);
+  check(line_lo == low_line[31:0] || line_lo == high_line[31:0], $sformatf(
+        "scrub logged line %h, neither of the two flipped lines", line_lo));
+
+  // round times at three intervals
+  foreach (intervals[i]) begin
+    longint shortest;
+    longint longest;
+    scrub_spans(intervals[i], shortest, longest);
+    $display("walker: scrub rounds of %0d sets at interval %0d took %0d to %0d cycles",
+             FILTER_SETS, intervals[i], shortest, longest);
+    check(shortest >= FILTER_SETS * intervals[i] - 8, $sformatf(
+          "scrub round in %0d cycles at interval %0d, below %0d counted cycles",
+          shortest,
+          intervals[i],
+          FILTER_SETS * intervals[i]
+          ));
+    check(longest <= FILTER_SETS * (intervals[i] + 17) + 64, $sformatf(
+          "scrub round in %0d cycles at interval %0d on an idle slice", longest, intervals[i]));
+  end
+
+  // switched off, nothing is visited
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_cycles(100);
+  apb_read(REG_MAINT_STATUS, value);
+  rounds = int'(value[31:16]);
+  flip_tag(set_of(low_line), way_of(low_line), FILTER_TAG_W + 3);
+  wait_cycles(4 * FILTER_SETS * (50 + 17));
+  expect_reg(REG_MAINT_STATUS, 32'hFFFF_0000, 32'(rounds) << 16, "scrub switched off");
+  read_count(ERR_FLT_CE, count);
+  check(count == 2, $sformatf("ERR_CNT_FLT_CE %0d with scrub switched off", count));
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  wait_scrub_rounds(rounds + 2, 4 * 16 * 18 + 2000);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  read_count(ERR_FLT_CE, count);
+  check(count == 3, $sformatf("ERR_CNT_FLT_CE %0d after scrub was switched on again", count));
+  do_request(3, REQ_READ_SHARED, low_line);
+  do_request(4, REQ_READ_SHARED, high_line);
+  end_errors_expected = 1;
+endtask
+
 // DIRECTED: WALKER REGISTERS FROM THE FIRST CYCLE AFTER RESET
 // The first transfer is posted one edge before reset ends, so that its setup cycle is
 // cycle 0. Each case resets the slice again.
@@ -1194,6 +1289,7 @@ task automatic run_walker_test(string name);
     "walk_scrub": t_walk_scrub();
     "walk_window": t_walk_window();
     "walk_window_errors": t_walk_window_errors();
+    "walk_scrub_interval": t_walk_scrub_interval();
     "walk_reenable": t_walk_reenable();
     "walk_flush_wait": t_walk_flush_wait();
     "walk_apb_reset": t_walk_apb_reset();
