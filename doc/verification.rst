@@ -331,7 +331,7 @@ Tests
    * - random_removal_*
      - random traffic on a 16-set filter with one to three random agents removed and enabled again each round and a flipped check bit in a random row, closed by two scrub rounds. The agents follow the removal rules: their new reads, Upgrades and Atomics stop before AGENT_EN is cleared (requests still waiting for a credit are given up), evictions, loads and stores go on for 50 to 600 cycles, snoops and retried requests are answered and completed, and the request state is reset when the agent is out. An eviction that reaches the port after the agent is out must be dropped, and a WriteBack dropped that way must have handed its data to a snoop
    * - random_removal_ue_*
-     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words), followed by an Upgrade from a sharer or a legal Atomic as the first request on that line. Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
+     - the same with an uncorrectable tag or state word poked each round into the way of a random resident line while the slice is idle (at most four tag words), followed by an Upgrade from a sharer or a legal Atomic as the first request on that line. Tag words are broken only outside the three sets of the line groups, which the traffic fills, because the home model counts only the ways it knows and cannot tell whether a full quarantined set still has a free way for Unique(Q). The flipped check bit of a round is drawn again when it falls in a word that holds an injected uncorrectable error, and a word that still holds a flipped check bit is not broken, because three flipped bits in one word can decode as a correctable error that the home model does not predict (a quarantined way would then be taken back into use). Removals that end in AGENT_FLUSH_WAIT get the software flush and AGENT_FLUSH_DONE. The invariants are checked as in every test: single writer, inclusion with quarantined sets and bad state words counted as held by every agent, and every tracker, buffer line and credit returned
    * - reenable_credits
      - an idle agent removed and enabled again five times while agents 16 to 31 keep the credit port busy: the cycles from the access cycle A of the AGENT_EN write to its two request credits are printed and checked against the bound of the register description: the first in A+4 to A+4+(NUM_AGENTS-1), the second at most NUM_AGENTS cycles after the first
    * - random_mode_change_*

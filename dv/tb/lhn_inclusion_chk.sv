@@ -24,10 +24,19 @@ module lhn_inclusion_chk
   bit [WAYS-1:0] quarantined_ways[int];  // by set, until reset
   lhn_fword_t bad_state_words[int];  // by set * WAYS + way, as injected
 
+  // INJECTED ERRORS
+  function automatic bit tag_broken(int set, int way);
+    return quarantined_ways.exists(set) && quarantined_ways[set][way];
+  endfunction
+
+  // The stored state word still holds the injected bits
+  function automatic bit state_broken(int set, int way, lhn_fword_t word);
+    return bad_state_words.exists(set * WAYS + way) && bad_state_words[set*WAYS+way] == word;
+  endfunction
+
   // A way is left out while its tag is quarantined or its state word still holds the injected bits
   function automatic bit bad_way(int set, int way, lhn_fword_t word);
-    if (quarantined_ways.exists(set) && quarantined_ways[set][way]) return 1'b1;
-    return bad_state_words.exists(set * WAYS + way) && bad_state_words[set*WAYS+way] == word;
+    return tag_broken(set, way) || state_broken(set, way, word);
   endfunction
 
   function automatic void miss(string text);

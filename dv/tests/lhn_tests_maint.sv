@@ -108,6 +108,12 @@ task automatic flip_state(int set, int way, int first, int second = -1);
   row_poke(set, row);
 endtask
 
+// Whether the tag or state word of a way still holds an injected uncorrectable error
+function automatic bit broken_word(int set, int way, bit tag);
+  if (tag) return u_incl.tag_broken(set, way);
+  return u_incl.state_broken(set, way, word_of(entry_of(row_peek(set), way)));
+endfunction
+
 // A double flip in the tag of the way that holds the line. The model loses the entry.
 task automatic quarantine_line(line_t line);
   int way = way_of(line);
@@ -1240,11 +1246,34 @@ task automatic request_on_broken(line_t line);
   wait_idle();
 endtask
 
+// Check-bit flips of a random removal round, open while the flipped word is still stored
+typedef struct {
+  int set;
+  int way;
+  bit tag;
+  filter_entry_t entry;
+} check_flip_t;
+
+function automatic bit flip_stored(check_flip_t flip);
+  filter_entry_t entry = entry_of(row_peek(flip.set), flip.way);
+  if (flip.tag) return entry[FILTER_TAG_CW-1:0] == flip.entry[FILTER_TAG_CW-1:0];
+  return entry[FILTER_ENTRY_W-1:FILTER_TAG_CW] == flip.entry[FILTER_ENTRY_W-1:FILTER_TAG_CW];
+endfunction
+
+function automatic bit flip_waiting(ref check_flip_t flips[$], int set, int way, bit tag);
+  foreach (flips[i])
+  if (flips[i].set == set && flips[i].way == way && flips[i].tag == tag && flip_stored(flips[i]))
+    return 1;
+  return 0;
+endfunction
+
 // An uncorrectable tag or state word in the way of a random resident line, poked
 // while the slice is idle. Tag words are broken only in sets that the traffic cannot
 // fill, because the home model cannot tell whether a full quarantined set still has a
-// free way for Unique(Q).
-task automatic inject_uncorrectable(ref line_t pool[$], ref int tag_errors, ref int state_errors);
+// free way for Unique(Q). A word that still holds an open check-bit flip is left alone,
+// because with the two data bits added the three flipped bits can decode as correctable.
+task automatic inject_uncorrectable(ref line_t pool[$], ref check_flip_t flips[$],
+                                    ref int tag_errors, ref int state_errors);
   line_t held[$];
   line_t line;
   bit tag;
@@ -1253,8 +1282,14 @@ task automatic inject_uncorrectable(ref line_t pool[$], ref int tag_errors, ref 
   tag = tag_errors < 4 && $urandom_range(1);
   foreach (pool[i]) begin
     int set = set_of(pool[i]);
-    if (way_of(pool[i]) < 0 || lhn_home_presence_unknown(longint'(pool[i]))) continue;
+    int way = way_of(pool[i]);
+    if (way < 0 || lhn_home_presence_unknown(longint'(pool[i]))) continue;
     if (tag && crowded_set(set)) continue;
+    if (flip_waiting(flips, set, way, tag)) begin
+      $display("inject: line %h left out, its word in set %0d way %0d holds a flipped check bit",
+               pool[i], set, way);
+      continue;
+    end
     held.push_back(pool[i]);
   end
   if (held.size() != 0) begin
@@ -1282,6 +1317,7 @@ endtask
 
 task automatic t_removal_random(bit uncorrectable);
   line_t pool[$];
+  check_flip_t open_flips[$];
   int cycles;
   int rounds;
   int flips = 0;
@@ -1300,18 +1336,30 @@ task automatic t_removal_random(bit uncorrectable);
     wait_cycles($urandom_range(1500, 300));
 
     // A correctable flip in a check bit of a random row. Check bits only, because the
-    // filter views of the home model read the stored tag and state words.
+    // filter views of the home model read the stored tag and state words. A word with an
+    // injected uncorrectable error is drawn again, because a third flipped bit can make it
+    // decode as correctable and take its way out of quarantine unseen by the home model.
     begin
-      int set = $urandom_range(FILTER_SETS - 1);
-      int way = $urandom_range(WAYS - 1);
-      if ($urandom_range(1)) flip_tag(set, way, FILTER_TAG_W + $urandom_range(6));
+      int set;
+      int way;
+      bit tag;
+      forever begin
+        set = $urandom_range(FILTER_SETS - 1);
+        way = $urandom_range(WAYS - 1);
+        tag = 1'($urandom_range(1));
+        if (!broken_word(set, way, tag)) break;
+        $display("inject: %0s word of set %0d way %0d is broken, the flip is drawn again",
+                 tag ? "tag" : "state", set, way);
+      end
+      if (tag) flip_tag(set, way, FILTER_TAG_W + $urandom_range(6));
       else flip_state(set, way, FWORD_W + $urandom_range(6));
+      open_flips.push_back('{set, way, tag, entry_of(row_peek(set), way)});
       $display("inject: check bit of set %0d way %0d flipped at cycle %0d", set, way, cycle);
       flips++;
     end
 
     if (uncorrectable) begin
-      inject_uncorrectable(pool, tag_errors, state_errors);
+      inject_uncorrectable(pool, open_flips, tag_errors, state_errors);
       for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 1;
       wait_cycles($urandom_range(300, 20));
     end
