@@ -169,6 +169,7 @@ module lhn_ingress
   agent_vec_t in_consume;  // flit takes the agent's credit
   agent_vec_t in_accept;  // flit goes to the agent's buffer
   agent_vec_t rs_accept;  // resend goes to the agent's resend slots
+  logic [NUM_AGENTS-1:0][RS_PTR_W-1:0] rs_tail;  // next free resend slot, wrapping
   agent_vec_t removing;
   agent_vec_t out;
   logic in_out;  // flit from an agent that is out
@@ -722,6 +723,8 @@ module lhn_ingress
       rs_write = rs_head_q[a] + RS_PTR_W'(rs_count_q[a]);
     end
 
+    assign rs_tail[a] = rs_write;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rs_count_q[a] <= '0;
@@ -765,9 +768,8 @@ module lhn_ingress
     end
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
       if (rs_accept[a]) begin
-        payload_wen = 1'b1;
-        payload_waddr = ROW_W'(FRESH) + ROW_W'(a * int'(RESEND_SLOTS))
-            + ROW_W'(rs_head_q[a] + RS_PTR_W'(rs_count_q[a]));
+        payload_wen   = 1'b1;
+        payload_waddr = ROW_W'(FRESH) + ROW_W'(a * int'(RESEND_SLOTS)) + ROW_W'(rs_tail[a]);
       end
     end
   end
