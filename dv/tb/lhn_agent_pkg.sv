@@ -38,6 +38,13 @@ package lhn_agent_pkg;
   int watch_requests;
   int watch_retried;  // watched requests that got Retry at least once
 
+  // Ownership transfers of every line, counted the same way
+  bit watch_every;
+  longint line_grants[line_t];  // E and M grants received so far, per line
+  int every_max_transfers;
+  int every_max_class[2];
+  longint every_requests;
+
   // Retry traffic seen by all agents
   longint total_retries;
   longint total_resends;
@@ -108,6 +115,8 @@ package lhn_agent_pkg;
     longint                             created;
     longint                             port_time;  // first REQ flit at the port, -1 before
     longint                             watch_mark;
+    bit                                 every_marked;
+    longint                             every_mark;  // grants of its line at its first REQ flit
     int                                 retries;
     longint                             retry_time;  // last Retry seen by the agent
     longint                             resend_time;  // last resend on the REQ port
@@ -796,6 +805,11 @@ package lhn_agent_pkg;
       if (req.resend) req.resend_time = cycle;
       if (req.port_time >= 0) return;
       req.port_time = cycle;
+      if (watch_every) begin
+        req.every_marked = 1;
+        req.every_mark   = line_grants.exists(req.line) ? line_grants[req.line] : 0;
+        every_requests++;
+      end
       if (watch_valid && req.line == watch_line) begin
         req.watch_mark = watch_grants;
         watch_requests++;
@@ -1028,6 +1042,15 @@ package lhn_agent_pkg;
     endfunction
 
     function void note_grant(lhn_request req, lhn_state_e granted);
+      if (watch_every && is_unique(granted)) begin
+        longint seen = line_grants.exists(req.line) ? line_grants[req.line] : 0;
+        if (req.every_marked) begin
+          int transfers = int'(seen - req.every_mark);
+          if (transfers > every_max_transfers) every_max_transfers = transfers;
+          if (transfers > every_max_class[req.prio]) every_max_class[req.prio] = transfers;
+        end
+        line_grants[req.line] = seen + 1;
+      end
       if (!watch_valid || req.line != watch_line || !is_unique(granted)) return;
       if (req.port_time >= 0) begin
         int transfers = int'(watch_grants - req.watch_mark);

@@ -1061,6 +1061,17 @@ module lhn_port_monitor
                ),
                cycle_count - longint'(r.req_cycle)
                ));
+        // A head is retried only while its (agent, class) pair has no retry queued.
+        if (order_checks && queued_retries(q * 2 + int'(r.prio)) != 0)
+          order_fail($sformatf(
+                     "Retry of %s while its pair already has %0d retry queued",
+                     req_name(
+                         q, t
+                     ),
+                     queued_retries(
+                         q * 2 + int'(r.prio)
+                     )
+                     ));
         order_retried(q, t);
         queue_retry(q, int'(r.prio));
         requests[q][t].open = 1'b0;

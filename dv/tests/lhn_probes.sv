@@ -135,3 +135,13 @@ lhn_snp_flit_t snoop_watch_last;
 always @(posedge clk) begin
   if (rst_n && snp_valid && snp_flit.line == snoop_watch_line) snoop_watch_last = snp_flit;
 end
+
+// RETRY AND CREDITGRANT FLITS BY CLASS
+longint retry_flits_of[2];
+longint grant_flits_of[2];
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_RETRY)
+    retry_flits_of[rsp_out_flit.prio]++;
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
+    grant_flits_of[rsp_out_flit.prio]++;
+end
