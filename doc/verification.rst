@@ -238,6 +238,12 @@ Tests
      - reset with retries queued and grants in flight, then a request from the first cycle after reset that must wait for the sweep and its credit, and no Retry or CreditGrant afterwards on an idle slice
    * - random_retry_*
      - random traffic with the tracker pool short (``+short_trackers=1``: busy agents, slow snoop answers, 200 to 400 cycles of memory latency) in MESI and MOESI, with direct transfer on and off, failing without a Retry
+   * - random_adm_stress_*
+     - admission order under stress at the layout size (256 sets, 8 agents, 32 trackers) and on a 16-set filter with 16 agents and 32 trackers. Every agent asks for the lines of two or three crowded sets, each with one hot line picked as often as the rest of its set, in both classes, with CompAck 20 to 150 cycles late and 150 to 400 cycles of memory latency, so that Retry, CreditGrant, resends and the low-class headroom act together. The ``_removal`` runs remove one or two agents and enable them again every 1,000 to 3,000 cycles. Transfers are counted from each request's first acceptance on every line, by the agents and at the ports, against the bound of the interface specification for the configured agent count (NUM_AGENTS-1, so 7 and 15). The ``_one_class`` runs keep each agent to one class (even agents low, odd agents high). Each run needs at least 100 Retry and 100 CreditGrant flits, Retry in both classes and a resend, and the admission order checks are on
+   * - adm_two_resends*
+     - every general tracker held by the other agents, two requests of one agent (the last one, or agent 1 in ``_agent1``) retried and granted, and both resends sent in consecutive cycles, the high-class one first, so that both are in the slice before either allocates. The ``same_class`` runs retry the second low-class request after the first grant has taken the pair out of the queue, and in the ``evict`` runs the first request is an Evict of a line the agent holds. Both requests must complete, with the data of the reads checked, at the layout size, on the 16-set filter with 16 agents and at full size
+   * - adm_grant_sweep*
+     - as adm_two_resends with a high-class ReadShared and a low-class ReadUnique, but the agent resends each grant as it arrives over a mesh without delay, and the second tracker is freed 0 to 11 cycles after the first CreditGrant, one case an offset, so that the second grant is decided around the arrival of the first resend. Both requests must complete in every case
    * - registers, axi_error
      - register access, PSLVERR, error log capture, memory error responses and poison
    * - snoop_unused_fields
@@ -378,20 +384,21 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 
 * a Retry names an open request that the home has not yet answered, carries its class, htrk zero, comes at least 64 cycles after its REQ flit, and never answers a resend;
 * a CreditGrant carries txn and htrk zero and goes to the pair at the head of the queue, which returns to the tail while retries remain;
+* where the admission order checks are on, a Retry never goes to a pair that already has a retry queued and not yet granted;
 * a resend uses a grant of its class and a retried txn, and takes no request credit;
 * a fresh request is not admitted while a retry is queued or a grant awaits its resend;
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
 Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound holds only if a request that waits at its ingress head is not passed there, and the checks below test that order. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
 
-The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests and bandwidth_retry. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
+The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests, bandwidth_retry and the random_adm_stress tests. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
 
 * a Retry of the older request after the younger one got Retry, because Retry flits leave in the order in which they are decided;
 * a Retry of the older request more than 16 cycles after the younger one showed admission. The port does not show when a Retry is decided, and the 16 cycles are an assumed limit on its way to the RSP port;
 * on one line, the older request showing admission after the younger one, because requests on a line wait in the order in which they entered the pipeline;
 * on one line, a resend showing admission after the resend of a later grant. The monitor gives each grant to the oldest retried request of its pair.
 
-A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. Any test switches it on with ``+admission_order``. The random tests in the list do not, and two runs of the random test on the 4,096-set filter with the tracker pool short and the check on both passed, with 78 and 32 Retries.
+A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. Any test switches it on with ``+admission_order``. The random tests in the list other than random_adm_stress_* do not, and two runs of the random test on the 4,096-set filter with the tracker pool short and the check on both passed, with 78 and 32 Retries.
 
 Formal proofs
 =============

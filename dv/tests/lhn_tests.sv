@@ -761,6 +761,7 @@ endtask
 `include "lhn_tests_hazard.sv"
 `include "lhn_tests_retry.sv"
 `include "lhn_tests_admission.sv"
+`include "lhn_tests_stress.sv"
 
 `include "lhn_tests_atomic.sv"
 `include "lhn_tests_dma.sv"
@@ -830,6 +831,9 @@ task automatic run_test(string name);
     "ao4_resend_order": t_ao4_resend_order();
     "ao5_high_oldest": t_ao5_high_oldest();
     "bandwidth_retry": t_bandwidth_retry();
+    "adm_stress": t_adm_stress();
+    "adm_two_resends": t_adm_two_resends();
+    "adm_grant_sweep": t_adm_grant_sweep();
     "registers": t_registers();
     "axi_error": t_axi_error();
     "random": t_random();
