@@ -243,7 +243,7 @@ Tests
    * - adm_two_resends*
      - every general tracker held by the other agents, two requests of one agent (the last one, or agent 1 in ``_agent1``) retried and granted, and both resends sent in consecutive cycles, the high-class one first, so that both are in the slice before either allocates. The ``same_class`` runs retry the second low-class request after the first grant has taken the pair out of the queue, and in the ``evict`` runs the first request is an Evict of a line the agent holds. Both requests must complete, with the data of the reads checked, at the layout size, on the 16-set filter with 16 agents and at full size
    * - adm_grant_sweep*
-     - as adm_two_resends with a high-class ReadShared and a low-class ReadUnique, but the agent resends each grant as it arrives over a mesh without delay, and the second tracker is freed 0 to 11 cycles after the first CreditGrant, one case an offset, so that the second grant is decided around the arrival of the first resend. Both requests must complete in every case
+     - as adm_two_resends with a high-class ReadShared and a low-class ReadUnique, but the agent resends each grant as it arrives over a mesh without delay, and the second tracker is freed 0 to 11 cycles after the first CreditGrant, one case an offset, so that the second grant is decided around the arrival of the first resend. Both requests must complete in every case, and the caches are flushed after each case
    * - registers, axi_error
      - register access, PSLVERR, error log capture, memory error responses and poison
    * - snoop_unused_fields

@@ -182,7 +182,18 @@ task automatic hold_all_but(int skip);
   end
   while (held_total() < general_trackers()) begin
     @(posedge clk);
-    if (waited_too_long(waited, 20000, "every general tracker held")) return;
+    if (waited_too_long(waited, 20000, "every general tracker held")) begin
+      for (int a = 0; a < NUM_AGENTS; a++)
+      $display(
+          "hold: agent %0d, %0d directed requests waiting, %0d outstanding, %0d credits, %0d CompAcks held",
+          a,
+          agents[a].directed_q.size(),
+          agents[a].outstanding(),
+          agents[a].credits,
+          agents[a].held_acks.size()
+      );
+      return;
+    end
   end
   wait_cycles(4);
 endtask
@@ -273,7 +284,9 @@ endtask
 // As above, but the agent resends each grant as it arrives, and the second tracker
 // is freed 0 to 11 cycles after the first CreditGrant left, one case an offset, so
 // that the second grant is decided around the arrival of the first resend. The
-// high-class request is retried and granted first.
+// high-class request is retried and granted first. Every case ends with the caches
+// flushed. A 16-set filter would otherwise fill up, and a read that takes as its
+// victim a line whose CompAck is held waits until the test releases it.
 task automatic t_adm_grant_sweep();
   int agent;
   if (!$value$plusargs("resend_agent=%d", agent)) agent = NUM_AGENTS - 1;
@@ -308,7 +321,7 @@ task automatic t_adm_grant_sweep();
       agents[a].hold_acks = 0;
       agents[a].release_acks(agents[a].held_acks.size());
     end
-    wait_idle();
+    flush_caches();
   end
   for (int a = 0; a < NUM_AGENTS; a++) agents[a].force_prio = -1;
 endtask
