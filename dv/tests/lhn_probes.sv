@@ -161,4 +161,13 @@ longint enable_writes_at[$];
 always @(posedge clk) begin
   if (rst_n && psel && penable && pwrite && paddr == REG_AGENT_EN)
     enable_writes_at.push_back(cycle);
+
+// RETRY AND CREDITGRANT FLITS BY CLASS
+longint retry_flits_of[2];
+longint grant_flits_of[2];
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_RETRY)
+    retry_flits_of[rsp_out_flit.prio]++;
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
+    grant_flits_of[rsp_out_flit.prio]++;
 end
