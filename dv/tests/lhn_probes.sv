@@ -161,6 +161,7 @@ longint enable_writes_at[$];
 always @(posedge clk) begin
   if (rst_n && psel && penable && pwrite && paddr == REG_AGENT_EN)
     enable_writes_at.push_back(cycle);
+end
 
 // RETRY AND CREDITGRANT FLITS BY CLASS
 longint retry_flits_of[2];
