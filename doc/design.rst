@@ -377,7 +377,7 @@ Round-robin alone does not bound the wait of an agent whose candidate is eligibl
 
 The wait of a candidate at ingress is bounded as follows: at most NUM_AGENTS cycles lost to other agents, then at most NUM_AGENTS-1 other lock holders, each of which enters P1 at its next cycle as a candidate in which P1 takes an ingress candidate. The unit bench builds the case that round-robin alone never serves (unit_ingress, "starved head").
 
-The unit is split into five modules:
+The unit is split into seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +386,11 @@ The unit is split into five modules:
    * - Module
      - Contents
    * - lhn_ingress
-     - Input register, slot state, payload register file, eligibility, the candidate register and bypass, head timers and the choice of the head to retry
+     - Input register, flit checks and error events, the busy vector for the walker, and the connections of the other six
+   * - lhn_ingress_slots
+     - Credited slots and resend slots of every agent, their heads, the payload register file and the age order
+   * - lhn_ingress_admit
+     - Eligibility, the candidate register and bypass, the starved-agent lock, head timers and the choice of the head to retry
    * - lhn_ingress_age
      - Older-request vectors of the fresh slots, captured at acceptance
    * - lhn_ingress_retry
@@ -395,6 +399,8 @@ The unit is split into five modules:
      - Credits each agent holds and is owed, and the round-robin return of one credit a cycle
    * - lhn_ingress_reject
      - CompErr for the refused requests of removing agents, and the turns of these flits with the retry messages
+
+An agent number from a flit is compared with NUM_AGENTS before it indexes a per-agent array, so a flit from an agent at or above NUM_AGENTS matches no slot, credit or grant. The busy vector for the walker is formed at NUM_AGENTS bits and then widened, so the agents above it read as idle.
 
 Admission order
 ---------------

@@ -162,8 +162,8 @@ Tests
      - filter lookup, free way, both victim policies, reset sweep, single- and double-bit errors injected into the RAM, against an independent model of the filter contents
    * - unit_hazard
      - wait-list order against an arrival-order model, with every list walked each cycle, back-invalidation insertion behind the active tracker, release, unlink and wake in every cycle from an insert's P1 to the cycle after its link, inserts on one line at the set-interlock spacing, tracker reuse in its release cycle
-   * - unit_ingress
-     - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes, and a head on a busy set behind a rival on the same set while agents on other sets move the round-robin pointer, which must be taken within 200 cycles
+   * - unit_ingress, unit_ingress_8
+     - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes, and a head on a busy set behind a rival on the same set while agents on other sets move the round-robin pointer, which must be taken within 200 cycles. At 8 agents the bench also sends a flit from an agent at or above NUM_AGENTS, and a resend from the agent 8 above one that holds a grant, which must be logged as ERR_NO_CREDIT and leave the grant to its own agent, and it fails in any cycle in which an agent at or above NUM_AGENTS shows as busy to the walker
    * - unit_walkpath, unit_walkpath_256
      - the walker's way choice at P4 and its P5 decision, driven directly with 40,000 random rows and 60,000 random passes plus directed cases (quarantined, evicting and lost ways, the removal mask, the starting way, reserved trackers free or held, Owned and Unique of a removed agent, tombstones, unknown presence), against a reference written in the bench from the walker rules. Fields behind a clear valid bit are not compared, and any free reserved tracker is accepted. The bench fails when a selection case or decision path is never reached
    * - unit_snoop

@@ -22,6 +22,8 @@ rtl/ingress/lhn_ingress_retry.sv
 rtl/ingress/lhn_ingress_credit.sv
 rtl/ingress/lhn_ingress_reject.sv
 rtl/ingress/lhn_ingress_age.sv
+rtl/ingress/lhn_ingress_slots.sv
+rtl/ingress/lhn_ingress_admit.sv
 rtl/ingress/lhn_ingress.sv
 rtl/hazard/lhn_hazard.sv
 rtl/filter/lhn_filter_lookup.sv

@@ -24,10 +24,10 @@ order: smtbmc yices
 # substitution does not apply, so that the proof stops on a missing file.
 !sed -e 's/HEAD_WAIT = 64;/HEAD_WAIT = 4;/' lhn_ingress.sv > lhn_ingress_scaled.sv
 !grep -q 'HEAD_WAIT = 4;' lhn_ingress_scaled.sv || rm -f lhn_ingress_scaled.sv
-credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
-grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
-progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
-order: read_slang --top lhn_ingress_fv -G GROUP=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+order: read_slang --top lhn_ingress_fv -G GROUP=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
 # The SMT2 writer reports a loop through the arrays of the retry queue, so
 # they are mapped to flops first.
@@ -45,5 +45,7 @@ opt_clean
 ../../rtl/ingress/lhn_ingress_credit.sv
 ../../rtl/ingress/lhn_ingress_reject.sv
 ../../rtl/ingress/lhn_ingress_age.sv
+../../rtl/ingress/lhn_ingress_slots.sv
+../../rtl/ingress/lhn_ingress_admit.sv
 ../../rtl/ingress/lhn_ingress.sv
 lhn_ingress_fv.sv

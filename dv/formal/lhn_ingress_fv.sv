@@ -275,7 +275,7 @@ module lhn_ingress_fv
   always_comb begin
     if (started && rst_n && GROUP == 1) begin
       i_queue : assert (queue_ok);
-      i_lock_one : assert ((dut.lock_q & (dut.lock_q - 1'b1)) == '0);
+      i_lock_one : assert ((dut.u_admit.lock_q & (dut.u_admit.lock_q - 1'b1)) == '0);
     end
   end
 
@@ -339,10 +339,10 @@ module lhn_ingress_fv
         i_source :
         assert (dut.in_agent_q[a] == (dut.in_valid_q && dut.in_req_q.flit.src == AGENT_W'(a)));
         i_requests :
-        assert (32'(requests[a]) == 32'(fresh_q[a]) + 32'(dut.count_q[a]) +
+        assert (32'(requests[a]) == 32'(fresh_q[a]) + 32'(dut.u_slots.count_q[a]) +
                              32'(dut.u_retry.count_q[a][0]) + 32'(dut.u_retry.count_q[a][1]) +
                              32'(dut.u_retry.granted_q[a][0]) + 32'(dut.u_retry.granted_q[a][1]) +
-                             32'(dut.rs_count_q[a]) + 32'(admitted[a]));
+                             32'(dut.u_slots.rs_count_q[a]) + 32'(admitted[a]));
       end
     end
   end
@@ -391,7 +391,7 @@ module lhn_ingress_fv
     assign head_leaves = dut.taken_credit[a] || dut.retried[a] || dut.reject_head[a];
 
     always_ff @(posedge clk) begin
-      if (!rst_n || dut.count_q[a] == '0 || head_leaves) head_age <= '0;
+      if (!rst_n || dut.u_slots.count_q[a] == '0 || head_leaves) head_age <= '0;
       else if (head_age != HEAD_AGE_W'(HEAD_BOUND + 1)) head_age <= head_age + 1'b1;
     end
 
@@ -400,7 +400,7 @@ module lhn_ingress_fv
         a_head_bound : assert (head_age <= HEAD_AGE_W'(HEAD_BOUND));
         // With free trackers no head is short, so none is retried and
         // no grant or resend exists.
-        i_no_wait : assert (dut.wait_q[a] == '0 && dut.rs_count_q[a] == '0);
+        i_no_wait : assert (dut.u_admit.wait_q[a] == '0 && dut.u_slots.rs_count_q[a] == '0);
         i_no_retry :
         assert (dut.u_retry.count_q[a][0] == '0 && dut.u_retry.count_q[a][1] == '0 &&
                              dut.u_retry.granted_q[a][0] == '0 && dut.u_retry.granted_q[a][1] == '0);
@@ -419,31 +419,32 @@ module lhn_ingress_fv
 
   always_comb begin
     age_ok = 1'b1;
-    for (int a = 0; a < int'(A); a++) if (32'(dut.count_q[a]) > SLOTS) age_ok = 1'b0;
+    for (int a = 0; a < int'(A); a++) if (32'(dut.u_slots.count_q[a]) > SLOTS) age_ok = 1'b0;
     for (int f = 0; f < int'(FRESH); f++) begin
       int unsigned position;
-      position = (unsigned'(f % int'(SLOTS)) + SLOTS - 32'(dut.head_slot_q[f/int'(SLOTS)])) % SLOTS;
-      if (dut.fresh_valid_q[f] != (position < 32'(dut.count_q[f/int'(SLOTS)]))) age_ok = 1'b0;
-      if (dut.fresh_valid_q[f] && dut.u_age.older[f][f]) age_ok = 1'b0;
+      position = (unsigned'(f % int'(SLOTS)) + SLOTS - 32'(dut.u_slots.head_slot_q[f/int'(SLOTS)])) % SLOTS;
+      if (dut.u_slots.fresh_valid_q[f] != (position < 32'(dut.u_slots.count_q[f/int'(SLOTS)])))
+        age_ok = 1'b0;
+      if (dut.u_slots.fresh_valid_q[f] && dut.u_slots.u_age.older[f][f]) age_ok = 1'b0;
       for (int g = 0; g < int'(FRESH); g++) begin
-        if (g != f && dut.fresh_valid_q[f]) begin
+        if (g != f && dut.u_slots.fresh_valid_q[f]) begin
           int unsigned other;
-          other = (unsigned'(g % int'(SLOTS)) + SLOTS - 32'(dut.head_slot_q[g/int'(SLOTS)])) % SLOTS;
-          if (dut.u_age.older[f][g] &&
-              (!dut.fresh_valid_q[g] || dut.u_age.older[g][f] ||
-               dut.fresh_set_q[g] != dut.fresh_set_q[f])) begin
+          other = (unsigned'(g % int'(SLOTS)) + SLOTS - 32'(dut.u_slots.head_slot_q[g/int'(SLOTS)])) % SLOTS;
+          if (dut.u_slots.u_age.older[f][g] &&
+              (!dut.u_slots.fresh_valid_q[g] || dut.u_slots.u_age.older[g][f] ||
+               dut.u_slots.fresh_set_q[g] != dut.u_slots.fresh_set_q[f])) begin
             age_ok = 1'b0;
           end
-          if (dut.fresh_valid_q[g] && dut.fresh_set_q[g] == dut.fresh_set_q[f] &&
-              !dut.u_age.older[f][g] && !dut.u_age.older[g][f]) begin
+          if (dut.u_slots.fresh_valid_q[g] && dut.u_slots.fresh_set_q[g] == dut.u_slots.fresh_set_q[f] &&
+              !dut.u_slots.u_age.older[f][g] && !dut.u_slots.u_age.older[g][f]) begin
             age_ok = 1'b0;
           end
-          if (dut.fresh_valid_q[g] && f / int'(SLOTS) == g / int'(SLOTS) && other < position &&
-              dut.u_age.older[g][f]) begin
+          if (dut.u_slots.fresh_valid_q[g] && f / int'(SLOTS) == g / int'(SLOTS) && other < position &&
+              dut.u_slots.u_age.older[g][f]) begin
             age_ok = 1'b0;
           end
           for (int h = 0; h < int'(FRESH); h++) begin
-            if (dut.u_age.older[f][g] && dut.u_age.older[g][h] && !dut.u_age.older[f][h]) begin
+            if (dut.u_slots.u_age.older[f][g] && dut.u_slots.u_age.older[g][h] && !dut.u_slots.u_age.older[f][h]) begin
               age_ok = 1'b0;
             end
           end
@@ -566,21 +567,21 @@ module lhn_ingress_fv
     total   = 0;
     for (int a = 0; a < int'(A); a++) begin
       total = total + 32'(wait_count[a]);
-      if (32'(wait_count[a]) != 32'(dut.count_q[a]) + 32'(fresh_q[a])) list_ok = 1'b0;
+      if (32'(wait_count[a]) != 32'(dut.u_slots.count_q[a]) + 32'(fresh_q[a])) list_ok = 1'b0;
       if (fresh_q[a] != (dut.in_valid_q && !dut.in_req_q.flit.resend &&
                          dut.in_req_q.flit.src == AGENT_W'(a))) begin
         list_ok = 1'b0;
       end
       for (int j = 0; j <= int'(SLOTS); j++) begin
-        row[a][j] = 32'(a) * SLOTS + (32'(dut.head_slot_q[a]) + 32'(j)) % SLOTS;
+        row[a][j] = 32'(a) * SLOTS + (32'(dut.u_slots.head_slot_q[a]) + 32'(j)) % SLOTS;
       end
       for (int j = 0; j < int'(SLOTS); j++) begin
-        if (32'(j) < 32'(dut.count_q[a]) && wait_set[a][j] != dut.fresh_set_q[row[a][j]]) begin
+        if (32'(j) < 32'(dut.u_slots.count_q[a]) && wait_set[a][j] != dut.u_slots.fresh_set_q[row[a][j]]) begin
           list_ok = 1'b0;
         end
       end
-      if (fresh_q[a] && 32'(dut.count_q[a]) < SLOTS &&
-          wait_set[a][dut.count_q[a]] != dut.in_req_q.set) begin
+      if (fresh_q[a] && 32'(dut.u_slots.count_q[a]) < SLOTS &&
+          wait_set[a][dut.u_slots.count_q[a]] != dut.in_req_q.set) begin
         list_ok = 1'b0;
       end
     end
@@ -595,8 +596,8 @@ module lhn_ingress_fv
             for (int k = 0; k < int'(SLOTS); k++) begin
               if (32'(k) < 32'(wait_count[b]) && !(a == b && j == k)) begin
                 if (wait_rank[a][j] == wait_rank[b][k]) list_ok = 1'b0;
-                if (32'(j) < 32'(dut.count_q[a]) && 32'(k) < 32'(dut.count_q[b]) &&
-                    dut.u_age.older[row[a][j]][row[b][k]] !=
+                if (32'(j) < 32'(dut.u_slots.count_q[a]) && 32'(k) < 32'(dut.u_slots.count_q[b]) &&
+                    dut.u_slots.u_age.older[row[a][j]][row[b][k]] !=
                     (wait_set[a][j] == wait_set[b][k] && wait_rank[b][k] < wait_rank[a][j])) begin
                   list_ok = 1'b0;
                 end
@@ -614,13 +615,13 @@ module lhn_ingress_fv
 
   always_comb begin
     cand_ok = 1'b1;
-    if (dut.cand_valid_q && !dut.cand_resend_q) begin
-      if ((dut.cand_agent_q & (dut.cand_agent_q - 1'b1)) != '0 || dut.cand_agent_q == '0) begin
+    if (dut.u_admit.cand_valid_q && !dut.u_admit.cand_resend_q) begin
+      if ((dut.u_admit.cand_agent_q & (dut.u_admit.cand_agent_q - 1'b1)) != '0 || dut.u_admit.cand_agent_q == '0) begin
         cand_ok = 1'b0;
       end
       for (int a = 0; a < int'(A); a++) begin
-        if (dut.cand_agent_q[a] && (dut.count_q[a] == '0 || !dut.head_oldest[a] ||
-            32'(dut.cand_row_q) != 32'(a) * SLOTS + 32'(dut.head_slot_q[a]))) begin
+        if (dut.u_admit.cand_agent_q[a] && (dut.u_slots.count_q[a] == '0 || !dut.head_oldest[a] ||
+            32'(dut.u_admit.cand_row_q) != 32'(a) * SLOTS + 32'(dut.u_slots.head_slot_q[a]))) begin
           cand_ok = 1'b0;
         end
       end
@@ -630,7 +631,7 @@ module lhn_ingress_fv
   always_comb begin
     if (started && rst_n && GROUP == 3) begin
       i_cand : assert (cand_ok);
-      i_order_lock : assert ((dut.lock_q & (dut.lock_q - 1'b1)) == '0);
+      i_order_lock : assert ((dut.u_admit.lock_q & (dut.u_admit.lock_q - 1'b1)) == '0);
       i_lists : assert (list_ok);
       i_age_order : assert (age_ok);
       // Every request that leaves was waiting, and credits keep the lists
@@ -665,7 +666,7 @@ module lhn_ingress_fv
         // Every credit is held, buffered or owed.
         if (dut.u_credit.credits_given_q) begin
           a_credit_total :
-          assert (32'(dut.u_credit.held_q[a]) + 32'(dut.count_q[a]) +
+          assert (32'(dut.u_credit.held_q[a]) + 32'(dut.u_slots.count_q[a]) +
                                    32'(dut.u_credit.owed_q[a]) == REQ_CREDITS);
         end
         // An owed credit goes back within the bound.
@@ -680,7 +681,7 @@ module lhn_ingress_fv
         if (!dut.u_credit.credits_given_q) begin
           i_before_credits :
           assert (dut.u_credit.held_q[a] == '0 && dut.u_credit.owed_q[a] == '0 &&
-                                     dut.count_q[a] == '0 && credits[a] == '0);
+                                     dut.u_slots.count_q[a] == '0 && credits[a] == '0);
         end
       end
     end
@@ -694,7 +695,7 @@ module lhn_ingress_fv
     for (int p = 0; p < int'(PAIRS); p++) begin
       promises = promises + (TRK_W + 4)'(dut.u_retry.granted_q[p/2][p%2]);
     end
-    for (int a = 0; a < int'(A); a++) promises = promises + (TRK_W + 4)'(dut.rs_count_q[a]);
+    for (int a = 0; a < int'(A); a++) promises = promises + (TRK_W + 4)'(dut.u_slots.rs_count_q[a]);
   end
 
   for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair

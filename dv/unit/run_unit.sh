@@ -18,6 +18,7 @@ tests=(
   "unit_set_index|lhn_set_index_tb|rtl/common/lhn_pkg.sv dv/unit/setindex/lhn_set_index_tb.sv|"
   "unit_hazard|tb_hazard|$(tr '\n' ' ' <dv/unit/hazard/tb_hazard.f)|+seed=1|-O1"
   "unit_ingress|tb_ingress|$(tr '\n' ' ' <dv/unit/ingress/tb_ingress.f)|+seed=1"
+  "unit_ingress_8|tb_ingress|$(tr '\n' ' ' <dv/unit/ingress/tb_ingress.f) -GNUM_AGENTS=8|+seed=2"
   "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv|+seed=1"
   "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
   "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"

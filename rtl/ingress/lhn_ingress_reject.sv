@@ -27,12 +27,13 @@ module lhn_ingress_reject
 );
 
   localparam int unsigned REJECT_DEPTH = 4;
+  localparam int unsigned IDX_W = (NUM_AGENTS > 1) ? $clog2(NUM_AGENTS) : 1;
 
   // ONE REFUSED HEAD A CYCLE
   // The lowest agent goes first, and its resend before its buffer head.
   logic          [NUM_AGENTS-1:0] either;
   logic          [NUM_AGENTS-1:0] pick;
-  logic          [   AGENT_W-1:0] pick_agent;
+  logic          [     IDX_W-1:0] pick_idx;
   logic                           pick_valid;
   lhn_rsp_flit_t                  reject_flit;
   logic                           reject_room;
@@ -41,12 +42,12 @@ module lhn_ingress_reject
   always_comb begin
     either     = head_reject | rs_reject;
     pick_valid = |either;
-    pick_agent = '0;
+    pick_idx   = '0;
     for (int a = int'(NUM_AGENTS) - 1; a >= 0; a--) begin
-      if (either[a]) pick_agent = AGENT_W'(a);
+      if (either[a]) pick_idx = IDX_W'(a);
     end
     pick = '0;
-    pick[pick_agent] = pick_valid;
+    pick[pick_idx] = pick_valid;
 
     reject_push = pick_valid && reject_room;
     reject_rs = reject_push ? (pick & rs_reject) : '0;
@@ -54,8 +55,8 @@ module lhn_ingress_reject
 
     reject_flit = '0;
     reject_flit.opcode = RSP_COMP_ERR;
-    reject_flit.tgt = pick_agent;
-    reject_flit.txn = rs_reject[pick_agent] ? rs_txn[pick_agent] : head_txn[pick_agent];
+    reject_flit.tgt = AGENT_W'(pick_idx);
+    reject_flit.txn = rs_reject[pick_idx] ? rs_txn[pick_idx] : head_txn[pick_idx];
   end
 
   // COMPERR FIFO

@@ -58,6 +58,7 @@ module lhn_ingress_retry
   localparam int unsigned LOW_MIN_FREE = 8;  // free unpromised trackers for the low class
   localparam int unsigned SUM_W = TRK_W + 1;
   localparam int unsigned RECORDS = NUM_AGENTS;  // grants awaiting their resend, a set each
+  localparam int unsigned IDX_W = (NUM_AGENTS > 1) ? $clog2(NUM_AGENTS) : 1;
 
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
@@ -111,9 +112,26 @@ module lhn_ingress_retry
     short_low  = SUM_W'(free_count) < took_sum + SUM_W'(LOW_MIN_FREE);
   end
 
+  // AGENT INDICES
+  // The queue and the retry choice only ever hold agents below NUM_AGENTS, so
+  // their numbers are cut to the index width. A resend names its own source,
+  // which is compared against NUM_AGENTS before it indexes the grant counts.
+  pair_t             head;
+  logic  [IDX_W-1:0] head_idx;
+  logic  [IDX_W-1:0] retry_idx;
+  logic  [IDX_W-1:0] resend_idx;
+  logic              resend_known;
+
+  always_comb begin
+    head         = queue_q[queue_rd_q];
+    head_idx     = IDX_W'(head.agent);
+    retry_idx    = IDX_W'(retry_agent);
+    resend_idx   = IDX_W'(resend_agent);
+    resend_known = 32'(resend_agent) < NUM_AGENTS;
+  end
+
   // GRANT TO THE HEAD PAIR
   logic                   grant_hold;  // an earlier grant on the head's set awaits its resend
-  pair_t                  head;
   pair_t                  retry_pair;
   logic                   retry_fire;
   logic                   grant_room;
@@ -124,7 +142,6 @@ module lhn_ingress_retry
   logic                   push_new;
 
   always_comb begin
-    head = queue_q[queue_rd_q];
     retry_pair.agent = retry_agent;
     retry_pair.prio = retry_prio;
     retry_room = msg_used_q < (MPTR_W + 1)'(MSG_DEPTH);
@@ -133,9 +150,9 @@ module lhn_ingress_retry
     grant_fire = (queue_used_q != '0) && pool_any && grant_room && !(dma_wait && dma_turn_q) &&
         !grant_hold;
     retry_on_head = retry_fire && (retry_pair == head);
-    head_left = count_q[head.agent][head.prio] - PAIR_CNT_W'(1) + PAIR_CNT_W'(retry_on_head);
+    head_left = count_q[head_idx][head.prio] - PAIR_CNT_W'(1) + PAIR_CNT_W'(retry_on_head);
     push_head = grant_fire && (head_left != '0);
-    push_new = retry_fire && (count_q[retry_agent][retry_prio] == '0);
+    push_new = retry_fire && (count_q[retry_idx][retry_prio] == '0);
   end
 
   // GRANT RECORDS
@@ -149,7 +166,7 @@ module lhn_ingress_retry
   logic [  RECORDS-1:0] record_new;
 
   always_comb begin
-    head_set = pair_set_q[queue_q[queue_rd_q].agent][queue_q[queue_rd_q].prio];
+    head_set = pair_set_q[head_idx][head.prio];
     for (int r = 0; r < int'(RECORDS); r++) begin
       record_head_hit[r] = record_valid_q[r] && (record_set_q[r] == head_set);
     end
@@ -252,8 +269,7 @@ module lhn_ingress_retry
     end
   end
 
-  assign resend_granted = (32'(resend_agent) < NUM_AGENTS)
-      && (granted_q[resend_agent][resend_prio] != '0);
+  assign resend_granted = resend_known && (granted_q[resend_idx][resend_prio] != '0);
 
   // PROMISES
   // A grant holds its tracker and fresh requests back until P1 takes its

@@ -14,6 +14,8 @@ rtl/ingress/lhn_ingress_retry.sv
 rtl/ingress/lhn_ingress_credit.sv
 rtl/ingress/lhn_ingress_reject.sv
 rtl/ingress/lhn_ingress_age.sv
+rtl/ingress/lhn_ingress_slots.sv
+rtl/ingress/lhn_ingress_admit.sv
 rtl/ingress/lhn_ingress.sv
 rtl/ingress/lhn_ingress_chk.sv
 rtl/ingress/lhn_ingress_bind.sv

@@ -191,6 +191,7 @@ module tb_ingress
           if (credits[int'(req_crd_agent)] > REQ_CREDITS) fail("agent holds more than two credits");
         end
       end
+      if ((csr.agent_ingress_busy >> NUM_AGENTS) != '0) fail("agent above NUM_AGENTS shown busy");
       if (csr.err_ingress.valid) begin
         err_seen++;
         last_err_code  = csr.err_ingress.code;
@@ -927,6 +928,18 @@ module tb_ingress
       while (m_granted[(4+n)%NUM_AGENTS][n] == 0 && wait_cycles < 20) begin
         tick();
         wait_cycles++;
+      end
+
+      // The same resend from the agent NUM_AGENTS above must not use the grant.
+      if (n == 0 && 4 % NUM_AGENTS + NUM_AGENTS < MAX_AGENTS) begin
+        lhn_req_flit_t alias_flit;
+        alias_flit = again;
+        alias_flit.src = AGENT_W'(4 % NUM_AGENTS + NUM_AGENTS);
+        err_before = err_seen;
+        send(alias_flit);
+        repeat (4) tick();
+        expect_error(ERR_NO_CREDIT, 4 % NUM_AGENTS + NUM_AGENTS, err_before);
+        if (take_order.size() != 0) fail("resend of an unknown agent became a candidate");
       end
       send(again);
       repeat (8) tick();

@@ -1,0 +1,415 @@
+// Admission of buffered and arriving requests to P1, with the head timers and the choice of the head to retry.
+module lhn_ingress_admit
+  import lhn_pkg::*;
+#(
+    parameter int unsigned NUM_AGENTS = 32,
+    parameter int unsigned HEAD_WAIT = 64,  // refused cycles at the head before Retry
+    localparam int unsigned LATER_W = 4,  // P3 to P6
+    localparam int unsigned FRESH = NUM_AGENTS * REQ_CREDITS,
+    localparam int unsigned RESENDS = NUM_AGENTS * MAX_OUTSTANDING,
+    localparam int unsigned ROW_W = $clog2(FRESH + RESENDS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    lhn_ingress_if.ingress p1,
+
+    // ARRIVAL
+    input lhn_ingress_req_t in_req,
+    input logic [NUM_AGENTS-1:0] in_agent,  // one-hot source, empty for an unknown agent
+    input logic [NUM_AGENTS-1:0] in_accept,
+    input logic in_refuse,
+    input logic in_set_busy,
+    output logic [LATER_W-1:0] in_later,
+    input logic [NUM_AGENTS-1:0] removing,
+
+    // SLOT HEADS
+    input logic [NUM_AGENTS-1:0]                buf_empty,
+    input logic [NUM_AGENTS-1:0]                rs_empty,
+    input logic [NUM_AGENTS-1:0][    ROW_W-1:0] head_row,
+    input logic [NUM_AGENTS-1:0][    ROW_W-1:0] rs_head_row,
+    input logic [NUM_AGENTS-1:0][SET_W_MAX-1:0] head_set,
+    input logic [NUM_AGENTS-1:0][SET_W_MAX-1:0] rs_head_set,
+    input logic [NUM_AGENTS-1:0]                head_prio,
+    input logic [NUM_AGENTS-1:0]                head_refuse,
+    input logic [NUM_AGENTS-1:0]                rs_head_refuse,
+    input logic [NUM_AGENTS-1:0][    TXN_W-1:0] head_txn,
+    input logic [NUM_AGENTS-1:0]                head_oldest,
+    input logic [NUM_AGENTS-1:0][  LATER_W-1:0] head_later,
+    input logic [NUM_AGENTS-1:0][  LATER_W-1:0] rs_head_later,
+
+    // CANDIDATE ROW
+    input  logic          [  FRESH-1:0]                fresh_prio_q,
+    input  logic          [  FRESH-1:0]                fresh_refuse_q,
+    input  logic          [  FRESH-1:0][SET_W_MAX-1:0] fresh_set_q,
+    input  logic          [  FRESH-1:0][    TXN_W-1:0] fresh_txn_q,
+    input  logic          [RESENDS-1:0]                rs_prio_q,
+    input  logic          [RESENDS-1:0][SET_W_MAX-1:0] rs_set_q,
+    input  logic          [RESENDS-1:0][    TXN_W-1:0] rs_txn_q,
+    output logic                                       payload_ren,
+    output logic          [  ROW_W-1:0]                payload_raddr,
+    input  lhn_req_flit_t                              payload_flit,
+
+    // RETRY QUEUE AND GRANTS
+    input logic                       admit_high,
+    input logic                       admit_low,
+    input logic                       short_high,
+    input logic                       short_low,
+    input logic                       retry_room,
+    input logic [NUM_AGENTS-1:0][1:0] pair_queued,
+
+    // RETRY OF A BUFFER HEAD
+    output logic                 retry_valid,
+    output logic [  AGENT_W-1:0] retry_agent,
+    output logic                 retry_prio,
+    output logic [    TXN_W-1:0] retry_txn,
+    output logic [SET_W_MAX-1:0] retry_set,
+
+    // HEADS THAT LEAVE
+    output logic [NUM_AGENTS-1:0] head_reject,     // buffer head refused with CompErr
+    output logic [NUM_AGENTS-1:0] rs_reject,       // resend refused with CompErr
+    input  logic [NUM_AGENTS-1:0] reject_head,     // buffer head leaves with CompErr
+    output logic [NUM_AGENTS-1:0] taken_credit,
+    output logic [NUM_AGENTS-1:0] taken_resend,
+    output logic [NUM_AGENTS-1:0] retried,
+    output logic [NUM_AGENTS-1:0] leave,           // the buffer head is taken, retried or refused
+    output logic                  resend_take,
+    output logic [ SET_W_MAX-1:0] resend_take_set
+);
+
+  localparam int unsigned BLK_STAGES = LATER_W + 1;  // P2 to P6
+  localparam int unsigned FRESH_W = $clog2(FRESH);
+  localparam int unsigned RESEND_W = $clog2(RESENDS);
+  localparam int unsigned WAIT_W = $clog2(HEAD_WAIT + 1);
+
+  typedef logic [NUM_AGENTS-1:0] agent_vec_t;
+
+  // Bit i is set when some bit below i is set (log-depth prefix OR).
+  function automatic agent_vec_t lower_any(input agent_vec_t vec);
+    agent_vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < int'(NUM_AGENTS); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic agent_vec_t lowest_one(input agent_vec_t vec);
+    return vec & ~lower_any(vec);
+  endfunction
+
+  function automatic agent_vec_t rr_pick(input agent_vec_t vec, input agent_vec_t mask);
+    agent_vec_t upper;
+    upper = vec & mask;
+    return (|upper) ? lowest_one(upper) : lowest_one(vec);
+  endfunction
+
+  function automatic logic [AGENT_W-1:0] encode(input agent_vec_t onehot);
+    logic [AGENT_W-1:0] idx;
+    idx = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      if (onehot[a]) idx = idx | AGENT_W'(a);
+    end
+    return idx;
+  endfunction
+
+  logic [WAIT_W-1:0] wait_q[NUM_AGENTS];  // refused cycles of the buffer head
+  agent_vec_t rr_mask_q;
+  agent_vec_t retry_mask_q;
+
+  // ELIGIBILITY FOR THE NEXT CYCLE
+  // The candidate is chosen a cycle ahead, while its payload is read. Passes
+  // in P2..P5 now are in P3..P6 next cycle, and the pass now in P5 writes its
+  // bank next cycle. The pass that P1 takes now is checked when the candidate
+  // is offered.
+  logic [BANKS-1:0] bank_next;
+  agent_vec_t head_free_next;
+  agent_vec_t rs_free_next;
+  agent_vec_t head_admit;
+  agent_vec_t expired;
+  agent_vec_t retry_ok;  // oldest on its set and its pair not queued
+  agent_vec_t fresh_req;
+  agent_vec_t rs_req;
+  agent_vec_t head_req;
+
+  always_comb begin
+    bank_next = p1.blk_set_valid[LATER_W-1] ? (BANKS'(1) << set_bank(p1.blk_set[LATER_W-1])) : '0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      head_free_next[a] = !(|(head_later[a] & p1.blk_set_valid[LATER_W-1:0]))
+          && !bank_next[set_bank(head_set[a])];
+      rs_free_next[a] = !(|(rs_head_later[a] & p1.blk_set_valid[LATER_W-1:0]))
+          && !bank_next[set_bank(rs_head_set[a])];
+      head_admit[a] = head_prio[a] ? admit_high : admit_low;
+      expired[a] = wait_q[a] == WAIT_W'(HEAD_WAIT);
+      retry_ok[a] = !buf_empty[a] && expired[a] && head_oldest[a] && !pair_queued[a][head_prio[a]];
+
+      // A removing agent's requests that would take ownership or data are
+      // refused at the head. A head that already waits for Retry is retried.
+      head_reject[a] = removing[a] && !buf_empty[a] && head_refuse[a] && !expired[a];
+      rs_reject[a] = removing[a] && !rs_empty[a] && rs_head_refuse[a];
+    end
+    fresh_req = ~buf_empty & head_free_next & head_admit & head_oldest & ~expired & ~head_reject;
+    rs_req = ~rs_empty & rs_free_next & ~rs_reject;
+  end
+
+  // CANDIDATE REGISTER
+  // An agent offers its oldest resend, or else its buffer head when that is
+  // the oldest waiting fresh request on its set and the admission rule lets
+  // it in. The choice is registered with the payload read, held while P1
+  // does not take it, and checked again against this cycle's interlock and
+  // admission before it is offered.
+  logic cand_valid_q;
+  agent_vec_t cand_agent_q;
+  logic cand_resend_q;
+  logic cand_lock_q;  // chosen by the starved-agent lock
+  logic [ROW_W-1:0] cand_row_q;
+  lhn_ingress_req_t cand_req;
+  logic cand_live;  // registered candidate offered to P1
+  logic cand_load;
+  agent_vec_t pick;
+  logic pick_lock;
+  logic pick_resend;
+  logic [ROW_W-1:0] pick_row;
+  agent_vec_t pick_mask;
+  agent_vec_t lock_q;  // starved agent that goes first, empty when none
+  logic [BLK_STAGES-1:0] cand_hit;
+  logic cand_expired;
+  logic cand_admit;
+  logic cand_refused;
+  logic [FRESH_W-1:0] cand_fresh;
+  logic [RESEND_W-1:0] cand_rs;
+
+  always_comb begin
+    cand_req = '0;
+    cand_req.flit = payload_flit;
+    cand_req.flit.src = encode(cand_agent_q);
+    cand_req.flit.resend = cand_resend_q;
+    cand_expired = |(cand_agent_q & expired);
+    cand_fresh = FRESH_W'(cand_row_q);
+    cand_rs = RESEND_W'(cand_row_q - ROW_W'(FRESH));
+    if (cand_resend_q) begin
+      cand_req.flit.txn  = rs_txn_q[cand_rs];
+      cand_req.flit.prio = rs_prio_q[cand_rs];
+      cand_req.set       = rs_set_q[cand_rs];
+      cand_refused       = |(cand_agent_q & rs_reject);
+    end else begin
+      cand_req.flit.txn  = fresh_txn_q[cand_fresh];
+      cand_req.flit.prio = fresh_prio_q[cand_fresh];
+      cand_req.set       = fresh_set_q[cand_fresh];
+      cand_refused       = |(cand_agent_q & removing) && fresh_refuse_q[cand_fresh];
+    end
+    cand_req.bank = set_bank(cand_req.set);
+    for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
+      cand_hit[stage] = cand_req.set == p1.blk_set[stage];
+    end
+    cand_admit = cand_resend_q || (cand_req.flit.prio ? admit_high : admit_low);
+    cand_live = cand_valid_q && !(|(cand_hit & p1.blk_set_valid)) && !p1.blk_bank[cand_req.bank]
+        && cand_admit && !cand_refused && !(cand_expired && !cand_resend_q);
+  end
+
+  assign cand_load = !cand_live || p1.cand_take;
+
+  always_comb begin
+    // The live candidate is assumed taken: its agent is left out and the
+    // pointer moves past it.
+    head_req = (rs_req | fresh_req) & ~(cand_live ? cand_agent_q : '0);
+    pick_mask = (cand_live && !cand_lock_q) ? lower_any(cand_agent_q) : rr_mask_q;
+    pick_lock = |(lock_q & head_req);
+    pick = pick_lock ? lock_q : rr_pick(head_req, pick_mask);
+    pick_resend = |(pick & rs_req);
+    pick_row = '0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (pick[a]) pick_row = pick_row | (pick_resend ? rs_head_row[a] : head_row[a]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else if (cand_load) begin
+      cand_valid_q <= |pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_load) begin
+      cand_agent_q  <= pick;
+      cand_resend_q <= pick_resend;
+      cand_lock_q   <= pick_lock;
+      cand_row_q    <= pick_row;
+    end
+  end
+
+  // The payload read follows the candidate register.
+  assign payload_ren   = cand_load ? (|pick) : cand_valid_q;
+  assign payload_raddr = cand_load ? pick_row : cand_row_q;
+
+  // BYPASS
+  // A request for an agent with an empty buffer meets P1 in the cycle after
+  // it arrives, when no registered candidate is offered and no fresh request
+  // on its set waits.
+  logic [BLK_STAGES-1:0] in_hit;
+  logic in_eligible;
+  logic in_admit;
+  logic bypass_ok;
+
+  always_comb begin
+    for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
+      in_hit[stage] = in_req.set == p1.blk_set[stage];
+    end
+    in_eligible = !(|(in_hit & p1.blk_set_valid)) && !p1.blk_bank[in_req.bank];
+    in_admit = in_req.flit.prio ? admit_high : admit_low;
+    bypass_ok = !cand_live && |(in_accept & buf_empty) && !(|(in_accept & removing) && in_refuse)
+        && in_eligible && in_admit && !in_set_busy;
+  end
+
+  assign in_later      = in_hit[LATER_W-1:0];
+  assign p1.cand_valid = cand_live || bypass_ok;
+  assign p1.cand       = cand_live ? cand_req : in_req;
+
+  // TAKES
+  agent_vec_t taken;
+
+  always_comb begin
+    taken           = p1.cand_take ? (cand_live ? cand_agent_q : in_agent) : '0;
+    taken_resend    = (p1.cand_take && cand_live && cand_resend_q) ? cand_agent_q : '0;
+    taken_credit    = taken & ~taken_resend;
+    resend_take     = |taken_resend;
+    resend_take_set = cand_req.set;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_mask_q <= '0;
+    end else if (p1.cand_take && !(cand_live && cand_lock_q)) begin
+      rr_mask_q <= lower_any(taken);
+    end
+  end
+
+  // STARVED AGENTS
+  // Round-robin does not bound the wait of an agent whose head is eligible
+  // only now and then, because other agents on its set may win each of those
+  // cycles. An agent passed over PASS_LIMIT times is starved. One starved agent
+  // at a time holds the lock and is chosen in every cycle in which it has a
+  // candidate, and the lock goes round-robin over the starved agents. A lock
+  // take leaves the round-robin pointer where it was, so that no agent loses
+  // its turn to it.
+  localparam int unsigned PASS_LIMIT = NUM_AGENTS;  // never reached while round-robin serves the agent
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+
+  logic [PASS_W-1:0] passed_q[NUM_AGENTS];  // candidate cycles lost to another agent
+  agent_vec_t starved;
+  agent_vec_t lock_mask_q;
+  agent_vec_t lock_pick;
+  agent_vec_t idle;
+  logic lock_release;
+
+  always_comb begin
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      starved[a] = passed_q[a] == PASS_W'(PASS_LIMIT);
+    end
+    idle         = buf_empty & rs_empty;
+    lock_release = |(lock_q & (taken | idle));
+    lock_pick    = rr_pick(starved & ~taken & ~idle, lock_mask_q);
+  end
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_passed
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        passed_q[a] <= '0;
+      end else if (taken[a] || idle[a]) begin
+        passed_q[a] <= '0;
+      end else if ((fresh_req[a] || rs_req[a]) && p1.cand_take && !starved[a]) begin
+        passed_q[a] <= passed_q[a] + PASS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_q      <= '0;
+      lock_mask_q <= '0;
+    end else if (lock_release) begin
+      lock_q <= '0;
+    end else if (lock_q == '0 && lock_pick != '0) begin
+      lock_q      <= lock_pick;
+      lock_mask_q <= lower_any(lock_pick);
+    end
+  end
+
+  // RETRY OF EXPIRED HEADS
+  // One head gets Retry a cycle, round-robin over the expired agents whose
+  // head is the oldest waiting fresh request on its set and whose pair is
+  // not queued. An expired head is no longer offered to P1.
+  agent_vec_t retry_pick;
+
+  always_comb begin
+    retry_pick  = rr_pick(retry_ok, retry_mask_q);
+    retry_valid = |retry_ok;
+    retried     = retry_room ? retry_pick : '0;
+    retry_agent = encode(retry_pick);
+    retry_prio  = 1'b0;
+    retry_txn   = '0;
+    retry_set   = '0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (retry_pick[a]) begin
+        retry_prio = retry_prio | head_prio[a];
+        retry_txn  = retry_txn | head_txn[a];
+        retry_set  = retry_set | head_set[a];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_mask_q <= '0;
+    end else if (|retried) begin
+      retry_mask_q <= lower_any(retried);
+    end
+  end
+
+  // HEAD TIMERS
+  // A timer counts the cycles in which too few trackers are unallocated for
+  // the head's class, and the cycles of a head held back by an older request
+  // on its set while the low class is short. A head refused only because the
+  // queue or a grant goes first counts in its turn, one such head a cycle,
+  // so it is bounded without the waiting heads refilling a draining queue
+  // together. Cycles lost to the interlock or to other agents do not count.
+  agent_vec_t head_present;
+  agent_vec_t queue_refused;  // refused only because the queue or a grant goes first
+  agent_vec_t turn_q;  // the refused head that counts this cycle
+
+  assign leave        = taken_credit | retried | reject_head;
+  assign head_present = ~buf_empty | in_accept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) turn_q <= '0;
+    else turn_q <= rr_pick(queue_refused, lower_any(turn_q));
+  end
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_timer
+    logic held_by_age;
+    logic short_own;
+    logic counts;
+
+    always_comb begin
+      held_by_age = buf_empty[a] ? in_set_busy : !head_oldest[a];
+      short_own = (buf_empty[a] ? in_req.flit.prio : head_prio[a]) ? short_high : short_low;
+      queue_refused[a] = head_present[a] && !expired[a] && !head_reject[a] && !short_own &&
+          !(buf_empty[a] ? in_admit : head_admit[a]);
+      counts = head_present[a] && !expired[a] && !head_reject[a] &&
+          (short_own || (held_by_age && short_low) || (queue_refused[a] && turn_q[a]));
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_q[a] <= '0;
+      end else if (leave[a]) begin
+        wait_q[a] <= '0;
+      end else if (counts) begin
+        wait_q[a] <= wait_q[a] + WAIT_W'(1);
+      end
+    end
+  end
+
+endmodule
