@@ -290,10 +290,11 @@ module lhn_ingress_slots
       end
     end
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      logic [RS_PTR_W-1:0] rs_tail;  // wraps within the agent's resend slots
+      rs_tail = rs_head_q[a] + RS_PTR_W'(rs_count_q[a]);
       if (rs_accept[a]) begin
-        payload_wen = 1'b1;
-        payload_waddr = ROW_W'(FRESH) + ROW_W'(a * int'(RESEND_SLOTS))
-            + ROW_W'(rs_head_q[a] + RS_PTR_W'(rs_count_q[a]));
+        payload_wen   = 1'b1;
+        payload_waddr = ROW_W'(FRESH) + ROW_W'(a * int'(RESEND_SLOTS)) + ROW_W'(rs_tail);
       end
     end
   end

@@ -140,7 +140,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
 - The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
 - Of the ten units only the register unit has a routed result (make pnr passed, see the results table). The hazard unit (13,409 cells) was in detailed routing and the walker in placement when these notes were written, and the memory port, ingress and snoop units were queued behind them. The filter, tracker, I/O port and data buffer have not been run. The machine ran at a load average of 40 to 55 on 8 cores meanwhile, so the wall times are not representative.
-- A resend that arrives while its agent's resend slots have wrapped (head slot plus count past the last slot) has its payload written one row past the agent's own rows, because the payload write address adds the head slot and the count at the row width instead of the slot-pointer width. The resend is then offered to P1 with the address, opcode and atomic fields of that other row, and a resend that later lands in the other row is overwritten. The slot fields (txn, class, set) are written to the right slot, so only the payload is wrong. unit_ingress_8 fails on it in its resend-slots phase, where agent 5 still has the ring position left by earlier resends. Wrapping the sum at the slot-pointer width before it is widened makes the bench pass.
 - The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (all 18 control bits and 498 of 515 data output bits unknown before the first clock edge, then 8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
