@@ -51,12 +51,19 @@ case "$mode" in
       echo "run_netlist.sh: testbench build failed"
       exit 1
     }
-    "$build/test/lhn_tb" +name=netlist_mixed +test=random +sets="$FILTER_SETS" +seed="$seed" \
+    "$build/test/lhn_tb" +name=netlist_mixed +test=random +sets="$FILTER_SETS" \
+      +agents="$NUM_AGENTS" +trackers="$NUM_TRACKERS" +seed="$seed" \
       +moesi=1 +dct=1 +policy=0 +dma=1 +cycles="${LHN_NETLIST_CYCLES:-4000}" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 > "$build/test.log" 2>&1
     status=$?
     tail -n 20 "$build/test.log"
-    [[ $status == 0 ]] || { echo "run_netlist.sh: netlist test failed"; exit 1; }
+
+    # The testbench ends with status 0 after a failed check too, so its result line decides.
+    if [[ $status != 0 ]] || ! grep -qx 'TEST netlist_mixed PASS' "$build/test.log" ||
+      grep -q -e '^TEST netlist_mixed FAIL' -e '^%Error' "$build/test.log"; then
+      echo "run_netlist.sh: netlist test failed"
+      exit 1
+    fi
     ;;
 
   # RESET FROM UNKNOWN STATE IN ICARUS
