@@ -92,11 +92,11 @@ We therefore take the second allowed form and lay the slice out unit by unit at 
 ```
 make synth-layout BUILD=build           # whole slice, cells and flops per unit
 make pnr LAYOUT_UNIT=hazard BUILD=build # one unit, NUM_CORES=4 by default
-make netlist-test BUILD=build           # needs the testbench to take LHN_NUM_AGENTS and LHN_NUM_TRACKERS
+make netlist-test BUILD=build           # whole slice netlist in the top-level testbench
 make netlist-xprop BUILD=build
 ```
 
-make netlist-test compiles the netlist, the ASAP7 cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v) and the fakeram models of syn/models with the top-level testbench, and runs a 4,000-cycle random test with DMA in MOESI with direct transfer. dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
+make netlist-test first has Yosys replace every cell of the netlist by its function in the ASAP7 RVT Liberty files, inside the units, which keep their hierarchy and instance names. Verilator is not given the cell instances themselves, because its inlining decision on the 440,000 cells had not finished after an hour. The result is compiled with the fakeram models of syn/models and the top-level testbench, and a 4,000-cycle random test with DMA runs in MOESI with direct transfer at the layout size. The test passes only on the testbench's PASS line. The Liberty functions are the ones synthesis mapped to, so an error in one of them would not show in this test, while make netlist-xprop simulates the ASAP7 Verilog cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v). dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
 ## Measured results
 
