@@ -108,15 +108,16 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full, with Retry | 100% (0.500 lines a cycle), no Retry occurred (known issue) | make test (bandwidth_retry) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 by the agents and 31 at the ports | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
-| Clock | 333 MHz on ASAP7 | worst setup slack +628.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires. Path: the promised-tracker count in ingress, the P1 selection and the filter RAM address, 47 cells. Measured on the design at commit 09575bb (with the I/O port and the walker, before the DMA merge queue), and not yet after placement | make synth |
-| Size | none given (40,000-cell layout guide) | 782,966 cells, 109 RAM macros and 376,239 um2 at 4,096 sets, on the same design as the clock figure (cells per unit in doc/design_review.rst, DR9). The 256-set figure (488,967 cells) is from the design before the I/O port and the walker | make synth |
+| Clock | 333 MHz on ASAP7 | worst setup slack -7.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (known issue). Path: the I/O port's W engine (err_slot), the DMA merge issue in the data buffer with its byte-mask entry lookup, and back into the I/O port's write order queue, 81 cells. Measured on the RTL of commit 5ede3f4 | make synth |
+| Size | none given (40,000-cell layout guide) | 716,634 cells, 111 RAM macros and 367,841 um2 at 4,096 sets, on the same design as the clock figure. Ingress 100,706 cells and 12,315 flops (per unit in doc/design_review.rst, DR9) | make synth |
 | CI time | ten minutes on 8 cores | 16.7 minutes (1,003 s) from a clean clone with a cold compiler cache on an 8-core machine: lint, unit tests, top-level tests and elab side by side in 514 s, then make mutants in 489 s (known issue) | .ci/run |
 | Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 98.5% (573/582) of line points and 98.4% (868/882) of branch points (per unit in doc/verification.rst) | make coverage |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 429,879 cells, 32 RAM macros and 105,572 um2 for the whole slice, worst setup slack +454.9 ps at the slow corner on the netlist, on the RTL of commit 1441c73. Largest units: data buffer 155,788, I/O port 68,303, tracker 55,820, filter 44,983 (per unit in DR9) | make synth-layout |
-| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min wall time on 4 cores under a load average of 40 to 55, 3.9 GB peak memory, commit 4ca3b62. The other units are not finished or not run (see the known issues) | make pnr LAYOUT_UNIT=regs |
-| Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 1441c73) | make netlist-xprop |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 440,306 cells, 60,985 flops, 32 RAM macros and 106,648 um2 for the whole slice, worst setup slack +216.7 ps at the slow corner on the netlist (the same I/O port round trip through the data buffer), on the RTL of commit 756a7a0. Largest units: data buffer 154,816, I/O port 68,598, tracker 56,639, filter 44,869 (per unit in DR9) | make synth-layout |
+| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min on 4 cores, 3.9 GB peak memory, commit 4ca3b62. Hazard unit (14,093 cells after placement): every net routed, 0 router DRC violations, worst setup slack +670.3 ps (WC) and +1,461.5 ps (BC), worst hold slack +24.4 ps (WC) and +49.4 ps (BC), 1 h 08 min on 2 cores, 5.8 GB peak memory, commit 756a7a0. Both under a load average of 11 to 55 from other work. The other eight units are not run (known issue) | make pnr LAYOUT_UNIT=regs, make pnr LAYOUT_UNIT=hazard |
+| Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 756a7a0) | make netlist-xprop |
+| Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 649 requests by cycle 4,092, no error from the reference model, the port monitor or the DMA checks, and a log identical to the RTL run of the same seed (netlist of the RTL of commit 756a7a0, 15 min wall time, 6.2 GB) | make netlist-test |
 | Planted faults | every fault killed, at most two waived | 63 of 65 rows killed, M23 and M25 waived, in the last clean CI run | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
@@ -137,10 +138,10 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 ## Known issues
 
-- The synthesis figures are from the design at commit 09575bb, which has the I/O port and the walker but not yet the DMA merge queue and merge credits, the starved-agent lock in ingress or the snoop counters that hold an agent's out. They are from the synthesized netlist only, without placement, clock tree or wires. On the worst path one AO21 drives the address pins of 24 filter macros unbuffered (790 ps), which placement would buffer.
-- The slice is far above the 40,000-cell layout guide (782,966 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 429,879 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (155,788 cells), the I/O port (68,303) and the tracker (55,820) are above the guide at that size and have not been placed. The ingress request and resend slots are 18,634 flops at full size and the DMA byte masks of the data buffer 8,192 flops, none of them in register-file macros.
-- Of the ten units only the register unit has a routed result (make pnr passed, see the results table). The hazard unit (13,409 cells) was in detailed routing and the walker in placement when these notes were written, and the memory port, ingress and snoop units were queued behind them. The filter, tracker, I/O port and data buffer have not been run. The machine ran at a load average of 40 to 55 on 8 cores meanwhile, so the wall times are not representative.
-- The top-level tests have not been run at the layout configuration on this RTL, because the testbench here does not yet take the agent and tracker counts. make netlist-test needs the same, and it has not been run. The reset check (dv/gate/lhn_gate_xprop.sv) passed on the netlist that make synth-layout gave for the RTL of commit 1441c73 (all 18 control bits and 498 of 515 data output bits unknown before the first clock edge, then 8 cycles in reset and 144 after, 2,736 checks, no unknown or wrongly high control output), not on the netlist of this commit, which has not been synthesized.
+- make synth at 4,096 sets misses 333 MHz by 7.6 ps at the slow corner on the netlist (commit 5ede3f4). The path is a round trip between units: the I/O port's W engine drives the DMA merge issue in the data buffer, whose byte-mask entry lookup (a 128-to-1 selection of the 5-bit entry number) was added with the mask table, and the result comes back into the I/O port's write order queue in the same cycle. Before the mask table the same path had +324.6 ps. The figures are from the netlist only, without placement, clock tree or wires. The layout configuration has +216.7 ps on the same kind of path.
+- The slice is far above the 40,000-cell layout guide (716,634 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 440,306 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (154,816 cells), the I/O port (68,598), the tracker (56,639) and the filter (44,869) are above the guide at that size and have not been placed.
+- Of the ten units only the register and hazard units have routed results (make pnr passed, see the results table). The walker, memory port, ingress, snoop, filter, tracker, I/O port and data buffer have not been run through make pnr. The wall times were taken on a machine shared with other builds, so they are upper figures.
+- make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The inclusion checker's closing line gives 0 filter entries in both the netlist run and the RTL run of that test, which has not been looked into.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
 - sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%. bandwidth_retry, with every agent at its outstanding limit, is not yet in the suite.
@@ -156,6 +157,5 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission order of the ingress rework and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
-- Three error-path tests fail (dv/known_issues.txt). An RSP in flit with opcode 3 is not logged, and DAT in opcode 3 and CompData on DAT in are logged as ERR_UNEXPECTED rather than ERR_BAD_OPCODE (error_malformed_inputs). A WriteData to an idle tracker is logged with agent 0 (error_unexpected). A CompAck from another agent is taken as the requester's, so the line is released early and a later request snoops the requester before its CompAck (error_stray_comp_ack).
 - While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
