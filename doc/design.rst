@@ -445,7 +445,7 @@ Only what eligibility, age and the retry decision read every cycle is kept in fl
      - about 160
      - The registered choice and the REQ input register
 
-This is about 12,300 flops in all, against about 18,600 for the slots alone before (estimated from the declarations, not yet measured by make synth). The resend slots are sized for what an agent may hold: at most four outstanding requests at this slice, each of which can have been retried and granted, so four resends can wait at once and the slots need no credit. The credited slots stay at two, the agent's request credits.
+This is about 12,300 flops in all by the declarations. make synth at 4,096 sets counts 12,315 flops and 100,706 cells in ingress, against 18,863 flops and about 125,000 cells before, when the slots held their payloads. The resend slots are sized for what an agent may hold: at most four outstanding requests at this slice, each of which can have been retried and granted, so four resends can wait at once and the slots need no credit. The credited slots stay at two, the agent's request credits.
 
 The payload read address follows the candidate register: the new choice when the candidate is loaded, and the held candidate's row otherwise, so the payload is valid in every cycle the candidate is offered. A row is written only while its slot is empty and read only while it is full, so the register file never sees a read and a write of one row in the same cycle.
 
@@ -787,7 +787,7 @@ The rest of the slice is expected to need about 70,000 cells, above the layout g
 Storage outside the RAM macros
 ------------------------------
 
-RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The counts are estimates from the RTL: Yosys reads the design as make elab does (RAMs as macros, after proc and before any optimization), and the bits of every flop and flop array are summed by instance path. make synth has not measured them on this design yet.
+RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit 5ede3f4, and the array sizes from the declarations.
 
 .. list-table::
    :header-rows: 1
@@ -798,35 +798,35 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Largest arrays (bits)
      - Access
    * - lhn_databuf
-     - 21,527
+     - 21,408
      - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 270 (2,160), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
-     - 19,447
-     - resend slots 32 x 4 x 87 (11,136), credited slots 32 x 2 x 87 (5,568)
-     - not examined for a RAM
+     - 12,315
+     - same-set age vectors 64 x 64 (4,096), set, class and stage fields of the 192 slots, retry queue and grant records. The request payloads (192 x 58) are in a lhn_ram_1r1w register file
+     - read whole every cycle by P1 eligibility, the age order and the retry choice
    * - lhn_tracker
-     - 10,888
+     - 10,864
      - table fields and flags of the 128 trackers (9,311), pipeline registers (1,112)
      - not examined for a RAM
    * - lhn_snoop
-     - 10,295
+     - 11,106
      - expected answers 128 x 32 (4,096), kept copies 128 x 32 (4,096), send queue 128 x 7 (896)
      - two answers and one job a cycle
    * - lhn_ioport
-     - 9,943
+     - 9,918
      - two same-ID order units (2,400 each), burst and slot tables, R answer FIFO
      - not examined for a RAM
    * - lhn_hazard
-     - 7,740
+     - 7,764
      - line CAM 128 x 42 (5,376), next and previous pointers 2 x 128 x 7 (1,792)
      - CAM compared whole at every insert
    * - lhn_filter
-     - 5,554
+     - 5,566
      - set row at P3 (1,344), tag and state words at P4 to P6
      - pipeline registers
    * - lhn_memport
-     - 3,920
+     - 3,901
      - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
      - FIFOs, a row at a time
 
