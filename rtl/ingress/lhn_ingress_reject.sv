@@ -81,11 +81,16 @@ module lhn_ingress_reject
   );
 
   // TURNS WITH THE RETRY MESSAGES
+  // A message offered and not taken stays offered, so the choice is held
+  // while RSP out waits, even when the other source becomes valid.
   logic reject_turn_q;
   logic reject_sel;
+  logic offer_held_q;
+  logic offer_reject_q;
 
   always_comb begin
-    reject_sel     = reject_valid && (!retry_msg_valid || reject_turn_q);
+    if (offer_held_q) reject_sel = offer_reject_q;
+    else reject_sel = reject_valid && (!retry_msg_valid || reject_turn_q);
     msg_valid      = retry_msg_valid || reject_valid;
     msg            = reject_sel ? reject_out : retry_msg;
     retry_msg_take = msg_take && !reject_sel;
@@ -93,8 +98,15 @@ module lhn_ingress_reject
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reject_turn_q <= 1'b0;
-    else if (msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
+    if (!rst_n) begin
+      reject_turn_q  <= 1'b0;
+      offer_held_q   <= 1'b0;
+      offer_reject_q <= 1'b0;
+    end else begin
+      if (msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
+      offer_held_q   <= msg_valid && !msg_take;
+      offer_reject_q <= reject_sel;
+    end
   end
 
   // UNUSED OUTPUTS
