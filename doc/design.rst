@@ -333,6 +333,8 @@ The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits i
    * - Write
      - The flit is written through the merge write port, and the operation retires. Operations retire in issue order.
 
+W beats from the port wait in a two-entry W beat FIFO in front of the issue stage, which adds one cycle between the port's bw_valid and the earliest issue of the beat. bw_ready is the FIFO's not-full flag, and two entries keep one beat a cycle. We registered this crossing because the combinational path from the W engine's burst slot through the entry lookup, the mask read and the merge read-port grant, back into the W engine and on into the same-ID order unit, was the worst setup path of make synth and missed 333 MHz.
+
 * A W beat whose flit has an empty mask needs no read, so a full-line burst streams one beat a cycle. Otherwise the beat's bytes replace the stored bytes under its strobes.
 * After the last beat of a burst is written, the buffer reports a DMA data event with a flag that the mask covers all 64 bytes.
 * A SnpRespData flit for a DMA write line leaves the DAT-in head in the cycle it reaches it and waits in the merge queue (2 x DMA_MERGE_LINES flits), so DAT in never waits for a merge. The queue goes ahead of W beats at issue. Its bytes fill only the bytes that the mask leaves open. Dirty data sets the whole mask, which makes the memory write a full-line write. Clean data leaves the DMA's strobes in place.
@@ -351,7 +353,8 @@ At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks
 
 * An allocation with al_dma_write takes the lowest free entry, which a priority encoder finds in a 32-bit free vector, writes its number for the line and clears the entry's masks.
 * wr_release from the I/O port returns the entry and clears the flag. The port sends it after the memory B response, so the memory write has read its strobes and every merge of the line has retired.
-* The mask read at issue and the strobe read of the memory write go through the entry number. This adds a 128-to-1 selection of 5 bits in front of the 32-to-1 selection of the mask, and the issue stage still takes one operation a cycle.
+* The strobe read of the memory write goes through the entry number, which adds a 128-to-1 selection of 5 bits in front of the 32-to-1 selection of the mask.
+* The mask read at issue uses an entry number that was looked up when the W beat entered its FIFO or the snoop flit entered the merge queue, so the issue stage has no selection by tracker. The entry of a line cannot change while its beats or snoop flits wait, because it is taken at allocation, before any of them, and returned after the memory write.
 
 The table size is the DMA_LINES parameter of lhn_databuf_merge (32), which must match the tracker's DMA quota. The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
 

@@ -71,6 +71,7 @@ module lhn_databuf_merge
   localparam int unsigned WORD_W = 64;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned QUEUE_DEPTH = 2 * DMA_MERGE_LINES;
+  localparam int unsigned BEAT_DEPTH = 2;
   localparam int unsigned SLOTS = 4;  // operations from issue to bank write
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
@@ -78,6 +79,7 @@ module lhn_databuf_merge
   localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
   typedef struct packed {
+    logic [ENTRY_W-1:0]        entry;
     logic [TRK_W-1:0]          trk;
     logic                      idx;
     logic                      dirty;
@@ -85,6 +87,15 @@ module lhn_databuf_merge
     logic [FLIT_DATA_W-1:0]    data;
     logic [WORDS_PER_FLIT-1:0] poison;
   } snoop_t;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0]     entry;
+    logic [TRK_W-1:0]       trk;
+    logic                   idx;
+    logic                   last;
+    logic [FLIT_DATA_W-1:0] data;
+    logic [FLIT_BYTES-1:0]  strb;
+  } beat_t;
 
   typedef struct packed {
     logic                      snoop;        // else a W beat
@@ -171,6 +182,7 @@ module lhn_databuf_merge
   assign snp_divert = snp_valid && dma_line[snp_trk[TRK_IDX_W-1:0]];
 
   assign queue_push = '{
+          entry: entry_of[snp_trk[TRK_IDX_W-1:0]],
           trk: snp_trk,
           idx: snp_idx,
           dirty: snp_dirty,
@@ -194,6 +206,42 @@ module lhn_databuf_merge
       .count     (queue_count)
   );
 
+  // W BEAT FIFO
+  // W beats wait here so that bw_ready is a register and the W engine of the
+  // port has no path through the issue logic. The entry number is read on the
+  // way in, which keeps the selection by tracker out of the issue stage.
+  beat_t                            beat_push;
+  beat_t                            beat_head;
+  logic                             beat_head_valid;
+  logic                             beat_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign beat_push = '{
+          entry: entry_of[bw_trk[TRK_IDX_W-1:0]],
+          trk: bw_trk,
+          idx: bw_idx,
+          last: bw_last,
+          data: bw_data,
+          strb: bw_strb
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(bw_valid),
+      .push_ready(bw_ready),
+      .push_data (beat_push),
+      .pop_valid (beat_head_valid),
+      .pop_ready (beat_pop),
+      .pop_data  (beat_head),
+      .count     (beat_count)
+  );
+
   // ISSUE
   // Snoop data goes ahead of W beats. A merge that reads its flit waits while
   // an older operation on that flit has not written it yet.
@@ -213,7 +261,7 @@ module lhn_databuf_merge
 
   always_comb begin
     head       = '0;
-    head_valid = queue_head_valid || bw_valid;
+    head_valid = queue_head_valid || beat_head_valid;
     if (queue_head_valid) begin
       head.snoop       = 1'b1;
       head.trk         = queue_head.trk;
@@ -222,14 +270,15 @@ module lhn_databuf_merge
       head.data        = queue_head.data;
       head.poison      = queue_head.poison;
       head.event_due   = queue_head.idx;
+      head_entry       = queue_head.entry;
     end else begin
-      head.trk       = bw_trk;
-      head.idx       = bw_idx;
-      head.data      = bw_data;
-      head.strb      = bw_strb;
-      head.event_due = bw_last;
+      head.trk       = beat_head.trk;
+      head.idx       = beat_head.idx;
+      head.data      = beat_head.data;
+      head.strb      = beat_head.strb;
+      head.event_due = beat_head.last;
+      head_entry     = beat_head.entry;
     end
-    head_entry = entry_of[head.trk[TRK_IDX_W-1:0]];
     head.mask  = mask[head_entry][head.idx];
     other_mask = mask[head_entry][!head.idx];
     head.write = !(head.snoop && (&head.mask));
@@ -252,7 +301,7 @@ module lhn_databuf_merge
   assign rd_row = head.trk[TRK_IDX_W-1:1];
   assign issue = head_valid && room && (head.read ? rd_grant : 1'b1);
   assign queue_pop = issue && queue_head_valid;
-  assign bw_ready = issue && !queue_head_valid;
+  assign beat_pop = issue && !queue_head_valid;
 
   // IN-FLIGHT FLITS
   always_ff @(posedge clk) begin

@@ -36,5 +36,6 @@ bind lhn_databuf_merge lhn_databuf_merge_chk #(
     .dma_line         (dma_line),
     .entry_of         (entry_of),
     .entry_free       (entry_free),
-    .head_trk         (head.trk)
+    .head_trk         (head.trk),
+    .head_entry       (head_entry)
 );

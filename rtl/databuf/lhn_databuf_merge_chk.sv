@@ -46,7 +46,8 @@ module lhn_databuf_merge_chk
     input logic [NUM_TRACKERS-1:0]              dma_line,
     input logic [NUM_TRACKERS-1:0][ENTRY_W-1:0] entry_of,
     input logic [     ENTRIES-1:0]              entry_free,
-    input logic [       TRK_W-1:0]              head_trk
+    input logic [       TRK_W-1:0]              head_trk,
+    input logic [     ENTRY_W-1:0]              head_entry
 );
 
   // The tracker lets DMA_MERGE_LINES lines wait for snoop data, two flits each.
@@ -128,6 +129,11 @@ module lhn_databuf_merge_chk
 
   a_issue_hits :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> dma_line[head_trk[TRK_IDX_W-1:0]]);
+
+  // The entry number was read when the flit entered its FIFO or queue.
+  a_issue_entry_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> head_entry == entry_of[head_trk[TRK_IDX_W-1:0]]);
 
   for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_line
     a_entry_owned :
