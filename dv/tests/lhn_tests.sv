@@ -485,13 +485,15 @@ task automatic t_victim_wait();
   for (int k = 0; k < 15; k++) agents[17+k].request(REQ_READ_SHARED, held[k]);
   agents[0].request(REQ_READ_SHARED, held[15]);
   wait_idle();
-  $display("victim_wait: requests for resident lines sent %0d cycles after the new line, %0d snoops to its reader",
-           offset, u_mesh.snoop_to[16]);
+  $display(
+      "victim_wait: requests for resident lines sent %0d cycles after the new line, %0d snoops to its reader",
+      offset, u_mesh.snoop_to[16]);
 
   // The re-read of the first victim may in turn pick the new line as its victim,
   // so the line may have left its reader by a back-invalidation.
   check(agents[16].outstanding() == 0, "the read of the new line did not complete");
-  check(agents[16].state(incoming) != ST_I || u_mesh.snoop_to[16] != 0, "the new line was not filled");
+  check(agents[16].state(incoming) != ST_I || u_mesh.snoop_to[16] != 0,
+        "the new line was not filled");
   check(u_mesh.snoops_seen[SNP_UNIQUE] != 0, "no back-invalidation snoop seen");
 endtask
 
