@@ -271,7 +271,7 @@ Unknown presence
 
 lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. A DMA decision pass with unknown presence is also taken here, ahead of lhn_tracker_dma.
 
-U is ``mode.agent_enable`` or ``agent_unknown`` from the walker (removing agents not yet in out wait), and the requester is always added, because an agent in removal still sends WriteBack and Evict. Every agent row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
+U is ``mode.agent_enable`` (agents neither in removal nor out) or ``agent_unknown`` from the walker (removing agents not yet in out wait). The requester is not added on its own. An enabled or removing requester is already in U, and a requester in out wait or out must not be snooped, although its late WriteBack or Evict can still be decided. Every agent row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +518,7 @@ The walker steps through a set way by way: after a way was taken the next pass s
 
 Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
 
-Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of the unknown-presence snoop set (``agent_unknown``), and it becomes out only in a cycle in which the snoop unit owes it no flit. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, so an agent that is out is never snooped.
+Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of U, and it becomes out only in a cycle in which the snoop unit owes it no flit. A decision taken at P5 in the cycle before out wait is offered to the snoop unit in the first cycle of out wait, where the owed view already counts it, so no decision that names the agent can reach the snoop unit after it is out. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, so an agent that is out is never snooped.
 
 Ingress refuses the ReadShared, ReadUnique, Upgrade and Atomic requests of a removing agent at the head of its buffer or resend slots, one a cycle. The refused request leaves with CompErr through a four-entry FIFO that takes turns with the retry messages on the way to RSP out. A refused buffer head returns its credit, and a refused resend returns its promised tracker. A head that has already waited 64 cycles gets its Retry instead, and its resend is refused later. A REQ flit from an agent that is out is dropped and logged as ERR_AGENT_OFF. When the agent becomes out its credit counts are cleared, and when it is enabled again it is owed two credits.
 

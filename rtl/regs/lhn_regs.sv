@@ -298,7 +298,7 @@ module lhn_regs
     csr.mode.moesi           = moesi_q;
     csr.mode.direct_transfer = direct_transfer_q;
     csr.mode.victim_policy   = victim_policy_q;
-    csr.mode.agent_enable    = ~maint.agent_out & AGENT_MASK;
+    csr.mode.agent_enable    = ~(maint.agent_out | maint.agent_removing) & AGENT_MASK;
   end
 
   // ERROR EVENTS

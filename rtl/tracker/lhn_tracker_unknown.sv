@@ -45,9 +45,10 @@ module lhn_tracker_unknown
   assign binv_lost_word   = lost_word && (lk_hit_way == binv.way);
   assign q_bit            = MAX_AGENTS'(1) << pass.agent;
 
-  // The requester is in U even when it is being removed, because its
-  // WriteBack and Evict are still served.
-  assign targets          = (unknown_agents | q_bit) & AGENT_MASK;
+  // U already holds an enabled or removing requester. The requester bit is
+  // not added on its own, because a requester in out wait or out must not be
+  // snooped (its late WriteBack or Evict can still be decided here).
+  assign targets          = unknown_agents & AGENT_MASK;
 
   // A DMA request has no requester among the agents, and U may be empty.
   assign dma_targets      = unknown_agents & AGENT_MASK;

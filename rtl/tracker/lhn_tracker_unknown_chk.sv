@@ -45,11 +45,10 @@ module lhn_tracker_unknown_chk
   a_unknown_action_used :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> act == $past(act_unknown));
 
-  // EVERY ROW SNOOPS U AND THE REQUESTER
+  // EVERY ROW SNOOPS U
   a_snoop_u :
   assert property (@(posedge clk) disable iff (!rst_n) decide_agent |-> act_unknown.snp_valid &&
-      act_unknown.snp_op == SNP_UNIQUE &&
-      act_unknown.snp_targets == ((unknown_agents | q_bit) & AGENT_MASK));
+      act_unknown.snp_op == SNP_UNIQUE && act_unknown.snp_targets == (unknown_agents & AGENT_MASK));
   a_no_forward :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !act_unknown.cd_if_nofwd &&
       act_unknown.fwd_agent == '0 && act_unknown.fwd_txn == '0 && !act_unknown.snp_keep_dirty);

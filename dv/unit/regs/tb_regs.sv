@@ -322,7 +322,7 @@ module tb_regs;
       if (irq) n_irq++;
       if (irq && !(model_valid && model_irq_en[0])) n_irq_maint++;
       if (csr.mode.moesi !== model_mode[0] || csr.mode.direct_transfer !== model_mode[1] ||
-          csr.mode.victim_policy !== model_mode[3:2] || csr.mode.agent_enable !== ~maint.agent_out)
+          csr.mode.victim_policy !== model_mode[3:2] || csr.mode.agent_enable !== ~(maint.agent_out | maint.agent_removing))
         fail($sformatf("mode output %h, register %h", csr.mode, model_mode));
       if (psel && penable && pready !== 1'b1) fail("pready low in an access cycle");
       if (maint.agent_en !== model_agent_en || maint.scrub_en !== model_scrub_ctrl[0] ||
