@@ -37,6 +37,7 @@ module lhn_tracker_unknown
   logic                  binv_lost_word;
   logic [MAX_AGENTS-1:0] q_bit;
   logic [MAX_AGENTS-1:0] targets;
+  logic                  agent_snoop;
   logic [MAX_AGENTS-1:0] dma_targets;
   logic                  dma_snoop;
 
@@ -45,10 +46,12 @@ module lhn_tracker_unknown
   assign binv_lost_word   = lost_word && (lk_hit_way == binv.way);
   assign q_bit            = MAX_AGENTS'(1) << pass.agent;
 
-  // U already holds an enabled or removing requester. The requester bit is
-  // not added on its own, because a requester in out wait or out must not be
-  // snooped (its late WriteBack or Evict can still be decided here).
+  // U holds the requester unless it is in out wait or out. It must not be
+  // snooped then, although its late WriteBack or Evict can still be decided
+  // here. U is empty when every agent is out or in out wait, and such a
+  // WriteBack or Evict gets its Comp without snoops.
   assign targets          = unknown_agents & AGENT_MASK;
+  assign agent_snoop      = targets != '0;
 
   // A DMA request has no requester among the agents, and U may be empty.
   assign dma_targets      = unknown_agents & AGENT_MASK;
@@ -108,7 +111,7 @@ module lhn_tracker_unknown
         // Every row snoops U with SnpUnique and collects any dirty data.
         act.decided     = 1'b1;
         act.hold_line   = 1'b1;
-        act.snp_valid   = 1'b1;
+        act.snp_valid   = agent_snoop;
         act.snp_op      = SNP_UNIQUE;
         act.snp_targets = targets;
 

@@ -47,8 +47,15 @@ module lhn_tracker_unknown_chk
 
   // EVERY ROW SNOOPS U
   a_snoop_u :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_agent |-> act_unknown.snp_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n) decide_agent |->
+      act_unknown.snp_valid == ((unknown_agents & AGENT_MASK) != '0) &&
       act_unknown.snp_op == SNP_UNIQUE && act_unknown.snp_targets == (unknown_agents & AGENT_MASK));
+
+  // Only a WriteBack or Evict can come from an agent in out wait or out.
+  a_requester_in_u :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_agent && !(pass.opcode inside {REQ_WRITE_BACK, REQ_EVICT}) |->
+      (act_unknown.snp_targets & q_bit) != '0);
   a_no_forward :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !act_unknown.cd_if_nofwd &&
       act_unknown.fwd_agent == '0 && act_unknown.fwd_txn == '0 && !act_unknown.snp_keep_dirty);
