@@ -878,7 +878,7 @@ Unknown presence
 
 An entry whose state word is uncorrectable, and a lookup that misses the good ways of a set that has a quarantined way, give unknown presence. The line is then treated as held by U, the set of every agent that is enabled or still being removed, the requester included. Every request type then follows one rule: snoop U, collect any dirty data, and finish as below. The memory read, where needed, is issued after the last answer and only when no data came.
 
-U is taken when the transaction is decided at P5. An agent that goes out, or whose AGENT_EN bit is set again, while such a transaction is in flight holds no line at that time, so whether it is in that transaction's U is free.
+U is taken when the transaction is decided at P5. An agent in removal leaves U once its walk has ended (and, with a quarantined way, its AGENT_FLUSH_DONE write has been taken), although AGENT_REMOVING shows it until its last owed snoop flit has left, because it holds no line from then on. An agent whose AGENT_EN bit is set again while such a transaction is in flight also holds no line at that time, so whether it is in that transaction's U is free.
 
 .. list-table::
    :header-rows: 1

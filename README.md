@@ -149,7 +149,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The CI time with the coverage stage has not been measured by .ci/run. The coverage run was measured on a host shared with other work (load average 30 to 50 on 8 cores), where its instrumented testbench builds took about 3,000 s wall each with three compile jobs. Its CPU time was 3,390 s for the two testbench builds and the top-level list, about 1,200 s of it in the tests. The instrumented unit benches were not timed. Spread over 8 cores beside the other stages, that adds an estimated 500 s to the first CI phase, for about 25 minutes in all before the formal stage. The estimate assumes the stages share the cores evenly and leaves out the unit benches.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
-- An agent in out wait is left out of U, although AGENT_REMOVING still shows it. The interface specification leaves that free only for an agent that goes out while the transaction is in flight. A transaction decided during out wait queues its second and later snoops behind the flits still owed to the agent, so it can finish before the agent is out only when its U holds a single agent and the owed flits are held back, for example by SNP link credits. The agent holds no line then, so the missing snoop changes no data. This case was found by reading the RTL, and no test sets it up.
 - Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
