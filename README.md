@@ -144,7 +144,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The inclusion checker's closing line gives 0 filter entries in both the netlist run and the RTL run of that test, which has not been looked into.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
-- sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%. bandwidth_retry, with every agent at its outstanding limit, is not yet in the suite.
+- sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%.
 - CI takes 16.7 minutes (1,003 s) from a clean clone, above the ten-minute aim, after three attempts (unit benches built in parallel, the top-level testbench at -O1 with the tests as class methods, then the testbench built without Verilator's DFG pass). The DFG pass numbered its temporaries across the whole design, so a mutant on one unit changed most of the generated C++ and a row on tracker lines rebuilt the testbench in about 550 s. Without it a mutant copy differs in one or two files, a tracker row takes about 40 s, and make mutants went from 882 s for 49 rows to 489 s for 65 rows, led by the unit_filter rows (about 170 s each, unit bench builds). The price is about 10% more simulation time. The first four stages take 514 s, of which 369 s is the testbench build and 140 s the 169 top-level tests.
 - The CI time with the coverage stage has not been measured by .ci/run. The coverage run was measured on a host shared with other work (load average 30 to 50 on 8 cores), where its instrumented testbench builds took about 3,000 s wall each with three compile jobs. Its CPU time was 3,390 s for the two testbench builds and the top-level list, about 1,200 s of it in the tests. The instrumented unit benches were not timed. Spread over 8 cores beside the other stages, that adds an estimated 500 s to the first CI phase, for about 25 minutes in all before the formal stage. The estimate assumes the stages share the cores evenly and leaves out the unit benches.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
@@ -153,9 +153,9 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy. Of rows M68 to M79 (admission order in ingress and the tracker's RSP-out turn), M68 and M70 to M78 were run with dv/mutants/run.sh and unit_ingress killed all ten. M69 was redrawn onto its line after the line was reworded, and it and M79 (top-level tests) have not been run.
-- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. The byte-mask table puts a 128-to-1 selection of the 5-bit entry number in front of the mask read at merge issue. That issue stage lies on the worst setup path of make synth at commit 1441c73 (+324.6 ps, from the I/O port's W engine through the merge issue back into the port), and no synthesis has timed the path with the table yet.
+- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
-- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission order of the ingress rework and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
+- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. Which head is retried (AO1), the hold of a head whose pair is queued (AO3), the resend order on a set (AO4) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
 - While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
