@@ -507,6 +507,8 @@ Walker
 
 The walker (lhn_walker) serves agent removal, the filter flush, scrub and the filter read window. It sends one pass at a time to P1 and waits for its result at P6 before it sends the next. Its candidate goes last at P1, and first once it has waited 9 cycles. With the 6 cycles from P1 to the result, the walker gets a pass in every 16 cycles while it has work and its set is not held by the interlock.
 
+A read-window pass goes first among the walker's jobs. Scrub and the walk round take turns when both have a pass (``walk_turn_q`` is set by a scrub pass and cleared by a round pass), so at most one scrub pass goes between two passes of a removal or flush round at any scrub interval. Without the turn, an interval shorter than the pass latency keeps a scrub pass due whenever the walker is free, and the round would never move.
+
 A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads its set at P1 like any pass. At P4 a selector beside the filter lookup (lhn_walk_select) picks the lowest way, at or above the way named by the pass, whose tag word is good and whose entry is valid, not evicting, and has a bit of the pass's agent mask in its presence. A way with an uncorrectable state word qualifies for any mask that is not empty, because it may name any agent. At P5 the pass takes a free reserved tracker for that way and marks the entry evicting with a way B write, just as a read marks its victim. A lost state word is not written, so the line keeps unknown presence. The reserved tracker then works as a back-invalidation without a waiting read:
 
 * It inserts itself behind the active tracker of the line and checks its way in every pass.

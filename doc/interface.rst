@@ -1068,7 +1068,7 @@ The slice cannot tell when an agent has stopped sending. A request sent after th
 
 A removal back-invalidation clears the bits of the agents it snoops and leaves the other holders in the entry. Unique of a removed agent becomes Invalid, and Owned by a removed agent becomes Shared by the remaining sharers once its dirty data is in memory. When several agents are in removal, one back-invalidation may snoop every one of them that the entry holds.
 
-The walker visits one set a pass and has at least one pass in sixteen while it has work. The order in which it visits the sets is free. A filter flush back-invalidates every valid entry, and lines allocated behind the walker stay. A scrub reads each set at a programmed interval, writes back corrected rows, and handles uncorrectable words as in `Errors`_.
+The walker visits one set a pass and has at least one pass in sixteen while it has work. The order in which it visits the sets is free. A filter flush back-invalidates every valid entry, and lines allocated behind the walker stay. A scrub reads each set at a programmed interval, writes back corrected rows, and handles uncorrectable words as in `Errors`_. Scrub and a removal or flush walk take turns, so at most one scrub pass goes between two passes of the walk at any SCRUB_INTERVAL. Read-window passes go ahead of both.
 
 Reset
 =====

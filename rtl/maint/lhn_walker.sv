@@ -55,6 +55,7 @@ module lhn_walker
   logic scrub_pending_q;
   logic [SET_W-1:0] scrub_set_q;
   logic [15:0] scrub_rounds_q;
+  logic walk_turn_q;  // the last pass was scrub, so a round step goes next
   logic win_pending_q;
   logic win_stale_q;  // the window pass in flight has been replaced
   logic win_valid_q;
@@ -80,11 +81,12 @@ module lhn_walker
   agent_vec_t enable_again;
 
   // PASS CHOICE
-  // One walker pass is in the pipeline at a time. The window goes first,
-  // then a due scrub pass, then the round.
+  // One walker pass is in the pipeline at a time. The window goes first.
+  // Scrub and the round take turns, because a scrub interval shorter than
+  // the pass latency keeps a scrub pass due whenever the walker is free.
   always_comb begin
     cand_window = win_pending_q;
-    cand_scrub  = !cand_window && scrub_pending_q;
+    cand_scrub  = !cand_window && scrub_pending_q && !(round_q && walk_turn_q);
     cand_walk   = !cand_window && !cand_scrub && round_q;
   end
 
@@ -277,6 +279,7 @@ module lhn_walker
       scrub_pending_q <= 1'b0;
       scrub_set_q     <= '0;
       scrub_rounds_q  <= '0;
+      walk_turn_q     <= 1'b0;
     end else begin
       if (!maint.scrub_en) begin
         scrub_timer_q <= '0;
@@ -287,7 +290,12 @@ module lhn_walker
         scrub_timer_q <= scrub_timer_q + 24'd1;
       end
 
-      if (walk.cand_take && cand_scrub) scrub_pending_q <= 1'b0;
+      if (walk.cand_take && cand_scrub) begin
+        scrub_pending_q <= 1'b0;
+        walk_turn_q     <= 1'b1;
+      end else if (walk.cand_take && cand_walk) begin
+        walk_turn_q <= 1'b0;
+      end
 
       if (res_scrub) begin
         scrub_set_q <= scrub_set_q + SET_W'(1);

@@ -92,6 +92,8 @@ module tb_walker;
   logic [SET_W_MAX-1:0] expect_walk_set;
   logic [WAY_W-1:0] expect_walk_from;
   logic walk_retry_same;
+  int unsigned scrubs_since_walk;
+  int unsigned max_scrubs_between_walks;
 
   // FILTER READ WINDOW MODEL
   lhn_win_entry_t win_answer;
@@ -154,12 +156,16 @@ module tb_walker;
       if (p.set != maint.win_set || p.from != maint.win_way) fail("window pass names another way");
     end else if (p.mask == '0) begin
       scrub_passes++;
+      scrubs_since_walk++;
       if (p.set != expect_scrub_set) begin
         fail($sformatf("scrub pass on set %0d, expected %0d", p.set, expect_scrub_set));
       end
       expect_scrub_set = (expect_scrub_set + 1) % FILTER_SETS;
     end else begin
       walk_passes++;
+      if (scrubs_since_walk > max_scrubs_between_walks)
+        max_scrubs_between_walks = scrubs_since_walk;
+      scrubs_since_walk = 0;
       if (p.set != expect_walk_set || p.from != expect_walk_from) begin
         fail($sformatf(
              "walk pass on set %0d way %0d, expected set %0d way %0d",
@@ -448,6 +454,26 @@ module tb_walker;
     repeat (3 * interval + 20) @(negedge clk);
   endtask
 
+  // A flush beside scrub at an interval below the pass latency. The round and
+  // scrub take turns, so the flush finishes and no two scrub passes come
+  // between walk passes.
+  task automatic flush_beside_scrub(input int unsigned interval);
+    maint.scrub_interval = 24'(interval);
+    maint.scrub_en = 1'b1;
+    repeat (50) @(negedge clk);
+    scrubs_since_walk = 0;
+    max_scrubs_between_walks = 0;
+    flush();
+    maint.scrub_en = 1'b0;
+    $display("scrub passes between walk passes beside scrub at interval %0d: at most %0d",
+             interval, max_scrubs_between_walks);
+    if (max_scrubs_between_walks > 1) begin
+      fail($sformatf("%0d scrub passes between two walk passes of a flush", max_scrubs_between_walks
+           ));
+    end
+    repeat (3 * interval + 20) @(negedge clk);
+  endtask
+
   // READ WINDOW
   task automatic window();
     maint.win_set = SET_W_MAX'(37);
@@ -495,6 +521,8 @@ module tb_walker;
     accept_percent = 30;
     scrub(3);
     window();
+    flush_beside_scrub(1);
+    flush_beside_scrub(5);
 
     // Reset in the middle of a removal clears every state.
     fill_filter(60);
