@@ -443,7 +443,7 @@ Credits
 
 SNP out, RSP out and DAT out each have a link-credit counter of 5 bits. The counter is zero after reset, and the mesh hands out its initial credits (at most 31 a channel) by pulsing ``*_lcrd`` once a cycle. The slice sends a flit only when the counter is above zero, and one flit uses one credit, so a CompData uses two. A pulse and a send in the same cycle leave the counter unchanged. RSP in and DAT in have no credits and no backpressure, because the slice has reserved room for every answer it can receive.
 
-Each agent has two request credits at this slice. After reset and the filter sweep the slice returns two credits to every enabled agent on ``req_crd_valid`` and ``req_crd_agent``, one credit a cycle. A REQ flit uses one credit, except a resend, which uses its grant instead. The slice returns the credit when the request leaves its ingress buffer: when the coherence pipeline takes it, when it gets Retry, when it gets CompErr without a tracker, or when it is dropped as malformed.
+Each agent has two request credits at this slice. After reset and the filter sweep the slice returns two credits to every agent that is not out on ``req_crd_valid`` and ``req_crd_agent``, one credit a cycle. A REQ flit uses one credit, except a resend, which uses its grant instead. The slice returns the credit when the request leaves its ingress buffer: when the coherence pipeline takes it, when it gets Retry, when it gets CompErr without a tracker, or when it is dropped as malformed.
 
 An agent may have at most four requests outstanding at this slice. A request is outstanding from its REQ flit until the agent has received its last home message (CompData, Comp or CompErr) and, for a WriteBack answered by GoWrite, has sent its WriteData. A retried request stays outstanding until its resend completes. The slice relies on this limit, which sizes its retry counts and resend slots, and does not check it.
 
@@ -1085,7 +1085,7 @@ Cycle 0 is the first cycle with ``rst_n`` high. The filter sweep writes zero (th
 * Link-credit pulses are counted.
 * RSP in and DAT in flits are unexpected and logged.
 
-STATUS.init_done reads 1 from cycle S. In cycles S+2 to S+2N+1 (N enabled agents) the slice returns one request credit a cycle: first one to each enabled agent in increasing order, then a second one in the same order. An agent may use a credit from the cycle in which its pulse is seen. The AXI slave may accept transfers from cycle S.
+STATUS.init_done reads 1 from cycle S. In cycles S+2 to S+2N+1 (N agents that are not out) the slice returns one request credit a cycle: first one to each such agent in increasing order, then a second one in the same order. An agent whose AGENT_EN bit is cleared during the sweep is in removal, not out, so it gets its two credits like any agent in removal, and it holds none once it is out. An agent may use a credit from the cycle in which its pulse is seen. The AXI slave may accept transfers from cycle S.
 
 Errors
 ======

@@ -359,7 +359,7 @@ Tests
    * - walker_flush_wait
      - a removal with a quarantined way: AGENT_FLUSH_DONE written a few cycles after the removal starts, and AGENT_FLUSH_DONE of an enabled agent, change nothing. AGENT_FLUSH_WAIT and its interrupt come with MAINT_STATUS showing only the quarantine. After the software flush a miss in the quarantined set is sent with the SNP link credits held, so that its snoop to the agent is owed when AGENT_FLUSH_DONE is written: the agent is not out for 300 cycles, and it is out only after that snoop has left
    * - walker_apb_reset
-     - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets no request credit from the post-sweep return, goes out and comes back with two
+     - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets its two credits of the post-sweep return, goes out holding none and comes back with two
    * - walker_share
      - 256 sets with every agent streaming ReadShared misses: a scrub round at SCRUB_INTERVAL 1 within 17 x FILTER_SETS + 200 cycles (one pass in sixteen and the counted cycle), and the removal walk of an idle agent that holds a few lines within 16 x FILTER_SETS + 200 cycles, with the idle round time and both figures printed
    * - random_mode_change_*
