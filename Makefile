@@ -104,7 +104,7 @@ mutants:
 
 # FORMAL PROOFS
 formal:
-	TMPDIR=/tmp LHN_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(BUILD)/formal
+	TMPDIR=/tmp LHN_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(abspath $(BUILD))/formal
 
 clean:
 	rm -rf $(BUILD)
