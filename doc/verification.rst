@@ -614,7 +614,7 @@ The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's 
 
 The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90%, when a test fails that is not a known issue, or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points.
 
-The figures below were measured by the steps of ``make coverage``, run in parts on the RTL of this branch. The top-level data come from one instrumented build of the whole list, with the five random filter-error tests run again on a second build once their Upgrades and Atomics were added. Three atomic tests (atomic_bad, atomic_counter_mesi_dct, atomic_counter_moesi) passed the wall-clock limit of 600 s on a heavily loaded host and were run again on the same binary with a longer limit. The known failures (`Tests`_) are left out, as is every test that did not pass.
+The figures below are from the coverage stage of one .ci/run on a clean clone (commit 2e8e311), over the 17 unit benches and the 256 top-level tests, with the two known failures (`Tests`_) left out. The stage took 1,343 s beside the other stages.
 
 .. list-table::
    :header-rows: 1
@@ -630,8 +630,8 @@ The figures below were measured by the steps of ``make coverage``, run in parts 
      - 100.0% (15/15)
      - 100.0% (34/34)
    * - rtl/databuf
-     - 100.0% (84/84)
-     - 99.3% (149/150)
+     - 100.0% (88/88)
+     - 99.4% (161/162)
    * - rtl/filter
      - 100.0% (32/32)
      - 100.0% (32/32)
@@ -639,14 +639,14 @@ The figures below were measured by the steps of ``make coverage``, run in parts 
      - 100.0% (18/18)
      - 100.0% (34/34)
    * - rtl/ingress
-     - 100.0% (86/86)
-     - 98.9% (91/92)
+     - 100.0% (117/117)
+     - 99.3% (137/138)
    * - rtl/ioport
      - 100.0% (33/33)
      - 100.0% (78/78)
    * - rtl/maint
-     - 100.0% (33/33)
-     - 98.5% (67/68)
+     - 100.0% (34/34)
+     - 100.0% (68/68)
    * - rtl/memport
      - 94.1% (16/17)
      - 94.4% (17/18)
@@ -655,21 +655,20 @@ The figures below were measured by the steps of ``make coverage``, run in parts 
      - 97.5% (39/40)
    * - rtl/snoop
      - 100.0% (27/27)
-     - 96.9% (62/64)
+     - 97.0% (64/66)
    * - rtl/tracker
-     - 94.9% (149/157)
-     - 97.1% (233/240)
+     - 96.8% (152/157)
+     - 97.5% (234/240)
    * - slice
-     - 98.5% (573/582)
-     - 98.4% (868/882)
+     - 99.0% (612/618)
+     - 98.7% (930/942)
 
 The points still missed are:
 
-* the Comp row of a WriteBack from a holder that does not own the line, the Evict of the Owned owner and WriteData with cancel set in the tracker's decision and WriteData counting, which match the home-model points that stay at zero (`Cover points`_);
-* the CompErr arm for an unsupported opcode in the tracker's decision, candidate check and unknown-presence table, and the unexpected CompAck, WriteData and snoop-done error events of the tracker;
-* the Unique(Q) write of an unknown-presence pass, into the lost way or a free way of a quarantined set, and the corrective pass that finds its line no longer live;
-* a link credit returned while the DAT-out or SNP-out count is full, the turn between a Retry and a CompErr that wait together, a read and a write error of the memory port in the same cycle, a saturated per-code error counter, an unexpected RSP and DAT answer in one cycle, a merge-credit count above the merge queue's size, and a filter window read that finds its result stale.
-
-Over the random tests alone, unknown presence was reached 18 times for an Upgrade and 61 times for an Atomic in the five random filter-error tests, each checked by the home model.
+* the Comp rows of a WriteBack from a holder that does not own the line and of an Evict of the Owned owner in the tracker's decision, which match the home-model points that stay at zero (`Cover points`_);
+* the CompErr arm for an unsupported opcode in the tracker's decision and in the unknown-presence table, and the snoop-done error event of the tracker;
+* the Unique(Q) write of an unknown-presence pass into the lost way, and the corrective pass that finds its line no longer live;
+* a granted pair that goes back to the tail of the retry queue with retries left, which the rule that no head is retried while its pair is queued leaves unreachable;
+* a link credit returned while the DAT-out or SNP-out count is full, a read and a write error of the memory port in the same cycle, a saturated per-code error counter, an unexpected RSP and DAT answer in one cycle, and a merge-credit count above the merge queue's size.
 
 It then prints the cover points with their hits: the home model's points (`Cover points`_), summed over every passing top-level test, and the SystemVerilog cover statements and covergroup bins, read from the merged data file because ``get_coverage()`` returns zero under Verilator. The SystemVerilog points are the six cover statements of the I/O port checker (the 32-burst quota reached, a W beat refused before its AW, SLVERR on R and on B, AW and AR taken in one cycle, and a last W beat). No covergroup is written in the RTL or the testbench. A home model point that stays at zero fails the run unless `Cover points`_ lists it with its reason.
