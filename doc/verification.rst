@@ -671,4 +671,6 @@ The points still missed are:
 * a granted pair that goes back to the tail of the retry queue with retries left, which the rule that no head is retried while its pair is queued leaves unreachable;
 * a link credit returned while the DAT-out or SNP-out count is full, a read and a write error of the memory port in the same cycle, a saturated per-code error counter, an unexpected RSP and DAT answer in one cycle, and a merge-credit count above the merge queue's size.
 
+Over the top-level tests, unknown presence was reached 31 times for an Upgrade and 92 times for an Atomic, each checked by the home model.
+
 It then prints the cover points with their hits: the home model's points (`Cover points`_), summed over every passing top-level test, and the SystemVerilog cover statements and covergroup bins, read from the merged data file because ``get_coverage()`` returns zero under Verilator. The SystemVerilog points are the six cover statements of the I/O port checker (the 32-burst quota reached, a W beat refused before its AW, SLVERR on R and on B, AW and AR taken in one cycle, and a last W beat). No covergroup is written in the RTL or the testbench. A home model point that stays at zero fails the run unless `Cover points`_ lists it with its reason.
