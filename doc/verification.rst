@@ -541,7 +541,7 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
 Results
 -------
 
-``make formal`` passed all eleven proofs in 529 s of wall time with four proofs at a time, on the shared 8-core host under a load average of 15 to 19 from other builds. The hazard proof sets the length.
+``make formal`` passed all eleven proofs in 529 s of wall time with four proofs at a time, on the shared 8-core host under a load average of 15 to 19 from other builds. The hazard proof sets the length. In a .ci/run on a clean clone with every stage at the same priority, the hazard proof passed the time limit (then 900 s) and failed while the testbench builds of three stages held the cores. The simulation stages of .ci/run now run at a lower priority and the limit is 1,800 s. make formal on the same clone, beside the start of the planted-fault stage, then passed all eleven in 121 s, hazard in 119 s.
 
 .. list-table::
    :header-rows: 1
