@@ -12,7 +12,13 @@ module lhn_ingress_admit
     input logic clk,
     input logic rst_n,
 
-    lhn_ingress_if.ingress p1,
+    // P1
+    output logic                                        p1_cand_valid,
+    output lhn_ingress_req_t                            p1_cand,
+    input  logic                                        p1_cand_take,
+    input  logic             [BANKS-1:0]                p1_blk_bank,
+    input  logic             [      4:0]                p1_blk_set_valid,
+    input  logic             [      4:0][SET_W_MAX-1:0] p1_blk_set,
 
     // ARRIVAL
     input lhn_ingress_req_t in_req,
@@ -133,11 +139,11 @@ module lhn_ingress_admit
   agent_vec_t head_req;
 
   always_comb begin
-    bank_next = p1.blk_set_valid[LATER_W-1] ? (BANKS'(1) << set_bank(p1.blk_set[LATER_W-1])) : '0;
+    bank_next = p1_blk_set_valid[LATER_W-1] ? (BANKS'(1) << set_bank(p1_blk_set[LATER_W-1])) : '0;
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin
-      head_free_next[a] = !(|(head_later[a] & p1.blk_set_valid[LATER_W-1:0]))
+      head_free_next[a] = !(|(head_later[a] & p1_blk_set_valid[LATER_W-1:0]))
           && !bank_next[set_bank(head_set[a])];
-      rs_free_next[a] = !(|(rs_head_later[a] & p1.blk_set_valid[LATER_W-1:0]))
+      rs_free_next[a] = !(|(rs_head_later[a] & p1_blk_set_valid[LATER_W-1:0]))
           && !bank_next[set_bank(rs_head_set[a])];
       head_admit[a] = head_prio[a] ? admit_high : admit_low;
       expired[a] = wait_q[a] == WAIT_W'(HEAD_WAIT);
@@ -200,14 +206,14 @@ module lhn_ingress_admit
     end
     cand_req.bank = set_bank(cand_req.set);
     for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
-      cand_hit[stage] = cand_req.set == p1.blk_set[stage];
+      cand_hit[stage] = cand_req.set == p1_blk_set[stage];
     end
     cand_admit = cand_resend_q || (cand_req.flit.prio ? admit_high : admit_low);
-    cand_live = cand_valid_q && !(|(cand_hit & p1.blk_set_valid)) && !p1.blk_bank[cand_req.bank]
+    cand_live = cand_valid_q && !(|(cand_hit & p1_blk_set_valid)) && !p1_blk_bank[cand_req.bank]
         && cand_admit && !cand_refused && !(cand_expired && !cand_resend_q);
   end
 
-  assign cand_load = !cand_live || p1.cand_take;
+  assign cand_load = !cand_live || p1_cand_take;
 
   always_comb begin
     // The live candidate is assumed taken: its agent is left out and the
@@ -255,24 +261,24 @@ module lhn_ingress_admit
 
   always_comb begin
     for (int stage = 0; stage < int'(BLK_STAGES); stage++) begin
-      in_hit[stage] = in_req.set == p1.blk_set[stage];
+      in_hit[stage] = in_req.set == p1_blk_set[stage];
     end
-    in_eligible = !(|(in_hit & p1.blk_set_valid)) && !p1.blk_bank[in_req.bank];
+    in_eligible = !(|(in_hit & p1_blk_set_valid)) && !p1_blk_bank[in_req.bank];
     in_admit = in_req.flit.prio ? admit_high : admit_low;
     bypass_ok = !cand_live && |(in_accept & buf_empty) && !(|(in_accept & removing) && in_refuse)
         && in_eligible && in_admit && !in_set_busy;
   end
 
   assign in_later      = in_hit[LATER_W-1:0];
-  assign p1.cand_valid = cand_live || bypass_ok;
-  assign p1.cand       = cand_live ? cand_req : in_req;
+  assign p1_cand_valid = cand_live || bypass_ok;
+  assign p1_cand       = cand_live ? cand_req : in_req;
 
   // TAKES
   agent_vec_t taken;
 
   always_comb begin
-    taken           = p1.cand_take ? (cand_live ? cand_agent_q : in_agent) : '0;
-    taken_resend    = (p1.cand_take && cand_live && cand_resend_q) ? cand_agent_q : '0;
+    taken           = p1_cand_take ? (cand_live ? cand_agent_q : in_agent) : '0;
+    taken_resend    = (p1_cand_take && cand_live && cand_resend_q) ? cand_agent_q : '0;
     taken_credit    = taken & ~taken_resend;
     resend_take     = |taken_resend;
     resend_take_set = cand_req.set;
@@ -281,7 +287,7 @@ module lhn_ingress_admit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rr_mask_q <= '0;
-    end else if (p1.cand_take && !(cand_live && cand_lock_q)) begin
+    end else if (p1_cand_take && !(cand_live && cand_lock_q)) begin
       rr_mask_q <= lower_any(taken);
     end
   end
@@ -319,7 +325,7 @@ module lhn_ingress_admit
         passed_q[a] <= '0;
       end else if (taken[a] || idle[a]) begin
         passed_q[a] <= '0;
-      end else if ((fresh_req[a] || rs_req[a]) && p1.cand_take && !starved[a]) begin
+      end else if ((fresh_req[a] || rs_req[a]) && p1_cand_take && !starved[a]) begin
         passed_q[a] <= passed_q[a] + PASS_W'(1);
       end
     end
