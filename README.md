@@ -114,7 +114,7 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 | Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (612/618) of line points and 98.7% (930/942) of branch points over 17 unit benches and 256 top-level tests (per unit in doc/verification.rst) | make coverage (CI stage) |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 440,306 cells, 60,985 flops, 32 RAM macros and 106,648 um2 for the whole slice, worst setup slack +216.7 ps at the slow corner on the netlist (the same I/O port round trip through the data buffer), on the RTL of commit 756a7a0. Largest units: data buffer 154,816, I/O port 68,598, tracker 56,639, filter 44,869 (per unit in DR9) | make synth-layout |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 440,306 cells, 60,985 flops, 32 RAM macros and 106,648 um2 for the whole slice, worst setup slack +216.7 ps at the slow corner on the netlist (the same I/O port round trip through the data buffer), on the RTL of commit 756a7a0. With the registered W beats (commit c0c4c10): 449,469 cells, 107,531 um2, +498.3 ps. Largest units: data buffer 154,816, I/O port 68,598, tracker 56,639, filter 44,869 (per unit in DR9) | make synth-layout |
 | Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min on 4 cores, 3.9 GB peak memory, commit 4ca3b62. Hazard unit (14,093 cells after placement): every net routed, 0 router DRC violations, worst setup slack +670.3 ps (WC) and +1,461.5 ps (BC), worst hold slack +24.4 ps (WC) and +49.4 ps (BC), 1 h 08 min on 2 cores, 5.8 GB peak memory, commit 756a7a0. Both under a load average of 11 to 55 from other work. The other eight units are not run (known issue) | make pnr LAYOUT_UNIT=regs, make pnr LAYOUT_UNIT=hazard |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 756a7a0) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 649 requests by cycle 4,092, no error from the reference model, the port monitor or the DMA checks, and a log identical to the RTL run of the same seed (netlist of the RTL of commit 756a7a0, 15 min wall time, 6.2 GB) | make netlist-test |
@@ -152,7 +152,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. No synthesis has timed the fix: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
+- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. Which head is retried (AO1), the hold of a head whose pair is queued (AO3), the resend order on a set (AO4) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
