@@ -19,6 +19,7 @@ rtl/maint/lhn_walker_chk.sv
 rtl/snoop/lhn_snoop_chk.sv
 rtl/tracker/lhn_tracker_chk.sv
 rtl/tracker/lhn_tracker_unknown_chk.sv
+rtl/tracker/lhn_tracker_jobs_chk.sv
 rtl/common/lhn_fifo_bind.sv
 rtl/common/lhn_ram_1p_bind.sv
 rtl/common/lhn_ram_1r1w_bind.sv
@@ -40,3 +41,4 @@ rtl/maint/lhn_walker_bind.sv
 rtl/snoop/lhn_snoop_bind.sv
 rtl/tracker/lhn_tracker_bind.sv
 rtl/tracker/lhn_tracker_unknown_bind.sv
+rtl/tracker/lhn_tracker_jobs_bind.sv

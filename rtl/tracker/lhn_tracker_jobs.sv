@@ -51,54 +51,103 @@ module lhn_tracker_jobs
 
   localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned USED_W = COUNT_W + 1;
 
-  // MEMORY JOB SELECT
-  logic                    mem_arb_valid;
-  logic [NUM_TRACKERS-1:0] mem_arb_grant;
-  logic [       IDX_W-1:0] mem_arb_idx;
-  logic                    mem_load;
-  logic                    sel_valid;
-  logic [       TRK_W-1:0] sel_trk;
-  logic                    sel_write;
-  logic                    sel_move;
-  logic [      LINE_W-1:0] line_rdata;
-  logic [      LINE_W-1:0] sel_line;
-  logic [      RSVD_W-1:0] sel_rsvd;
+  typedef struct packed {
+    logic [TRK_W-1:0]  trk;
+    logic [LINE_W-1:0] line;
+  } job_t;
+
+  // READ AND WRITE CANDIDATES
+  logic [NUM_TRACKERS-1:0] wr_req;
+  logic                    rd_arb_valid;
+  logic [NUM_TRACKERS-1:0] rd_arb_grant;
+  logic [       IDX_W-1:0] rd_arb_idx;
+  logic                    wr_arb_valid;
+  logic [NUM_TRACKERS-1:0] wr_arb_grant;
+  logic [       IDX_W-1:0] wr_arb_idx;
+  logic                    rd_load;
+  logic                    wr_load;
+
+  // A read is served before a write when one entry has both.
+  assign wr_req = mwr_go & ~mrd_go;
 
   lhn_rr_arb #(
       .N(NUM_TRACKERS)
-  ) u_mem_arb (
+  ) u_rd_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (mrd_go | mwr_go),
-      .advance    (mem_load),
-      .grant      (mem_arb_grant),
-      .grant_idx  (mem_arb_idx),
-      .grant_valid(mem_arb_valid)
+      .req        (mrd_go),
+      .advance    (rd_load),
+      .grant      (rd_arb_grant),
+      .grant_idx  (rd_arb_idx),
+      .grant_valid(rd_arb_valid)
   );
 
-  assign sel_move = sel_valid && (sel_write ? (!mem_wr_valid || mem_wr_ready) :
-                                              (!mem_rd_valid || mem_rd_ready));
-  assign mem_load = mem_arb_valid && (!sel_valid || sel_move);
+  lhn_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_wr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (wr_req),
+      .advance    (wr_load),
+      .grant      (wr_arb_grant),
+      .grant_idx  (wr_arb_idx),
+      .grant_valid(wr_arb_valid)
+  );
 
-  // A read is served before a write when one entry has both.
+  // ROOM ON EACH PATH
+  // A job is granted only while its queue can take it besides the job in the
+  // fetch stage, so a fetched job never waits and the line is read once.
+  logic               fetch_valid;
+  logic               fetch_write;
+  logic [  TRK_W-1:0] fetch_trk;
+  logic [COUNT_W-1:0] rd_count;
+  logic [COUNT_W-1:0] wr_count;
+  logic [ USED_W-1:0] rd_used;
+  logic [ USED_W-1:0] wr_used;
+  logic               rd_room;
+  logic               wr_room;
+
+  assign rd_used = USED_W'(rd_count) + USED_W'(fetch_valid && !fetch_write);
+  assign wr_used = USED_W'(wr_count) + USED_W'(fetch_valid && fetch_write);
+  assign rd_room = rd_used < USED_W'(QUEUE_DEPTH);
+  assign wr_room = wr_used < USED_W'(QUEUE_DEPTH);
+
+  // ONE GRANT A CYCLE
+  // The line RAM has one read port, so reads and writes take turns when both
+  // have a job and room. A path without room never holds the other.
+  logic rd_ok;
+  logic wr_ok;
+  logic write_turn;
+  logic [IDX_W-1:0] load_idx;
+
+  assign rd_ok    = rd_arb_valid && rd_room;
+  assign wr_ok    = wr_arb_valid && wr_room;
+  assign wr_load  = wr_ok && (!rd_ok || write_turn);
+  assign rd_load  = rd_ok && !wr_load;
+  assign load_idx = wr_load ? wr_arb_idx : rd_arb_idx;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sel_valid <= 1'b0;
-      sel_trk   <= '0;
-      sel_write <= 1'b0;
-    end else if (mem_load) begin
-      sel_valid <= 1'b1;
-      sel_trk   <= TRK_W'(mem_arb_idx);
-      sel_write <= !(|(mrd_go & mem_arb_grant));
-    end else if (sel_move) begin
-      sel_valid <= 1'b0;
+      write_turn <= 1'b0;
+    end else if (rd_load) begin
+      write_turn <= 1'b1;
+    end else if (wr_load) begin
+      write_turn <= 1'b0;
     end
   end
 
-  assign mem_grant_valid = mem_load;
-  assign mem_grant_trk   = TRK_W'(mem_arb_idx);
-  assign mem_grant_write = !(|(mrd_go & mem_arb_grant));
+  assign mem_grant_valid = rd_load || wr_load;
+  assign mem_grant_trk   = TRK_W'(load_idx);
+  assign mem_grant_write = wr_load;
+
+  // LINE FETCH
+  logic [LINE_W-1:0] line_rdata;
+  logic [RSVD_W-1:0] fetch_rsvd;
+  job_t              fetch_job;
 
   lhn_ram_1r1w #(
       .DEPTH(NUM_TRACKERS),
@@ -108,43 +157,68 @@ module lhn_tracker_jobs
       .wen  (new_valid),
       .waddr(IDX_W'(new_trk)),
       .wdata(new_line),
-      .ren  (mem_load || sel_valid),
-      .raddr(mem_load ? mem_arb_idx : IDX_W'(sel_trk)),
+      .ren  (mem_grant_valid),
+      .raddr(load_idx),
       .rdata(line_rdata)
   );
 
-  assign sel_rsvd = RSVD_W'(sel_trk - TRK_W'(GEN_TRACKERS));
-  assign sel_line = (int'(sel_trk) >= int'(GEN_TRACKERS)) ? rsvd_line[sel_rsvd] : line_rdata;
-
-  // MEMORY JOB REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mem_rd_valid <= 1'b0;
-      mem_rd_trk   <= '0;
-      mem_rd_line  <= '0;
-    end else if (sel_move && !sel_write) begin
-      mem_rd_valid <= 1'b1;
-      mem_rd_trk   <= sel_trk;
-      mem_rd_line  <= sel_line;
-    end else if (mem_rd_ready) begin
-      mem_rd_valid <= 1'b0;
+      fetch_valid <= 1'b0;
+      fetch_write <= 1'b0;
+      fetch_trk   <= '0;
+    end else begin
+      fetch_valid <= mem_grant_valid;
+      fetch_write <= wr_load;
+      fetch_trk   <= TRK_W'(load_idx);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_wr_valid <= 1'b0;
-      mem_wr_trk   <= '0;
-      mem_wr_line  <= '0;
-    end else if (sel_move && sel_write) begin
-      mem_wr_valid <= 1'b1;
-      mem_wr_trk   <= sel_trk;
-      mem_wr_line  <= sel_line;
-    end else if (mem_wr_ready) begin
-      mem_wr_valid <= 1'b0;
-    end
-  end
+  assign fetch_rsvd = RSVD_W'(fetch_trk - TRK_W'(GEN_TRACKERS));
+  assign fetch_job.trk = fetch_trk;
+  assign fetch_job.line = (int'(fetch_trk) >= int'(GEN_TRACKERS)) ? rsvd_line[fetch_rsvd] :
+      line_rdata;
 
+  // READ AND WRITE QUEUES
+  logic rd_push_ready;
+  logic wr_push_ready;
+  job_t rd_head;
+  job_t wr_head;
+
+  lhn_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_rd_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fetch_valid && !fetch_write),
+      .push_ready(rd_push_ready),
+      .push_data (fetch_job),
+      .pop_valid (mem_rd_valid),
+      .pop_ready (mem_rd_ready),
+      .pop_data  (rd_head),
+      .count     (rd_count)
+  );
+
+  lhn_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_wr_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fetch_valid && fetch_write),
+      .push_ready(wr_push_ready),
+      .push_data (fetch_job),
+      .pop_valid (mem_wr_valid),
+      .pop_ready (mem_wr_ready),
+      .pop_data  (wr_head),
+      .count     (wr_count)
+  );
+
+  assign mem_rd_trk  = rd_head.trk;
+  assign mem_rd_line = rd_head.line;
+  assign mem_wr_trk  = wr_head.trk;
+  assign mem_wr_line = wr_head.line;
   assign mem_wr_strb = '1;
 
   // COMPDATA JOB
@@ -188,7 +262,8 @@ module lhn_tracker_jobs
   end
 
   // UNUSED
+  // The push ready of the queues is read by the bound checker only.
   logic unused_grant;
-  assign unused_grant = ^cd_arb_grant;
+  assign unused_grant = ^{cd_arb_grant, rd_arb_grant, wr_arb_grant, rd_push_ready, wr_push_ready};
 
 endmodule
