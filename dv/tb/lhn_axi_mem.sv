@@ -95,6 +95,7 @@ module lhn_axi_mem
   longint now;
   line_data_t contents[line_t];
   logic [2*WORDS_PER_FLIT-1:0] poisoned[line_t];
+  longint written_at[line_t];  // cycle of the last write of the line
   read_t reads[$];
   read_t r_active[$];  // reads whose first beat was offered
   int r_offer;  // index in r_active of the beat on R
@@ -126,6 +127,7 @@ module lhn_axi_mem
   function automatic void clear();
     contents.delete();
     poisoned.delete();
+    written_at.delete();
     reads.delete();
     writes.delete();
     wbursts.delete();
@@ -166,6 +168,7 @@ module lhn_axi_mem
     logic [2*WORDS_PER_FLIT-1:0] poison;
     for (int b = 0; b < 2 * FLIT_BYTES; b++) if (wb.strb[b]) value[b*8+:8] = wb.data[b*8+:8];
     contents[aw.line] = value;
+    written_at[aw.line] = now;
     poison = poisoned.exists(aw.line) ? poisoned[aw.line] : '0;
     // A word takes its poison from WUSER only when all eight bytes are strobed.
     for (int w = 0; w < 2 * WORDS_PER_FLIT; w++)

@@ -632,11 +632,20 @@ task automatic t_mode_change_directed();
 endtask
 
 // DIRECTED: BACKPRESSURE ON EVERY MEMORY CHANNEL
-// One channel is held for 600 cycles while WriteBacks, read misses and a read of a
-// line whose write waits run. Channels that the stall does not need must go on. The
-// specification does not make writes independent of a held AR, so that case only
-// prints how many WriteBacks reached memory.
+// One channel is held while read misses, WriteBacks and a read of a line whose
+// write waits run. Reads and writes go to memory on their own paths, so a held
+// channel stops only the jobs that need it. The jobs of the held direction go
+// first and fill the memory port and the slice's queues. There are more of
+// them than memory may have outstanding (32 writes), and the other direction
+// follows 100 cycles later and must get past them.
 localparam int STALL_CYCLES = 600;
+localparam int STALL_WRITEBACKS = 40;
+localparam int STALL_READS = 16;
+localparam int STALL_MAX_WRITES = 32;
+// A WriteBack needs no memory read, so it reaches memory well within the
+// 150-cycle life of a read miss with 120 cycles of memory, and W takes one
+// beat a cycle, two a line.
+localparam int WRITEBACK_BOUND = 150 + 2 * STALL_WRITEBACKS;
 
 function automatic void set_stall(int channel, bit on);
   case (channel)
@@ -660,46 +669,85 @@ endfunction
 
 task automatic t_backpressure_memory();
   for (int channel = 0; channel < 5; channel++) begin
-    line_t dirty[4];
-    line_t reads[4];
-    line_t waiter = plain_line(1500 + 20 * channel);
+    line_t dirty[STALL_WRITEBACKS];
+    line_t reads[STALL_READS];
     string name = channel_name(channel);
     bit reads_stall = channel <= 1;
     int filled = 0;
     int written = 0;
-    for (int a = 1; a <= 3; a++) agents[a].capacity = 32;
-    for (int i = 0; i < 4; i++) begin
-      dirty[i] = plain_line(1501 + 20 * channel + i);
-      reads[i] = plain_line(1510 + 20 * channel + i);
-      make_dirty(1, dirty[i]);
+    int reader = 8 + channel;
+    longint writes_sent = 0;
+    longint latest_write = 0;
+
+    // DIRTY LINES
+    for (int a = 3; a <= reader; a++) agents[a].capacity = 32;
+    for (int i = 0; i < STALL_WRITEBACKS; i++) begin
+      dirty[i] = plain_line(2000 + 100 * channel + i);
+      agents[4+i%4].request(REQ_READ_UNIQUE, dirty[i]);
     end
+    for (int i = 0; i < STALL_READS; i++) reads[i] = plain_line(2050 + 100 * channel + i);
+    wait_idle();
+    for (int i = 0; i < STALL_WRITEBACKS; i++) agents[4+i%4].do_store(dirty[i]);
+
+    // HELD DIRECTION FIRST, THE OTHER 100 CYCLES LATER
     @(negedge clk);
     set_stall(channel, 1);
-    for (int i = 0; i < 4; i++) agents[1].evict(dirty[i]);
-    for (int i = 0; i < 4; i++) agents[2].request(REQ_READ_SHARED, reads[i]);
-    wait_cycles(100);
-    agents[3].request(REQ_READ_SHARED, dirty[0]);
-    wait_cycles(STALL_CYCLES);
-    for (int i = 0; i < 4; i++) begin
-      if (agents[2].state(reads[i]) != ST_I) filled++;
-      if (u_mem.peek(dirty[i]) == expected_value(dirty[i])) written++;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (reads_stall == (pass == 0)) begin
+        for (int i = 0; i < STALL_READS; i++) agents[reader].request(REQ_READ_SHARED, reads[i]);
+      end else begin
+        writes_sent = u_mem.now;
+        for (int i = 0; i < STALL_WRITEBACKS; i++) agents[4+i%4].evict(dirty[i]);
+      end
+      wait_cycles(100);
     end
-    $display("%s held %0d cycles: %0d of 4 reads filled, %0d of 4 WriteBacks in memory", name,
-             STALL_CYCLES, filled, written);
-    check(filled == (reads_stall ? 0 : 4), $sformatf("%s held: %0d of 4 reads filled", name, filled
-          ));
-    if (channel != 0)
-      check(written == ((channel == 2 || channel == 3) ? 0 : 4), $sformatf(
-            "%s held: %0d of 4 WriteBacks in memory", name, written));
-    if (channel == 4)
-      check(agents[3].state(dirty[0]) == ST_I, "B held: a read passed a write waiting for B");
+    agents[3].request(REQ_READ_SHARED, dirty[0]);
+    wait_cycles(STALL_CYCLES - 100);
+
+    // WHAT WENT ON
+    for (int i = 0; i < STALL_READS; i++) if (agents[reader].state(reads[i]) != ST_I) filled++;
+    for (int i = 0; i < STALL_WRITEBACKS; i++) begin
+      if (u_mem.written_at.exists(dirty[i])) begin
+        written++;
+        if (u_mem.written_at[dirty[i]] - writes_sent > latest_write)
+          latest_write = u_mem.written_at[dirty[i]] - writes_sent;
+      end
+    end
+    $display("%s held: %0d of %0d reads filled, %0d of %0d WriteBacks in memory%s", name, filled,
+             STALL_READS, written, STALL_WRITEBACKS, written == 0 ? "" : $sformatf
+             (", the last %0d cycles after the WriteBacks were sent", latest_write));
+    check(filled == (reads_stall ? 0 : STALL_READS), $sformatf(
+          "%s held: %0d of %0d reads filled", name, filled, STALL_READS));
+    case (channel)
+      0, 1: begin
+        check(written == STALL_WRITEBACKS, $sformatf(
+              "%s held: %0d of %0d WriteBacks in memory", name, written, STALL_WRITEBACKS));
+        check(latest_write <= WRITEBACK_BOUND, $sformatf(
+              "%s held: a WriteBack reached memory %0d cycles after it was sent, bound %0d",
+              name,
+              latest_write,
+              WRITEBACK_BOUND
+              ));
+      end
+      2, 3: check(written == 0, $sformatf("%s held: %0d WriteBacks in memory", name, written));
+      default: begin
+        check(written == STALL_MAX_WRITES, $sformatf(
+              "B held: %0d WriteBacks in memory, %0d writes may be outstanding",
+              written,
+              STALL_MAX_WRITES
+              ));
+        check(agents[3].state(dirty[0]) == ST_I, "B held: a read passed a write waiting for B");
+      end
+    endcase
+
+    // RELEASE
     @(negedge clk);
     set_stall(channel, 0);
     wait_idle();
-    for (int i = 0; i < 4; i++) begin
-      expect_state(2, reads[i], ST_E, $sformatf("read after %s was released", name));
-      expect_memory(dirty[i], $sformatf("WriteBack after %s was released", name));
-    end
+    for (int i = 0; i < STALL_READS; i++)
+    expect_state(reader, reads[i], ST_E, $sformatf("read after %s was released", name));
+    for (int i = 0; i < STALL_WRITEBACKS; i++)
+    expect_memory(dirty[i], $sformatf("WriteBack after %s was released", name));
     check(agents[3].data(dirty[0]) == expected_value(dirty[0]), $sformatf(
           "read of a written line after %s was released", name));
   end
