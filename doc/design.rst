@@ -369,6 +369,8 @@ Memory port
 
 The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged. WSTRB is the job's strobes ANDed with the strobes that the buffer returns with each flit, which differ from all ones only for a DMA partial write without dirty data.
 
+The tracker issues memory jobs from lhn_tracker_jobs. One round-robin arbiter picks among the trackers with a read to issue and another among those with a write, and a tracker that has both issues its read first. Each direction has a four-entry queue in front of the port. A job is granted only while its queue can take it besides the job whose line is being fetched, so a fetched job never waits. The job's line comes from a register file with one read port, so one job is granted a cycle, and reads and writes take turns when both have a job and room. A direction that memory holds back therefore fills its own queue and stops its own arbiter, and the other direction keeps at least one job every two cycles, which is what two-beat bursts need. Reads and writes to memory are not ordered with each other. The line's hazard order covers the one case that matters, because a write holds its line until its B response.
+
 Ingress and retry
 =================
 

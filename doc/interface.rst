@@ -1035,6 +1035,8 @@ Memory port
 
 At most 64 reads and 32 writes are outstanding. W beats follow the order of their AW. R beats of different IDs may interleave, and the two beats of one read arrive in order. B responses may come in any order. RRESP SLVERR or DECERR poisons every word of the beat and is logged. BRESP SLVERR or DECERR is logged and the transaction completes normally (a DMA write then gets SLVERR on its B).
 
+Reads and writes go to memory independently. A read held by AR not ready never holds up a write, and a write held by AW or W not ready, or by the limit of 32 outstanding writes, never holds up a read. The order of a read and a write is therefore free. A read of a line whose memory write is in progress waits for that write's B response (see `Same line`_), so it still sees the write.
+
 I/O-coherent port
 =================
 

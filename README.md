@@ -40,7 +40,7 @@ Built and tested:
 - ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict, corrective passes, and victims with back-invalidation and way hand-over.
 - Retry and CreditGrant with admission in age order: a fresh request waits behind every older fresh request on its filter set (heads and second slots, whatever the class), kept by same-set age vectors captured at acceptance. A 64-cycle head wait that counts every refused cycle, Retry only for the oldest head of a set whose (agent, class) pair is not queued, one retry queue of pairs in retry order, grants every cycle while trackers are free except behind an earlier grant on the same set, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit. Request payloads sit in a register file behind the RAM wrapper.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) executed at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings.
-- Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding.
+- Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding, whose reads and writes never hold each other up.
 - An AXI4 I/O-coherent slave for DMA: bursts within one line of any size up to 32 bytes a beat, INCR and WRAP, narrow and unaligned, up to 32 bursts in flight on their own trackers. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, and partial writes merge the DMA bytes over the owner's dirty data in the data buffer. Snoop data for a DMA write leaves the DAT-in queue at once for an eight-flit merge queue with a pipelined read-merge-write, and the tracker lets at most four partial writes that may get snoop data hold a merge credit, so DAT in never waits for a merge. Writes with one AXI ID snoop in parallel and become visible, and get B, in issue order. Unsupported bursts get SLVERR in their ID's order.
 - Agent removal (software stops the agent's new requests, then CompErr for any that still come, drain, back-invalidation of the agent's lines with SnpUnique to that agent only, the AGENT_FLUSH_WAIT handshake while a way is quarantined), filter flush, ECC scrub at a programmed interval, and a filter entry read window, all through one walker that takes at least one pipeline pass in sixteen.
 - APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, and the filter read window (doc/registers.rst, sw/lhn_regs.h).
@@ -156,5 +156,4 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. Which head is retried (AO1), the hold of a head whose pair is queued (AO3), the resend order on a set (AO4) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
-- While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
