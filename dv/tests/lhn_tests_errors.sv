@@ -635,9 +635,10 @@ endtask
 // One channel is held while read misses, WriteBacks and a read of a line whose
 // write waits run. Reads and writes go to memory on their own paths, so a held
 // channel stops only the jobs that need it. The jobs of the held direction go
-// first and fill the memory port and the slice's queues. There are more of
-// them than memory may have outstanding (32 writes), and the other direction
-// follows 100 cycles later and must get past them.
+// first and wait in the memory port and in the slice. The 40 WriteBacks are
+// more than the 32 writes that memory may have outstanding, so with B held
+// some of them wait in the slice as well. The other direction follows 100
+// cycles later and must get past them.
 localparam int STALL_CYCLES = 600;
 localparam int STALL_WRITEBACKS = 40;
 localparam int STALL_READS = 16;
@@ -675,12 +676,12 @@ task automatic t_backpressure_memory();
     bit reads_stall = channel <= 1;
     int filled = 0;
     int written = 0;
-    int reader = 8 + channel;
+    int reader = 8 + 4 * channel;  // four agents, each with four reads outstanding at most
     longint writes_sent = 0;
     longint latest_write = 0;
 
     // DIRTY LINES
-    for (int a = 3; a <= reader; a++) agents[a].capacity = 32;
+    for (int a = 3; a < reader + 4; a++) agents[a].capacity = 32;
     for (int i = 0; i < STALL_WRITEBACKS; i++) begin
       dirty[i] = plain_line(2000 + 100 * channel + i);
       agents[4+i%4].request(REQ_READ_UNIQUE, dirty[i]);
@@ -694,7 +695,7 @@ task automatic t_backpressure_memory();
     set_stall(channel, 1);
     for (int pass = 0; pass < 2; pass++) begin
       if (reads_stall == (pass == 0)) begin
-        for (int i = 0; i < STALL_READS; i++) agents[reader].request(REQ_READ_SHARED, reads[i]);
+        for (int i = 0; i < STALL_READS; i++) agents[reader+i%4].request(REQ_READ_SHARED, reads[i]);
       end else begin
         writes_sent = u_mem.now;
         for (int i = 0; i < STALL_WRITEBACKS; i++) agents[4+i%4].evict(dirty[i]);
@@ -705,7 +706,7 @@ task automatic t_backpressure_memory();
     wait_cycles(STALL_CYCLES - 100);
 
     // WHAT WENT ON
-    for (int i = 0; i < STALL_READS; i++) if (agents[reader].state(reads[i]) != ST_I) filled++;
+    for (int i = 0; i < STALL_READS; i++) if (agents[reader+i%4].state(reads[i]) != ST_I) filled++;
     for (int i = 0; i < STALL_WRITEBACKS; i++) begin
       if (u_mem.written_at.exists(dirty[i])) begin
         written++;
@@ -745,7 +746,7 @@ task automatic t_backpressure_memory();
     set_stall(channel, 0);
     wait_idle();
     for (int i = 0; i < STALL_READS; i++)
-    expect_state(reader, reads[i], ST_E, $sformatf("read after %s was released", name));
+    expect_state(reader + i % 4, reads[i], ST_E, $sformatf("read after %s was released", name));
     for (int i = 0; i < STALL_WRITEBACKS; i++)
     expect_memory(dirty[i], $sformatf("WriteBack after %s was released", name));
     check(agents[3].data(dirty[0]) == expected_value(dirty[0]), $sformatf(
