@@ -2,7 +2,7 @@
 Verification
 ============
 
-The slice is verified at two levels. The hardest units have testbenches of their own, and the whole slice is tested at its ports against a transaction-level reference model in C. The reference model, the checkers and the top-level tests were written from the interface specification and the top's port list, without reading the RTL bodies. Expected values come from the model or from the agents' own record of what they stored, never from the design.
+The slice is verified at two levels. The hardest units have testbenches of their own, and the whole slice is tested at its ports against a transaction-level reference model in C. The reference model, the checkers and the top-level tests were written from the interface specification and the top's port list, without reading the RTL bodies. The memory backpressure test (backpressure_memory) is the exception. Its job counts were chosen with the tracker's memory job queues in view, so that the held direction overflows them, but its expected values come from the interface specification and its WriteBack bound from the budgets of the design notes. Expected values come from the model or from the agents' own record of what they stored, never from the design.
 
 Testbench
 =========
