@@ -40,6 +40,7 @@ rtl/tracker/lhn_tracker_pipe.sv
 rtl/tracker/lhn_tracker_rsp.sv
 rtl/tracker/lhn_tracker_binv.sv
 rtl/tracker/lhn_tracker_fields.sv
+rtl/tracker/lhn_tracker_release.sv
 rtl/tracker/lhn_tracker_table.sv
 rtl/tracker/lhn_tracker.sv
 rtl/snoop/lhn_snoop.sv

@@ -1,4 +1,4 @@
-// Tracker entries, back-invalidation records, completion and line release.
+// Tracker entry flags, back-invalidation records and message fields.
 module lhn_tracker_table
   import lhn_pkg::*;
   import lhn_tracker_pkg::*;
@@ -154,19 +154,15 @@ module lhn_tracker_table
   vec_t                                exp_owned;
   vec_t                                corr_todo;
   vec_t                                sdata_exp;
-  vec_t                                rel_sent;
   vec_t                                atomic;
 
   // DMA FLAGS
   vec_t                                dma_read;
   vec_t                                dma_write;
   vec_t                                dma_data;
-  vec_t                                ready_sent;
-  vec_t                                order_ok;
   vec_t                                w_done_q;
   vec_t                                w_full_q;
   vec_t                                w_park;
-  vec_t                                mwr_err;
 
   // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0]            pend_binv;
@@ -189,9 +185,7 @@ module lhn_tracker_table
   vec_t                                rsp_grant_v;
   vec_t                                wake_v;
   vec_t                                free_v;
-  vec_t                                free_now;
   vec_t                                inst_set_v;
-  vec_t                                rel_grant_v;
 
   logic                                done_ok;
   logic                                ack_seen;
@@ -257,15 +251,9 @@ module lhn_tracker_table
   // DMA EVENTS
   vec_t dma_evt_v;
   vec_t park_v;
-  vec_t release_v;
-  vec_t rd_done_v;
-  vec_t wr_err_v;
 
   assign dma_evt_v = (evt_kind == EVT_DMA_DATA) ? evt_v : '0;
   assign park_v    = act.dma_park ? act_v : '0;
-  assign release_v = onehot(wr_release_valid, wr_release_trk);
-  assign rd_done_v = onehot(rd_done_valid, rd_done_trk);
-  assign wr_err_v  = wr_done_err ? wr_done_v : '0;
 
   // The last W beat of the cycle counts in P5, so a pass parked in P6 by a
   // decision that just missed it is re-issued below.
@@ -296,8 +284,7 @@ module lhn_tracker_table
 
   // COMPLETION AND READY VECTORS
   vec_t busy;
-  vec_t finished;
-  vec_t rel_req;
+  vec_t idle;
   vec_t sdata_wait;
 
   assign sdata_wait = sdata_exp & ~sdata_got;
@@ -308,17 +295,12 @@ module lhn_tracker_table
   assign mwr_go = mwr_todo & data_ok & ~w_snp & ~wd_wait & ~sdata_wait;
   assign busy       = w_snp | cd_todo | mrd_todo | mwr_todo | w_mwr | wd_wait | rsp_todo |
       corr_todo | pend_correct | (need_ack & ~ack_ok) | sdata_wait | (dma_data & ~data_ok);
-  // A DMA write that reported ready waits for the port's same-ID order.
-  assign finished = alloc & decided & ~busy & ~rel_sent & ~(ready_sent & ~order_ok);
-  assign free_now = finished & ~hold_line;
+  assign idle = alloc & decided & ~busy;
 
   // BACK-INVALIDATION RECORDS
   logic [RSVD_TRACKERS-1:0] binv_rel;
   logic [RSVD_TRACKERS-1:0] binv_unl;
-  logic                     rel_q_valid;
-  logic [        TRK_W-1:0] rel_q_trk;
-  logic                     unl_q_valid;
-  logic [        TRK_W-1:0] unl_q_trk;
+  logic [RSVD_TRACKERS-1:0] rsvd_rel_sent;
 
   lhn_tracker_binv #(
       .NUM_TRACKERS(NUM_TRACKERS)
@@ -328,7 +310,7 @@ module lhn_tracker_table
       .act              (act),
       .free             (free_v[NUM_TRACKERS-1:GEN_TRACKERS]),
       .busy             (busy[NUM_TRACKERS-1:GEN_TRACKERS]),
-      .rel_sent         (rel_sent[NUM_TRACKERS-1:GEN_TRACKERS]),
+      .rel_sent         (rsvd_rel_sent),
       .rsvd_busy        (rsvd_busy),
       .binv_insert_valid(binv_insert_valid),
       .binv_insert_idx  (binv_insert_idx),
@@ -336,8 +318,8 @@ module lhn_tracker_table
       .ins_event_trk    (ins_event_trk),
       .ins_event_active (ins_event_active),
       .ins_event_pred   (ins_event_pred),
-      .rel_q_valid      (rel_q_valid),
-      .rel_q_trk        (rel_q_trk),
+      .rel_q_valid      (rel_valid),
+      .rel_q_trk        (rel_trk),
       .wake_valid       (wake_valid),
       .wake_trk         (wake_trk),
       .pend_take_valid  (pend_take_valid),
@@ -359,94 +341,40 @@ module lhn_tracker_table
       .binv_unl         (binv_unl)
   );
 
-
-  always_comb begin
-    rel_req = finished & hold_line;
-    for (int b = 0; b < RSVD_TRACKERS; b++) begin
-      rel_req[GEN_TRACKERS+b] = binv_rel[b];
-    end
-  end
-
-  // RELEASE AND UNLINK
-  logic                            rel_arb_valid;
-  vec_t                            rel_arb_grant;
-  logic [$clog2(NUM_TRACKERS)-1:0] rel_arb_idx;
-  logic                            unl_pick_valid;
-  logic [              RSVD_W-1:0] unl_pick;
-  logic                            rel_issue;
-
-  always_comb begin
-    unl_pick_valid = |binv_unl;
-    unl_pick       = '0;
-    for (int b = RSVD_TRACKERS - 1; b >= 0; b--) begin
-      if (binv_unl[b]) unl_pick = RSVD_W'(b);
-    end
-  end
-
-  // An unlink takes the cycle alone, so a release and an unlink never meet on one line.
-  assign rel_issue = rel_arb_valid && !unl_pick_valid;
-
-  lhn_rr_arb #(
-      .N(NUM_TRACKERS)
-  ) u_rel_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rel_req),
-      .advance    (rel_issue),
-      .grant      (rel_arb_grant),
-      .grant_idx  (rel_arb_idx),
-      .grant_valid(rel_arb_valid)
+  // RELEASE, UNLINK AND DMA REPORTS
+  lhn_tracker_release #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .new_valid       (new_valid),
+      .new_trk         (new_trk),
+      .new_dma         (new_dma),
+      .idle            (idle),
+      .hold_line       (hold_line),
+      .binv_rel        (binv_rel),
+      .binv_unl        (binv_unl),
+      .rel_valid       (rel_valid),
+      .rel_trk         (rel_trk),
+      .unl_valid       (unl_valid),
+      .unl_trk         (unl_trk),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_trk     (wr_done_trk),
+      .wr_done_err     (wr_done_err),
+      .wr_ready_valid  (wr_ready_valid),
+      .wr_ready_trk    (wr_ready_trk),
+      .wr_ready_err    (wr_ready_err),
+      .wr_release_valid(wr_release_valid),
+      .wr_release_trk  (wr_release_trk),
+      .rd_ready_valid  (rd_ready_valid),
+      .rd_ready_trk    (rd_ready_trk),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_trk     (rd_done_trk),
+      .free            (free_v),
+      .rsvd_rel_sent   (rsvd_rel_sent),
+      .dma_read        (dma_read),
+      .dma_write       (dma_write)
   );
-
-  // A DMA write takes the arbiter twice: first to report ready to the port,
-  // then to release once the port has sent its same-ID order.
-  logic ready_issue;
-  vec_t ready_grant_v;
-
-  assign ready_issue = rel_issue && |(rel_arb_grant & dma_write & ~ready_sent);
-  assign ready_grant_v = ready_issue ? rel_arb_grant : '0;
-
-  assign rel_grant_v = (rel_issue && !ready_issue) ? rel_arb_grant : (unl_pick_valid ? onehot(
-      1'b1, TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick)
-  ) : '0);
-
-  logic ready_q_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rel_q_valid   <= 1'b0;
-      rel_q_trk     <= '0;
-      unl_q_valid   <= 1'b0;
-      unl_q_trk     <= '0;
-      ready_q_valid <= 1'b0;
-    end else begin
-      rel_q_valid   <= rel_issue && !ready_issue;
-      rel_q_trk     <= TRK_W'(rel_arb_idx);
-      unl_q_valid   <= unl_pick_valid;
-      unl_q_trk     <= TRK_W'(GEN_TRACKERS) + TRK_W'(unl_pick);
-      ready_q_valid <= ready_issue;
-    end
-  end
-
-  assign rel_valid = rel_q_valid;
-  assign rel_trk = rel_q_trk;
-  assign unl_valid = unl_q_valid;
-  assign unl_trk = unl_q_trk;
-
-  // A tracker frees in the cycle its release or unlink is presented. A DMA
-  // read keeps its buffer line after the release until the port has read it.
-  assign free_v = onehot(
-      rel_q_valid && !dma_read[IDX_W'(rel_q_trk)], rel_q_trk
-  ) | onehot(
-      unl_q_valid, unl_q_trk
-  ) | free_now | (rd_done_v & dma_read & rel_sent);
-
-  // REPORTS TO THE I/O PORT
-  assign wr_ready_valid = ready_q_valid;
-  assign wr_ready_trk = rel_q_trk;
-  assign wr_ready_err = mwr_err[IDX_W'(rel_q_trk)];
-  assign rd_ready_valid = rel_q_valid && dma_read[IDX_W'(rel_q_trk)];
-  assign rd_ready_trk = rel_q_trk;
 
   assign rsvd_free = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
 
@@ -481,7 +409,6 @@ module lhn_tracker_table
       corr_shared   <= '0;
       sdata_exp     <= '0;
       sdata_got     <= '0;
-      rel_sent      <= '0;
       atomic        <= '0;
     end else begin
       alloc <= (alloc & ~free_v) | new_v | binv_alloc_v;
@@ -534,33 +461,21 @@ module lhn_tracker_table
       takes_dirty <= (takes_dirty & ~free_v) | (act.takes_dirty ? dec_v : '0);
       keep_check <= (keep_check & ~free_v) | (act.keep_check ? dec_v : '0);
       exp_owned <= (exp_owned & ~free_v) | (act.exp_owned ? dec_v : '0);
-
-      rel_sent <= (rel_sent & ~free_v) | rel_grant_v;
     end
   end
 
   // DMA FLAG UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dma_read  <= '0;
-      dma_write <= '0;
-      dma_data  <= '0;
-      ready_sent <= '0;
-      order_ok  <= '0;
-      w_done_q  <= '0;
-      w_full_q  <= '0;
-      w_park    <= '0;
-      mwr_err   <= '0;
+      dma_data <= '0;
+      w_done_q <= '0;
+      w_full_q <= '0;
+      w_park   <= '0;
     end else begin
-      dma_read <= (dma_read & ~free_v) | ((new_dma == DMA_READ) ? new_v : '0);
-      dma_write <= (dma_write & ~free_v) | ((new_dma == DMA_WRITE) ? new_v : '0);
       dma_data <= (dma_data & ~free_v) | (act.dma_data ? dec_v : '0);
-      ready_sent <= (ready_sent & ~free_v) | ready_grant_v;
-      order_ok <= (order_ok & ~free_v) | release_v;
       w_done_q <= (w_done_q & ~free_v) | dma_evt_v;
       w_full_q <= (w_full_q & ~free_v) | (evt_full ? dma_evt_v : '0);
-      w_park <= (w_park | park_v) & ~dma_evt_v & ~free_v;
-      mwr_err <= (mwr_err & ~free_v) | wr_err_v;
+      w_park   <= (w_park | park_v) & ~dma_evt_v & ~free_v;
     end
   end
 
