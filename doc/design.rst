@@ -205,6 +205,34 @@ A tracker holds the request, the set and way of its entry, the expected entry, i
 
 A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked on the buffer's line event, which carries the agent of the message. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged.
 
+Tracker modules
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - lhn_tracker
+     - Free count for ingress, DMA quota, busy agents, P6 filter and snoop jobs, and the connections of the others
+   * - lhn_tracker_pipe
+     - P0 pass arbiter, the static-field register file, P1 selection and allocation, stage registers P2 to P5, P1 interlock
+   * - lhn_tracker_p5
+     - P5 choice among the decision modules (lhn_tracker_decide, lhn_tracker_dma, lhn_tracker_unknown, lhn_tracker_walk) and the P6 action register
+   * - lhn_tracker_table
+     - Entry flags, event decoding, the job and pass request vectors, and the busy test of every tracker
+   * - lhn_tracker_binv
+     - Records of the four reserved trackers
+   * - lhn_tracker_fields
+     - Requester, transaction and response fields, and the log of unexpected messages
+   * - lhn_tracker_release
+     - Release arbiter, unlink of back-invalidations, free vector, and the rd_ready and wr_ready reports with their flags
+   * - lhn_tracker_merge
+     - DMA merge credits and the wake of parked writes
+   * - lhn_tracker_jobs, lhn_tracker_rsp
+     - Memory and CompData jobs with the line register file, and RSP out
+
 DMA requests
 ------------
 
@@ -220,7 +248,7 @@ The tracker reports to the port on the release arbiter, one event a cycle:
 * A read releases its line once the data is in the buffer, the answers are in and any memory write has its B response. The release is reported as rd_ready. The tracker stays allocated, without its line, until the port sends rd_done after the last R beat.
 * A write that has its memory B response is reported as wr_ready with the B error. It releases its line and frees only on wr_release from the port, which sends it in same-ID order. Nothing before the release waits for the port, so a same-ID chain never keeps a back-invalidation waiting.
 
-The table holds eight flags a tracker for this: read, write, waiting for data, data in, full line, parked, ready sent and order received, plus the memory B error.
+Eight flags a tracker serve this: read, write, waiting for data, data in, full line, parked, ready sent and order received, plus the memory B error. The release arbiter, the read and write kinds, the two report flags and the B error sit in lhn_tracker_release (see `Tracker modules`_).
 
 Merge credits
 ^^^^^^^^^^^^^
@@ -812,16 +840,16 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - read whole every cycle by P1 eligibility, the age order and the retry choice
    * - lhn_tracker
      - 10,864
-     - table fields and flags of the 128 trackers (9,311), pipeline registers (1,112)
-     - not examined for a RAM
+     - entry flags 39 x 128 (4,992), message fields 128 x 27 (3,456), back-invalidation records 4 x 193 (772), stage registers P2 to P6 (994). The static fields (128 x 73) and the line copy (128 x 42) are lhn_ram_1r1w register files
+     - flags and the requester read whole every cycle, the other fields at one or two rows
    * - lhn_snoop
      - 11,106
      - expected answers 128 x 32 (4,096), kept copies 128 x 32 (4,096), send queue 128 x 7 (896)
      - two answers and one job a cycle
    * - lhn_ioport
      - 9,918
-     - two same-ID order units (2,400 each), burst and slot tables, R answer FIFO
-     - not examined for a RAM
+     - two same-ID order units (2,400 each, of which tails 256 x 6), R answer FIFO 4 x 260 (1,040), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
+     - tails read at two rows a cycle, go queues written at up to four, then FIFOs and small tables
    * - lhn_hazard
      - 7,764
      - line CAM 128 x 42 (5,376), next and previous pointers 2 x 128 x 7 (1,792)
@@ -844,4 +872,12 @@ Three arrays must stay in flops because they are read whole or at several rows a
 * The snoop unit's kept-copy vectors (4,096 flops) are read, ORed and written at the two answer rows and cleared at the row of a new job, and read at the reported row. Kept as two arrays, one per answer channel, each would be 128 x 32 bits, exactly at the macro limit, and stay in flops.
 
 The job table of the snoop unit (128 jobs) is written at P6 and read a job at a time, so it is already a lhn_ram_1r1w macro.
+
+The tracker and the I/O port have no further array that the wrapper would place as a macro, so nothing of theirs moved. The tracker's large arrays that are written and read a row at a time are already register files: the static fields (128 x 73), read at P1, and the line copy for memory jobs (128 x 42). The rest stays in flops for these reasons:
+
+* The tracker's 39 flag vectors (4,992 flops) hold one bit a tracker. The pass requests, the four job vectors and the release requests are formed from them for all 128 trackers every cycle and feed round-robin arbiters. A cycle sets flags at the rows of an allocation, a P6 decision, a snoop answer, a buffer event, a CompAck and the job grants, and every tracker that finishes without holding its line frees in the same cycle, so any number of rows can be cleared at once.
+* Most message fields (3,456 flops) have more than one read or write row a cycle. The requester (640) is read whole for the agents that hold a tracker, which removal waits on, and at the rows of a CompAck, a WriteData, the CompData job and the RSP job. The transaction number (1,024) is read by both jobs, and the CompData state (384) is written at P6 and at the row of a snoop answer. The response fields (768) and the snooped agent (640) are written at P6 and read at one row, by RSP out and by P1 respectively, so they cannot share a read port, and each is far below the limit. They cannot join the static-field register file either, because that one is written at allocation. Copies of the fields grouped by their reader would be 128 x 20 bits for RSP out and 128 x 16 for CompData, both below the limit, so the wrapper would keep them in flops and only add a read cycle to each job.
+* The back-invalidation records (772 flops) are compared with the P6 line at all four rows for the tombstone wake.
+* Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would still be 3,072 bits.
+* The port's R answer FIFO (1,040 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
 

@@ -152,7 +152,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
+- An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. Which head is retried (AO1), the hold of a head whose pair is queued (AO3), the resend order on a set (AO4) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
