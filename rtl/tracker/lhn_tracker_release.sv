@@ -59,6 +59,7 @@ module lhn_tracker_release
   vec_t order_ok;
   vec_t mwr_err;
 
+  // EVENTS
   vec_t new_v;
   vec_t release_v;
   vec_t rd_done_v;
