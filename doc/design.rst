@@ -878,6 +878,6 @@ The tracker and the I/O port have no further array that the wrapper would place 
 * The tracker's 39 flag vectors (4,992 flops) hold one bit a tracker. The pass requests, the four job vectors and the release requests are formed from them for all 128 trackers every cycle and feed round-robin arbiters. A cycle sets flags at the rows of an allocation, a P6 decision, a snoop answer, a buffer event, a CompAck and the job grants, and every tracker that finishes without holding its line frees in the same cycle, so any number of rows can be cleared at once.
 * Most message fields (3,456 flops) have more than one read or write row a cycle. The requester (640) is read whole for the agents that hold a tracker, which removal waits on, and at the rows of a CompAck, a WriteData, the CompData job and the RSP job. The transaction number (1,024) is read by both jobs, and the CompData state (384) is written at P6 and at the row of a snoop answer. The response fields (768) and the snooped agent (640) are written at P6 and read at one row, by RSP out and by P1 respectively, so they cannot share a read port, and each is far below the limit. They cannot join the static-field register file either, because that one is written at allocation. Copies of the fields grouped by their reader would be 128 x 20 bits for RSP out and 128 x 16 for CompData, both below the limit, so the wrapper would keep them in flops and only add a read cycle to each job.
 * The back-invalidation records (772 flops) are compared with the P6 line at all four rows for the tombstone wake.
-* Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would still be 3,072 bits.
+* Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would hold 3,072 bits, still below the limit.
 * The port's R answer FIFO (1,040 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
 
