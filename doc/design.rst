@@ -215,7 +215,7 @@ Tracker modules
    * - Module
      - Contents
    * - lhn_tracker
-     - Free count for ingress, DMA quota, busy agents, P6 filter and snoop jobs, and the connections of the others
+     - Free count for ingress, DMA quota, busy agents, buffer line allocation, the P6 filter write and the snoop and atomic jobs, and the connections of the others
    * - lhn_tracker_pipe
      - P0 pass arbiter, the static-field register file, P1 selection and allocation, stage registers P2 to P5, P1 interlock
    * - lhn_tracker_p5
