@@ -166,6 +166,10 @@ Tests
      - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes, and a head on a busy set behind a rival on the same set while agents on other sets move the round-robin pointer, which must be taken within 200 cycles. At 8 agents the bench also sends a flit from an agent at or above NUM_AGENTS, and a resend from the agent 8 above one that holds a grant, which must be logged as ERR_NO_CREDIT and leave the grant to its own agent, and it fails in any cycle in which an agent at or above NUM_AGENTS shows as busy to the walker
    * - unit_walkpath, unit_walkpath_256
      - the walker's way choice at P4 and its P5 decision, driven directly with 40,000 random rows and 60,000 random passes plus directed cases (quarantined, evicting and lost ways, the removal mask, the starting way, reserved trackers free or held, Owned and Unique of a removed agent, tombstones, unknown presence), against a reference written in the bench from the walker rules. Fields behind a clear valid bit are not compared, and any free reserved tracker is accepted. The bench fails when a selection case or decision path is never reached
+   * - unit_walker
+     - the walker alone (8 agents, 64 sets) with its bound checker, against a pipeline model that takes a walker pass in none, 20% or 30% of the cycles and always when the pass is urgent, answers 5 cycles later, and holds the reserved trackers for random times, and against a presence model of every way. Every pass is checked: one in the pipeline at a time, scrub passes in set order, walk passes in set order from the way after the one taken (or the same way when no reserved tracker was free), and window passes on the selected way with the pass result shown. For removal it checks AGENT_REMOVING after the AGENT_EN write, no walk while ingress or a tracker holds the agent, no entry of the agent left, out only after the back-invalidations of the round, AGENT_FLUSH_WAIT with a quarantined way and out only after AGENT_FLUSH_DONE, the agent in the unknown-presence set until its walk ends and out only after its owed snoop flits, an enable during removal that takes effect at out, and three agents removed at once. A flush leaves no entry and ignores a second start. When the pipeline takes the walker only when it is urgent, no gap between passes is longer than 16 cycles. A scrub round is counted only after every set was read and is never shorter than its intervals, and beside scrub at intervals 1 and 5 a flush finishes with at most one scrub pass between two of its passes. A reset during a removal clears its state. The bench fails when no back-invalidation, no pass without a free reserved tracker or no window pass occurs
+   * - unit_regs
+     - the register block alone, with the six error ports and the walker status driven by the bench, against a model written from the register description: reset values of every register, also after a second reset, field widths and read-back of the RW registers, writes with PSTRB[0] low, PSLVERR and zero read data for unmapped and misaligned offsets and for writes to RO registers, zero PRDATA in write cycles, the walker status fields in AGENT_OUT, AGENT_REMOVING, AGENT_FLUSH_WAIT, FLUSH_CTRL, MAINT_STATUS and the window registers, the RW1C interrupt bits and ``irq``, the per-code counters and ERR_CLEAR, every combination of the six error ports firing in one cycle with the logging order and overflow, a new event in the cycle of a write that clears valid or overflow, ERR_COUNT held at 0xFFFF, and the pulses to the walker in the access cycle. A random phase of 13,333 steps, each a transfer or an idle cycle, then drives random events and walker status. Throughout, ``irq``, the mode outputs and the walker controls are compared with the model every cycle. The bench fails when a case (capture with clear, a loss with clear, saturation, loss while full, loss in a cycle with several events, PSLVERR, counter clear, flush start, an interrupt from the walker status) is never reached
    * - unit_snoop
      - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
    * - unit_databuf, unit_mempath
