@@ -366,6 +366,10 @@ Tests
      - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets its two credits of the post-sweep return, goes out holding none and comes back with two
    * - walker_share
      - 256 sets with every agent streaming ReadShared misses: a scrub round at SCRUB_INTERVAL 1 within 17 x FILTER_SETS + 200 cycles (one pass in sixteen and the counted cycle), and the removal walk of an idle agent that holds a few lines within 16 x FILTER_SETS + 200 cycles, with the idle round time and both figures printed
+   * - walker_scrub_retime
+     - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write, and the delay printed. The specification does not say whether a new interval applies to the count in progress, so these bounds hold whether the count runs on to the new value, the old interval ends first or the count restarts
+   * - walker_flush_in_wait
+     - an agent removed while a way is quarantined waits in AGENT_FLUSH_WAIT, and a flush starts. Every holder of every other line gets exactly one SnpUnique from a reserved tracker and the waiting agent none, the flush ends within 16 x FILTER_SETS + 10,000 cycles with flush_done, no entry is left and dirty data is in memory, and the agent keeps waiting (AGENT_FLUSH_WAIT, AGENT_REMOVING, the flush_wait interrupt, MAINT_STATUS showing only the quarantine) until its own WriteBack and AGENT_FLUSH_DONE. Then the same with AGENT_FLUSH_DONE written while the flush waits for a held answer: the agent is out while FLUSH_CTRL still reads 1, and the flush ends as before
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable

@@ -1280,6 +1280,296 @@ task automatic t_walk_share();
   enable_again(32'h1 << victim);
 endtask
 
+// DIRECTED: SCRUB_INTERVAL WRITTEN WHILE AN INTERVAL IS COUNTED
+// Every set holds one line with a flipped check bit, so each scrub pass counts one
+// ERR_FLT_CE. The specification does not say whether a new interval applies to the
+// count in progress, so the checks allow the old count to finish, restart or be
+// compared with the new value. A long interval cut short must give passes at the new
+// interval after at most the rest of the old one. A short interval made long must
+// give no pass after the first few cycles until one new interval has passed. A long
+// interval made somewhat shorter shows which of the three the slice does.
+localparam int RETIME_LONG = 2000;
+localparam int RETIME_SHORTER = 1500;
+
+task automatic flip_scrub_rows(ref line_t lines[$]);
+  foreach (lines[i]) flip_tag(set_of(lines[i]), way_of(lines[i]), FILTER_TAG_W + 4);
+endtask
+
+// Corrections seen from now to the deadline or to the count wanted
+task automatic watch_corrections(int base, int wanted, longint deadline, ref longint seen_at[$]);
+  int count;
+  forever begin
+    read_count(ERR_FLT_CE, count);
+    while (count - base > seen_at.size()) seen_at.push_back(cycle);
+    if (seen_at.size() >= wanted || cycle >= deadline) return;
+  end
+endtask
+
+task automatic t_walk_scrub_retime();
+  line_t lines[$];
+  filter_row_t clean[$];
+  longint seen_at[$];
+  longint first_at;
+  longint written_at;
+  longint limit;
+  int base;
+  int count;
+  for (int s = 0; s < FILTER_SETS; s++) begin
+    lines.push_back(walk_line(s, 11));
+    do_request(1 + s % 8, REQ_READ_SHARED, lines[s]);
+  end
+  wait_idle();
+  clear_error_log();
+  foreach (lines[i]) clean.push_back(row_peek(set_of(lines[i])));
+
+  // long to short, halfway through an interval
+  apb_write(REG_SCRUB_INTERVAL, 32'(RETIME_LONG));
+  flip_scrub_rows(lines);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  watch_corrections(0, 1, cycle + 2 * RETIME_LONG + 200, seen_at);
+  if (seen_at.size() == 0) begin
+    tb_error($sformatf(
+             "no scrub pass within %0d cycles at interval %0d", 2 * RETIME_LONG + 200, RETIME_LONG
+             ));
+    return;
+  end
+  first_at = seen_at[0];
+  wait_cycles(RETIME_LONG / 2 - int'(cycle - first_at));
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  written_at = cycle;
+  limit = first_at + RETIME_LONG + 17 + (FILTER_SETS - 1) * (1 + 17) + 64 + 16;
+  watch_corrections(0, FILTER_SETS, limit, seen_at);
+  if (seen_at.size() > 1)
+    $display(
+        "walker: interval %0d cut to 1 at cycle %0d, %0d cycles after a pass: next pass seen %0d cycles after the write, last of %0d at %0d",
+        RETIME_LONG,
+        written_at,
+        written_at - first_at,
+        seen_at[1] - written_at,
+        FILTER_SETS,
+        seen_at[seen_at.size()-1] - written_at
+    );
+  check(seen_at.size() == FILTER_SETS, $sformatf(
+        "%0d of %0d flipped rows corrected by cycle %0d, %0d cycles after interval %0d was cut to 1",
+        seen_at.size(),
+        FILTER_SETS,
+        limit,
+        limit - written_at,
+        RETIME_LONG
+        ));
+  wait_cycles(100);
+  foreach (lines[i])
+    check(row_peek(set_of(lines[i])) == clean[i], $sformatf(
+          "row of set %0d not rewritten after the interval was cut", set_of(lines[i])));
+
+  // short to long; the rows are flipped once the old interval is surely over
+  wait_cycles(200);
+  apb_write(REG_SCRUB_INTERVAL, 32'(RETIME_LONG));
+  written_at = cycle;
+  wait_cycles(100);
+  read_count(ERR_FLT_CE, base);
+  flip_scrub_rows(lines);
+  seen_at.delete();
+  for (int m = 1; m <= 4; m++) begin
+    watch_corrections(base, FILTER_SETS, written_at + m * RETIME_LONG - 64, seen_at);
+    $display("walker: %0d passes by %0d cycles after interval 1 was made %0d", seen_at.size(),
+             cycle - written_at, RETIME_LONG);
+    check(seen_at.size() <= m - 1 && seen_at.size() >= m - 2, $sformatf(
+          "%0d scrub passes %0d cycles after interval 1 was made %0d, %0d to %0d expected",
+          seen_at.size(),
+          cycle - written_at,
+          RETIME_LONG,
+          m - 2 < 0 ? 0 : m - 2,
+          m - 1
+          ));
+  end
+  limit = written_at + (FILTER_SETS + 1) * (RETIME_LONG + 17) + 64;
+  watch_corrections(base, FILTER_SETS, limit, seen_at);
+  check(seen_at.size() == FILTER_SETS, $sformatf(
+        "%0d of %0d flipped rows corrected at interval %0d by cycle %0d",
+        seen_at.size(),
+        FILTER_SETS,
+        RETIME_LONG,
+        limit
+        ));
+  read_count(ERR_FLT_CE, count);
+  check(count == 2 * FILTER_SETS, $sformatf(
+        "ERR_CNT_FLT_CE %0d after two rounds of %0d flipped rows", count, FILTER_SETS));
+  foreach (lines[i])
+    check(row_peek(set_of(lines[i])) == clean[i], $sformatf(
+          "row of set %0d not rewritten after the interval was made long", set_of(lines[i])));
+
+  // long to somewhat shorter, halfway through an interval. The next pass may come
+  // when the count reaches the new value, when the old interval ends or one new
+  // interval after the write.
+  base = count;
+  flip_scrub_rows(lines);
+  seen_at.delete();
+  watch_corrections(base, 1, cycle + RETIME_LONG + 200, seen_at);
+  if (seen_at.size() == 0) begin
+    tb_error($sformatf(
+             "no scrub pass within %0d cycles at interval %0d", RETIME_LONG + 200, RETIME_LONG));
+    return;
+  end
+  first_at = seen_at[0];
+  wait_cycles(RETIME_LONG / 2 - int'(cycle - first_at));
+  apb_write(REG_SCRUB_INTERVAL, 32'(RETIME_SHORTER));
+  written_at = cycle;
+  watch_corrections(base, 2, written_at + RETIME_SHORTER + 64, seen_at);
+  if (seen_at.size() > 1)
+    $display(
+        "walker: interval %0d made %0d at cycle %0d, %0d cycles after a pass: next pass seen %0d cycles after the write",
+        RETIME_LONG,
+        RETIME_SHORTER,
+        written_at,
+        written_at - first_at,
+        seen_at[1] - written_at
+    );
+  check(seen_at.size() == 2 && seen_at[1] - written_at >= RETIME_SHORTER - RETIME_LONG / 2 - 32,
+        $sformatf(
+        "interval %0d made %0d %0d cycles after a pass: %0d passes by %0d cycles after the write",
+        RETIME_LONG,
+        RETIME_SHORTER,
+        written_at - first_at,
+        seen_at.size() - 1,
+        cycle - written_at
+        ));
+
+  // the rest of the flipped rows at interval 1
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  watch_corrections(base, FILTER_SETS, cycle + FILTER_SETS * (1 + 17) + 64, seen_at);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  read_count(ERR_FLT_CE, count);
+  check(count == 3 * FILTER_SETS, $sformatf(
+        "ERR_CNT_FLT_CE %0d after three rounds of %0d flipped rows", count, FILTER_SETS));
+  do_request(12, REQ_READ_UNIQUE, lines[3]);
+  end_errors_expected = 1;
+endtask
+
+// DIRECTED: A FLUSH WHILE AN AGENT WAITS FOR AGENT_FLUSH_DONE
+// The filter has a quarantined way, so the removed agent ends its walk in
+// AGENT_FLUSH_WAIT. A flush started then must back-invalidate every other holder,
+// snoop the waiting agent for nothing, finish, and leave the agent waiting until
+// AGENT_FLUSH_DONE. In the second case AGENT_FLUSH_DONE is written while the flush
+// waits for a held answer, and the agent must be out before the flush ends.
+task automatic flush_wait_holdings(int k, ref line_t lines[$], ref bit dirty[$]);
+  int others[3] = '{9, 13, 14};
+  for (int i = 0; i < 9; i++) begin
+    line_t line = i == 8 ? set_line(2, k + 1) : walk_line((3 * i + k) % FILTER_SETS, 12 + k);
+    lines.push_back(line);
+    dirty.push_back(i % 3 == 0);
+    case (i % 3)
+      0: make_dirty(others[i/3], line);
+      1: do_request(others[i/3], REQ_READ_UNIQUE, line);
+      default: begin
+        do_request(others[i/3], REQ_READ_SHARED, line);
+        do_request(others[(i/3+1)%3], REQ_READ_SHARED, line);
+      end
+    endcase
+  end
+endtask
+
+task automatic t_walk_flush_in_wait();
+  int victim = 5;
+  int holder = 13;
+  line_t lost = set_line(2, 0);
+  line_t own = walk_line(7, 13);
+  logic [31:0] maint;
+  longint left_at[MAX_AGENTS];
+  make_dirty(victim, lost);
+  quarantine_line(lost);
+
+  for (int order = 0; order < 2; order++) begin
+    line_t lines[$];
+    bit dirty[$];
+    walk_pairs_t pairs;
+    int first;
+    longint flush_start;
+    longint done_at;
+    int victim_snoops;
+    flush_wait_holdings(order * 2, lines, dirty);
+    if (order == 1) make_dirty(victim, own);
+    apb_write(REG_IRQ_STATUS, 32'h6);
+
+    // the agent's walk ends in AGENT_FLUSH_WAIT
+    remove_now(32'h1 << victim, "flush while an agent waits");
+    poll_bit(REG_AGENT_FLUSH_WAIT, victim, 1'b1, 20 * FILTER_SETS + 20000, "AGENT_FLUSH_WAIT");
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "agent waiting before the flush");
+    check(agents[victim].state(own) == ST_I, "the walk left the agent's line outside the set");
+    foreach (lines[i]) add_pairs(pairs, lines[i], 32'hFFFF_FFFF);
+    first = walk_snoops.size();
+    u_mesh.clear_stats();
+    if (order == 1) agents[holder].hold_snoops = 1;
+    flush_start = cycle;
+    apb_write(REG_FLUSH_CTRL, 32'h1);
+    expect_reg(REG_FLUSH_CTRL, 32'hFFFF_FFFF, 32'h1, "flush started while an agent waits");
+    expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h1 << victim, "flush started");
+
+    if (order == 0) begin
+      poll_bit(REG_FLUSH_CTRL, 0, 1'b0, 16 * FILTER_SETS + 10000, "flush beside a waiting agent");
+      $display("walker: flush beside an agent in AGENT_FLUSH_WAIT ended %0d cycles after its write",
+               cycle - flush_start);
+      victim_snoops = u_mesh.snoop_to[victim];
+      expect_reg(REG_IRQ_STATUS, 32'h2, 32'h2, "flush beside a waiting agent");
+      wait_cycles(300);
+      expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h1 << victim, "after the flush");
+      expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << victim, "after the flush");
+      expect_reg(REG_AGENT_OUT, 32'hFFFF_FFFF, 32'h0, "after the flush");
+      expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "after the flush");
+      expect_reg(REG_IRQ_STATUS, 32'h8, 32'h8, "after the flush");
+      expect_state(victim, lost, ST_M, "line of the quarantined way after the flush");
+
+      // the software flush of the agent, then the handshake
+      agents[victim].evict(lost);
+      wait_idle();
+      check(agents[victim].resident() == 0, "the agent holds lines after its flush");
+      apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+      follow_removal(32'h1 << victim, 1, 20000, left_at);
+      expect_memory(lost, "line of the quarantined way");
+    end else begin
+      wait_walk_snoop(first, holder, "flush while an agent waits");
+      expect_reg(REG_FLUSH_CTRL, 32'h1, 32'h1, "flush held by an answer");
+      apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+      done_at = cycle;
+      follow_removal(32'h1 << victim, 1, 2000, left_at);
+      $display("walker: agent %0d out %0d cycles after AGENT_FLUSH_DONE, during the flush", victim,
+               left_at[victim] - done_at);
+      expect_reg(REG_FLUSH_CTRL, 32'h1, 32'h1, "agent out while the flush waits for an answer");
+      agents[holder].hold_snoops = 0;
+      poll_bit(REG_FLUSH_CTRL, 0, 1'b0, 16 * FILTER_SETS + 10000, "flush after the agent left");
+      $display("walker: flush ended %0d cycles after its write", cycle - flush_start);
+      victim_snoops = u_mesh.snoop_to[victim];
+      expect_memory(own, "M line walked before the flush");
+    end
+    wait_idle();
+    apb_read(REG_MAINT_STATUS, maint);
+    $display("walker: order %0d, MAINT_STATUS %h after the flush", order, maint);
+
+    expect_walk_snoops(
+        first, pairs,
+        order == 0 ? "flush beside a waiting agent" : "flush with AGENT_FLUSH_DONE during it");
+    check(victim_snoops == 0, $sformatf(
+          "%0d snoops to agent %0d during the flush, which could find none of its lines",
+          victim_snoops,
+          victim
+          ));
+    foreach (lines[i]) begin
+      for (int a = 0; a < NUM_AGENTS; a++)
+      check(agents[a].state(lines[i]) == ST_I, $sformatf(
+            "agent %0d holds line %h after the flush", a, lines[i]));
+      expect_entry(lines[i], "after the flush");
+      if (dirty[i]) expect_memory(lines[i], "dirty line after the flush");
+    end
+    expect_reg(REG_IRQ_STATUS, 32'hE, 32'h6, "flush done and agent out");
+    expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h0, "agent out");
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "flush done and agent out");
+    apb_write(REG_IRQ_STATUS, 32'h6);
+    enable_again(32'h1 << victim);
+  end
+  do_request(victim, REQ_READ_SHARED, lost);
+  end_errors_expected = 1;
+endtask
+
 // DISPATCH
 function automatic bit is_walker_test(string name);
   return name.substr(0, 4) == "walk_";
@@ -1298,6 +1588,8 @@ task automatic run_walker_test(string name);
     "walk_flush_wait": t_walk_flush_wait();
     "walk_apb_reset": t_walk_apb_reset();
     "walk_share": t_walk_share();
+    "walk_scrub_retime": t_walk_scrub_retime();
+    "walk_flush_in_wait": t_walk_flush_in_wait();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
 endtask
