@@ -152,6 +152,12 @@ Tests
 
 ``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
 
+A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``, which make test and CI do not run. It is run by hand with the same script:
+
+.. code-block:: sh
+
+   LHN_TESTLIST=dv/tests/cases/testlist_long LHN_TEST_TIMEOUT=7200 bash dv/run_tests.sh build/test-long
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -366,6 +372,8 @@ Tests
      - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets its two credits of the post-sweep return, goes out holding none and comes back with two
    * - walker_share
      - 256 sets with every agent streaming ReadShared misses: a scrub round at SCRUB_INTERVAL 1 within 17 x FILTER_SETS + 200 cycles (one pass in sixteen and the counted cycle), and the removal walk of an idle agent that holds a few lines within 16 x FILTER_SETS + 200 cycles, with the idle round time and both figures printed
+   * - walker_scrub_top
+     - in the long list: scrub at SCRUB_INTERVAL 1 on an idle slice until MAINT_STATUS.scrub_rounds reaches 0xFFFF, 6.3 million cycles at 16 sets. The count never falls and rises by one at a time in close reads over the first 8 rounds and the last 512, and no faster than one round in FILTER_SETS cycles in between. It reaches 0xFFFF within 10% of 65,535 times the round time of the first rounds. Then a check bit flipped in one row is corrected, so rounds go on, while every read for four round limits (FILTER_SETS x 18 + 64 cycles each) shows 0xFFFF, and it still reads 0xFFFF with scrub switched off. The run took 2,794 s of wall time on the shared host
    * - walker_scrub_retime
      - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write, and the delay printed. The specification does not say whether a new interval applies to the count in progress, so these bounds hold whether the count runs on to the new value, the old interval ends first or the count restarts
    * - walker_flush_in_wait

@@ -1280,6 +1280,124 @@ task automatic t_walk_share();
   enable_again(32'h1 << victim);
 endtask
 
+// DIRECTED: SCRUB ROUND COUNT AT ITS TOP
+// Scrub runs at interval 1 on an idle slice until MAINT_STATUS.scrub_rounds reaches
+// 0xFFFF. The count must rise by one a round and then hold 0xFFFF while rounds go on,
+// which a correction made after the top shows. Reads follow each other closely at
+// the start and near the top, where every step must be exactly one.
+localparam int SCRUB_TOP = 'hFFFF;
+
+task automatic scrub_count(output int rounds);
+  logic [31:0] value;
+  apb_read(REG_MAINT_STATUS, value);
+  rounds = int'(value[31:16]);
+endtask
+
+task automatic t_walk_scrub_top();
+  line_t probe = walk_line(5, 10);
+  filter_row_t clean;
+  int rounds;
+  int last;
+  int count;
+  longint last_at;
+  longint changed_at;
+  longint started;
+  longint marks[$];
+  longint top_at;
+  longint round_limit = FILTER_SETS * (1 + 17) + 64;
+  real early_round;
+  real mean_round;
+  make_dirty(1, probe);
+  wait_idle();
+  clear_error_log();
+  clean = row_peek(set_of(probe));
+
+  // the first rounds give the round time
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  started = cycle;
+  last = 0;
+  while (marks.size() < 9 && cycle - started < 10 * round_limit) begin
+    scrub_count(rounds);
+    check(rounds == last || rounds == last + 1, $sformatf(
+          "scrub_rounds went from %0d to %0d in one read", last, rounds));
+    if (rounds != last) marks.push_back(cycle);
+    last = rounds;
+  end
+  if (marks.size() < 9) begin
+    tb_error($sformatf("%0d scrub rounds in %0d cycles at interval 1", marks.size(), cycle - started
+             ));
+    return;
+  end
+  early_round = real'(marks[8] - marks[0]) / 8.0;
+  $display("walker: scrub round of %0d sets in %0.1f cycles at interval 1", FILTER_SETS,
+           early_round);
+
+  // far from the top, the count may not rise faster than a set a cycle, and never falls
+  last_at = cycle;
+  changed_at = cycle;
+  while (last < SCRUB_TOP - 512) begin
+    wait_cycles(1000);
+    scrub_count(rounds);
+    check(rounds >= last, $sformatf("scrub_rounds fell from %0d to %0d", last, rounds));
+    check(rounds - last <= int'((cycle - last_at) / FILTER_SETS) + 1, $sformatf(
+          "scrub_rounds rose from %0d to %0d in %0d cycles", last, rounds, cycle - last_at));
+    if (rounds != last) changed_at = cycle;
+    if (cycle - changed_at > 4 * round_limit) begin
+      tb_error($sformatf("scrub_rounds stopped at %0d below the top", last));
+      return;
+    end
+    last = rounds;
+    last_at = cycle;
+    if (tb_errors != 0) return;
+  end
+
+  // near the top, one step at a time up to 0xFFFF
+  last_at = cycle;
+  top_at  = -1;
+  while (top_at < 0) begin
+    scrub_count(rounds);
+    check(rounds == last || rounds == last + 1, $sformatf(
+          "scrub_rounds went from %h to %h in one read", last, rounds));
+    if (rounds == SCRUB_TOP) top_at = cycle;
+    if (cycle - last_at > 2 * round_limit) begin
+      tb_error($sformatf("scrub_rounds stopped at %h below the top", rounds));
+      return;
+    end
+    if (rounds != last) last_at = cycle;
+    last = rounds;
+    if (tb_errors != 0) return;
+  end
+  mean_round = real'(top_at - started) / real'(SCRUB_TOP);
+  $display(
+      "walker: scrub_rounds reached 0xFFFF at cycle %0d, %0d cycles after scrub started, %0.2f a round",
+      top_at, top_at - started, mean_round);
+  check(mean_round >= 0.9 * early_round && mean_round <= 1.1 * early_round, $sformatf(
+        "0xFFFF rounds took %0.2f cycles a round, the first rounds %0.1f", mean_round, early_round
+        ));
+
+  // held at the top while rounds go on
+  flip_tag(set_of(probe), way_of(probe), FILTER_TAG_W + 5);
+  last_at = cycle;
+  while (cycle - last_at < 4 * round_limit) begin
+    scrub_count(rounds);
+    if (rounds != SCRUB_TOP) begin
+      tb_error($sformatf("scrub_rounds reads %h after it reached 0xFFFF", rounds));
+      break;
+    end
+  end
+  read_count(ERR_FLT_CE, count);
+  check(count == 1, $sformatf(
+        "ERR_CNT_FLT_CE %0d after a flip made at the top of the round count, 1 expected", count));
+  check(row_peek(set_of(probe)) == clean,
+        "row flipped at the top of the round count not rewritten");
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_cycles(100);
+  expect_reg(REG_MAINT_STATUS, 32'hFFFF_0000, 32'hFFFF_0000, "scrub switched off at the top");
+  do_request(2, REQ_READ_SHARED, probe);
+  end_errors_expected = 1;
+endtask
+
 // DIRECTED: SCRUB_INTERVAL WRITTEN WHILE AN INTERVAL IS COUNTED
 // Every set holds one line with a flipped check bit, so each scrub pass counts one
 // ERR_FLT_CE. The specification does not say whether a new interval applies to the
@@ -1588,6 +1706,7 @@ task automatic run_walker_test(string name);
     "walk_flush_wait": t_walk_flush_wait();
     "walk_apb_reset": t_walk_apb_reset();
     "walk_share": t_walk_share();
+    "walk_scrub_top": t_walk_scrub_top();
     "walk_scrub_retime": t_walk_scrub_retime();
     "walk_flush_in_wait": t_walk_flush_in_wait();
     default: report(0, $sformatf("unknown test '%s'", name));
