@@ -152,6 +152,12 @@ Tests
 
 ``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
 
+A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``, which make test and CI do not run. It is run by hand with the same script:
+
+.. code-block:: sh
+
+   LHN_TESTLIST=dv/tests/cases/testlist_long LHN_TEST_TIMEOUT=7200 bash dv/run_tests.sh build/test-long
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -166,6 +172,10 @@ Tests
      - credits after the sweep, credit return, bypass timing, bank and set eligibility, bad opcodes, and a head on a busy set behind a rival on the same set while agents on other sets move the round-robin pointer, which must be taken within 200 cycles. At 8 agents the bench also sends a flit from an agent at or above NUM_AGENTS, and a resend from the agent 8 above one that holds a grant, which must be logged as ERR_NO_CREDIT and leave the grant to its own agent, and it fails in any cycle in which an agent at or above NUM_AGENTS shows as busy to the walker
    * - unit_walkpath, unit_walkpath_256
      - the walker's way choice at P4 and its P5 decision, driven directly with 40,000 random rows and 60,000 random passes plus directed cases (quarantined, evicting and lost ways, the removal mask, the starting way, reserved trackers free or held, Owned and Unique of a removed agent, tombstones, unknown presence), against a reference written in the bench from the walker rules. Fields behind a clear valid bit are not compared, and any free reserved tracker is accepted. The bench fails when a selection case or decision path is never reached
+   * - unit_walker
+     - the walker alone (8 agents, 64 sets) with its bound checker, against a pipeline model that takes a walker pass in none, 20% or 30% of the cycles and always when the pass is urgent, answers 5 cycles later, and holds the reserved trackers for random times, and against a presence model of every way. Every pass is checked: one in the pipeline at a time, scrub passes in set order, walk passes in set order from the way after the one taken (or the same way when no reserved tracker was free), and window passes on the selected way with the pass result shown. For removal it checks AGENT_REMOVING after the AGENT_EN write, no walk while ingress or a tracker holds the agent, no entry of the agent left, out only after the back-invalidations of the round, AGENT_FLUSH_WAIT with a quarantined way and out only after AGENT_FLUSH_DONE, the agent in the unknown-presence set until its walk ends and out only after its owed snoop flits, an enable during removal that takes effect at out, and three agents removed at once. A flush leaves no entry and ignores a second start. When the pipeline takes the walker only when it is urgent, no gap between passes is longer than 16 cycles. A scrub round is counted only after every set was read and is never shorter than its intervals, and beside scrub at intervals 1 and 5 a flush finishes with at most one scrub pass between two of its passes. A reset during a removal clears its state. The bench fails when no back-invalidation, no pass without a free reserved tracker or no window pass occurs
+   * - unit_regs
+     - the register block alone, with the six error ports and the walker status driven by the bench, against a model written from the register description: reset values of every register, also after a second reset, field widths and read-back of the RW registers, writes with PSTRB[0] low, PSLVERR and zero read data for unmapped and misaligned offsets and for writes to RO registers, zero PRDATA in write cycles, the walker status fields in AGENT_OUT, AGENT_REMOVING, AGENT_FLUSH_WAIT, FLUSH_CTRL, MAINT_STATUS and the window registers, the RW1C interrupt bits and ``irq``, the per-code counters and ERR_CLEAR, every combination of the six error ports firing in one cycle with the logging order and overflow, a new event in the cycle of a write that clears valid or overflow, ERR_COUNT held at 0xFFFF, and the pulses to the walker in the access cycle. A random phase of 13,333 steps, each a transfer or an idle cycle, then drives random events and walker status. Throughout, ``irq``, the mode outputs and the walker controls are compared with the model every cycle. The bench fails when a case (capture with clear, a loss with clear, saturation, loss while full, loss in a cycle with several events, PSLVERR, counter clear, flush start, an interrupt from the walker status) is never reached
    * - unit_snoop
      - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
    * - unit_databuf, unit_mempath
@@ -362,6 +372,12 @@ Tests
      - APB transfers whose setup cycle is cycle 0 after reset: a read of each walker register returns its reset value without PSLVERR, a flush written then runs after the sweep and sets flush_done, scrub enabled with SCRUB_INTERVAL 0 completes rounds, a window read asked then shows a swept way as all zero, and an agent removed then gets its two credits of the post-sweep return, goes out holding none and comes back with two
    * - walker_share
      - 256 sets with every agent streaming ReadShared misses: a scrub round at SCRUB_INTERVAL 1 within 17 x FILTER_SETS + 200 cycles (one pass in sixteen and the counted cycle), and the removal walk of an idle agent that holds a few lines within 16 x FILTER_SETS + 200 cycles, with the idle round time and both figures printed
+   * - walker_scrub_top
+     - in the long list: scrub at SCRUB_INTERVAL 1 on an idle slice until MAINT_STATUS.scrub_rounds reaches 0xFFFF, 6.3 million cycles at 16 sets. The count never falls and rises by one at a time in close reads over the first 8 rounds and the last 512, and no faster than one round in FILTER_SETS cycles in between. It reaches 0xFFFF within 10% of 65,535 times the round time of the first rounds. Then a check bit flipped in one row is corrected, so rounds go on, while every read for four round limits (FILTER_SETS x 18 + 64 cycles each) shows 0xFFFF, and it still reads 0xFFFF with scrub switched off. The run took 2,794 s of wall time on the shared host
+   * - walker_scrub_retime
+     - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write. It came 498 cycles after the write, so the slice compares the count in progress with the new value. The specification does not say whether a new interval applies to the count in progress, so these bounds hold whether the count runs on to the new value, the old interval ends first or the count restarts
+   * - walker_flush_in_wait
+     - an agent removed while a way is quarantined waits in AGENT_FLUSH_WAIT, and a flush starts. Every holder of every other line gets exactly one SnpUnique from a reserved tracker and the waiting agent none, the flush ends within 16 x FILTER_SETS + 10,000 cycles with flush_done, no entry is left and dirty data is in memory, and the agent keeps waiting (AGENT_FLUSH_WAIT, AGENT_REMOVING, IRQ_STATUS.flush_wait, MAINT_STATUS showing only the quarantine) until its own WriteBack and AGENT_FLUSH_DONE. Then the same with AGENT_FLUSH_DONE written while the flush waits for a held answer: the agent is out while FLUSH_CTRL still reads 1, and the flush ends as before
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable
