@@ -3,6 +3,8 @@ credits
 grants
 progress
 order
+hold
+resend
 
 [options]
 credits: mode prove
@@ -12,12 +14,18 @@ progress: mode prove
 progress: depth 8
 order: mode prove
 order: depth 4
+hold: mode prove
+hold: depth 4
+resend: mode prove
+resend: depth 2
 
 [engines]
 credits: abc pdr
 grants: smtbmc yices
 progress: smtbmc yices
 order: smtbmc yices
+hold: smtbmc yices
+resend: smtbmc bitwuzla
 
 [script]
 # The head wait is scaled from 64 to 4 cycles. The copy is removed when the
@@ -28,6 +36,8 @@ credits: read_slang --top lhn_ingress_fv -G GROUP=0 lhn_pkg.sv lhn_ingress_if.sv
 grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 order: read_slang --top lhn_ingress_fv -G GROUP=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+hold: read_slang --top lhn_ingress_fv -G GROUP=4 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+resend: read_slang --top lhn_ingress_fv -G GROUP=5 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
 # The SMT2 writer reports a loop through the arrays of the retry queue, so
 # they are mapped to flops first.

@@ -1,10 +1,10 @@
-// Proof harness for lhn_ingress: credit, grant and promise accounting, the retry-queue order and the admission order.
+// Proof harness for lhn_ingress: credit, grant and promise accounting, the retry-queue order, the admission order, the retry hold and the resend order.
 module lhn_ingress_fv
   import lhn_pkg::*;
 #(
     parameter int unsigned NUM_AGENTS = 2,
     parameter int unsigned FILTER_SETS = 16,
-    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants and promises, 2 head progress, 3 admission order
+    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants, 2 head progress, 3 admission order, 4 retry hold, 5 resend order
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -20,7 +20,9 @@ module lhn_ingress_fv
     input logic                                          dma_took,
     input logic                                          msg_take,
     input logic          [NUM_AGENTS-1:0]                complete,
-    input lhn_mode_t                                     mode
+    input lhn_mode_t                                     mode,
+    input logic                                          watch_first,
+    input logic                                          watch_second
 );
 
   localparam int unsigned A = NUM_AGENTS;
@@ -331,13 +333,15 @@ module lhn_ingress_fv
 
   for (genvar a = 0; a < int'(A); a++) begin : g_agent_inv
     always_comb begin
-      if (started && rst_n && GROUP == 1) begin
-        i_requests_max : assert (requests[a] <= cnt_t'(MAX_OUTSTANDING));
+      if (started && rst_n && GROUP inside {1, 5}) begin
         i_fresh_reg :
         assert (fresh_q[a] == (dut.in_valid_q && !dut.in_req_q.flit.resend &&
                                              dut.in_req_q.flit.src == AGENT_W'(a)));
         i_source :
         assert (dut.in_agent_q[a] == (dut.in_valid_q && dut.in_req_q.flit.src == AGENT_W'(a)));
+      end
+      if (started && rst_n && GROUP == 1) begin
+        i_requests_max : assert (requests[a] <= cnt_t'(MAX_OUTSTANDING));
         i_requests :
         assert (32'(requests[a]) == 32'(fresh_q[a]) + 32'(dut.u_slots.count_q[a]) +
                              32'(dut.u_retry.count_q[a][0]) + 32'(dut.u_retry.count_q[a][1]) +
@@ -349,7 +353,7 @@ module lhn_ingress_fv
 
   for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair_inv
     always_comb begin
-      if (started && rst_n && GROUP == 1) begin
+      if (started && rst_n && GROUP inside {1, 5}) begin
         i_fifo_grants : assert (fifo_grant_count[p] == fifo_grants[p]);
         i_retry_count :
         assert (32'(dut.u_retry.count_q[p/2][p%2]) ==
@@ -629,11 +633,13 @@ module lhn_ingress_fv
   end
 
   always_comb begin
-    if (started && rst_n && GROUP == 3) begin
+    if (started && rst_n && GROUP inside {3, 4, 5}) begin
       i_cand : assert (cand_ok);
       i_order_lock : assert ((dut.u_admit.lock_q & (dut.u_admit.lock_q - 1'b1)) == '0);
-      i_lists : assert (list_ok);
       i_age_order : assert (age_ok);
+    end
+    if (started && rst_n && GROUP inside {3, 4}) begin
+      i_lists : assert (list_ok);
       // Every request that leaves was waiting, and credits keep the lists
       // within the buffer size.
       a_order_room : assert (order_room);
@@ -700,7 +706,7 @@ module lhn_ingress_fv
 
   for (genvar p = 0; p < int'(PAIRS); p++) begin : g_pair
     always_comb begin
-      if (started && rst_n && GROUP == 1) begin
+      if (started && rst_n && GROUP inside {1, 5}) begin
         // A grant is held in the queue to RSP out, by the agent or by its
         // resend on the way in, and nowhere else.
         a_grant_held :
@@ -716,8 +722,362 @@ module lhn_ingress_fv
 
   // Every promised tracker belongs to a grant or a resend not yet taken.
   always_comb begin
-    if (started && rst_n && GROUP == 1)
+    if (started && rst_n && GROUP inside {1, 5})
       a_promises : assert ((TRK_W + 4)'(dut.u_retry.promised_q) == promises);
+  end
+
+  // RETRY HOLD OF A QUEUED PAIR
+  // A pair is in the queue from its Retry to its CreditGrant. At RSP out
+  // the two alternate for every pair, so a head is retried only while its
+  // pair is not queued, and a pair is never queued twice.
+  logic [PAIRS-1:0] msg_alternate;
+
+  always_comb begin
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      cnt_t running;
+      running = retries[p];
+      msg_alternate[p] = 1'b1;
+      for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+        if (32'(k) < 32'(dut.u_retry.msg_used_q)) begin
+          logic [1:0] position;
+          position = 2'(dut.u_retry.msg_rd_q + 2'(k));
+          if (pair_t'({dut.u_retry.msg_q[position].agent, dut.u_retry.msg_q[position].prio}) == pair_t'(p)) begin
+            if (running != (dut.u_retry.msg_q[position].grant ? cnt_t'(1) : cnt_t'(0)))
+              msg_alternate[p] = 1'b0;
+            running = dut.u_retry.msg_q[position].grant ? cnt_t'(0) : cnt_t'(1);
+          end
+        end
+      end
+      if (32'(running) != 32'(dut.u_retry.count_q[p/2][p%2])) msg_alternate[p] = 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < int'(PAIRS); p++) begin : g_hold
+    always_comb begin
+      if (started && rst_n && GROUP inside {4, 5}) begin
+        if (retry_seen[p]) a_retry_pair_idle : assert (retries[p] == '0);
+        a_pair_once : assert (retries[p] <= cnt_t'(1));
+        i_alternate : assert (msg_alternate[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP inside {4, 5}) begin
+      i_hold_msg_used : assert (32'(dut.u_retry.msg_used_q) <= MSG_DEPTH);
+      i_hold_msg_wr :
+      assert (dut.u_retry.msg_wr_q == 2'(dut.u_retry.msg_rd_q + 2'(dut.u_retry.msg_used_q)));
+      i_hold_msg_agents : assert (msg_agents_ok);
+      i_hold_queue : assert (queue_ok);
+      i_hold_no_comperr : assert (dut.u_reject.reject_count == '0 && !dut.u_reject.offer_reject_q);
+    end
+  end
+
+  // RESEND ORDER ON A SET
+  // The Retry flit names the request by its txn, which ingress carries and
+  // never reads. Fresh requests here carry their set in the low txn bits,
+  // so the set of every retried request is known at RSP out. An agent uses
+  // a grant for its oldest retried request of the class.
+  localparam int unsigned SET_BITS = $clog2(FILTER_SETS);
+  localparam int unsigned LIST = MAX_OUTSTANDING;
+  localparam int unsigned LIST_W = $clog2(LIST + 1);
+
+  typedef logic [SET_BITS-1:0] set_t;
+
+  set_t retried_set[PAIRS][LIST];  // retried requests not yet resent, oldest first
+  logic [LIST_W-1:0] retried_count[PAIRS];
+  set_t retried_set_d[PAIRS][LIST];
+  logic [LIST_W-1:0] retried_count_d[PAIRS];
+  cnt_t open_grants[PAIRS];  // grants seen whose resend P1 has not taken
+  logic [PAIRS-1:0] resend_taken;
+  logic list_room;
+  pair_t cand_pair;
+  logic grant_now;
+  set_t grant_set;  // set of the request that the grant seen now serves
+
+  always_comb begin
+    cand_pair = pair_t'({p1.cand.flit.src, p1.cand.flit.prio});
+    resend_taken = '0;
+    if (p1.cand_valid && cand_take && p1.cand.flit.resend) resend_taken[cand_pair] = 1'b1;
+    grant_now = msg_out && p1.msg.opcode == RSP_CREDIT_GRANT;
+    grant_set = '0;
+    for (int j = 0; j < int'(LIST); j++) begin
+      if (32'(grants[msg_pair]) == 32'(j)) grant_set = retried_set[msg_pair][j];
+    end
+    list_room = 1'b1;
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      logic [LIST_W-1:0] kept;
+      kept = retried_count[p] - LIST_W'(resend[p] && retried_count[p] != '0);
+      for (int j = 0; j < int'(LIST); j++) begin
+        retried_set_d[p][j] = retried_set[p][j];
+        if (resend[p] && j + 1 < int'(LIST)) retried_set_d[p][j] = retried_set[p][j+1];
+      end
+      retried_count_d[p] = kept;
+      if (retry_seen[p]) begin
+        if (32'(kept) >= LIST) list_room = 1'b0;
+        else begin
+          retried_set_d[p][kept] = set_t'(p1.msg.txn);
+          retried_count_d[p] = kept + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < int'(PAIRS); p++) begin
+        retried_count[p] <= '0;
+        open_grants[p]   <= '0;
+      end
+    end else begin
+      for (int p = 0; p < int'(PAIRS); p++) begin
+        retried_count[p] <= retried_count_d[p];
+        retried_set[p]   <= retried_set_d[p];
+        open_grants[p]   <= open_grants[p] + cnt_t'(grant_seen[p]) - cnt_t'(resend_taken[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 5) begin
+      if (req_valid && !req_flit.resend) assume (set_t'(req_flit.txn) == set_t'(arrival_set));
+      if (req_valid && req_flit.resend) begin
+        assume (retried_count[flit_pair] != '0 && set_t'(arrival_set) == retried_set[flit_pair][0]);
+      end
+    end
+  end
+
+  // Two grants on one set are picked by the free inputs as they appear at
+  // RSP out. Each is followed through the grants of its pair still open
+  // ahead of it, and the later one's resend must not be taken first.
+  logic  first_on;
+  logic  second_on;
+  pair_t first_pair;
+  pair_t second_pair;
+  cnt_t  first_ahead;
+  cnt_t  second_ahead;
+  set_t  first_set;
+  logic  first_taken;
+  logic  second_taken;
+
+  always_comb begin
+    first_taken  = first_on && resend_taken[first_pair] && first_ahead == '0;
+    second_taken = second_on && resend_taken[second_pair] && second_ahead == '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || first_taken) begin
+      first_on  <= 1'b0;
+      second_on <= 1'b0;
+    end else begin
+      if (first_on && resend_taken[first_pair]) first_ahead <= first_ahead - 1'b1;
+      if (second_on && resend_taken[second_pair]) second_ahead <= second_ahead - 1'b1;
+      if (second_taken) second_on <= 1'b0;
+      if (!first_on && grant_now && watch_first) begin
+        first_on    <= 1'b1;
+        first_pair  <= msg_pair;
+        first_set   <= grant_set;
+        first_ahead <= open_grants[msg_pair] - cnt_t'(resend_taken[msg_pair]);
+      end
+      if (first_on && !second_on && grant_now && watch_second && grant_set == first_set) begin
+        second_on    <= 1'b1;
+        second_pair  <= msg_pair;
+        second_ahead <= open_grants[msg_pair] - cnt_t'(resend_taken[msg_pair]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 5) begin
+      a_resend_order : assert (!(second_taken && first_on && !first_taken));
+      if (first_taken) a_resend_set : assert (set_t'(p1.cand.set) == first_set);
+      if (grant_now) a_grant_serves : assert (32'(retried_count[msg_pair]) > 32'(grants[msg_pair]));
+      i_list_room : assert (list_room);
+    end
+  end
+
+  // INVARIANTS OF THE RESEND ORDER
+  // Every open grant (fired, its resend not yet taken by P1) has a set known
+  // here: a resend slot or the input register holds it, the list holds it
+  // once the grant is seen, and a grant still in the message queue serves
+  // the Retry before it. Per pair they are listed oldest first. The open
+  // sets are distinct, each has a valid grant record, and there are as many
+  // records as open grants. There is one record per agent, so no more
+  // than NUM_AGENTS grants are open.
+  localparam int unsigned OPEN_MAX = A;
+  localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
+  localparam int unsigned RS_SLOTS = MAX_OUTSTANDING;
+  localparam int unsigned RS_PTR_W = $clog2(RS_SLOTS);
+  localparam int unsigned IDX_W = (A > 1) ? $clog2(A) : 1;
+
+  set_t open_set[PAIRS][OPEN_MAX];
+  logic [OPEN_W-1:0] open_count[PAIRS];
+  logic [OPEN_W-1:0] seen_count[PAIRS];  // open grants seen at RSP out
+  logic open_ok;
+
+  always_comb begin
+    set_t pending[PAIRS];
+    logic [PAIRS-1:0] has_pending;
+    int unsigned records;
+    int unsigned total;
+    open_ok = 1'b1;
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      open_count[p] = '0;
+      for (int k = 0; k < int'(OPEN_MAX); k++) open_set[p][k] = '0;
+    end
+
+    // resend slots, oldest first
+    for (int a = 0; a < int'(A); a++) begin
+      for (int i = 0; i < int'(RS_SLOTS); i++) begin
+        if (32'(i) < 32'(dut.u_slots.rs_count_q[a])) begin
+          logic [$clog2(A*RS_SLOTS)-1:0] slot;
+          pair_t slot_pair;
+          slot = {IDX_W'(a), RS_PTR_W'(dut.u_slots.rs_head_q[a] + RS_PTR_W'(i))};
+          slot_pair = pair_t'({AGENT_W'(a), dut.u_slots.rs_prio_q[slot]});
+          if (dut.u_slots.rs_set_q[slot] != SET_W_MAX'(set_t'(dut.u_slots.rs_set_q[slot])))
+            open_ok = 1'b0;
+          if (32'(open_count[slot_pair]) >= OPEN_MAX) open_ok = 1'b0;
+          else begin
+            open_set[slot_pair][open_count[slot_pair]] = set_t'(dut.u_slots.rs_set_q[slot]);
+            open_count[slot_pair] = open_count[slot_pair] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // resend in the input register, then grants seen and not yet used
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      if (resend_q[p]) begin
+        if (dut.in_req_q.set != SET_W_MAX'(set_t'(dut.in_req_q.set))) open_ok = 1'b0;
+        if (32'(open_count[p]) >= OPEN_MAX) open_ok = 1'b0;
+        else begin
+          open_set[p][open_count[p]] = set_t'(dut.in_req_q.set);
+          open_count[p] = open_count[p] + 1'b1;
+        end
+      end
+      for (int j = 0; j < int'(LIST); j++) begin
+        if (32'(j) < 32'(grants[p])) begin
+          if (32'(open_count[p]) >= OPEN_MAX) open_ok = 1'b0;
+          else begin
+            open_set[p][open_count[p]] = retried_set[p][j];
+            open_count[p] = open_count[p] + 1'b1;
+          end
+        end
+      end
+      seen_count[p] = open_count[p];
+      if (32'(retried_count[p]) != 32'(retries[p]) + 32'(grants[p])) open_ok = 1'b0;
+      if (32'(open_grants[p]) != 32'(seen_count[p])) open_ok = 1'b0;
+    end
+
+    // grants in the message queue, each serving the Retry before it
+    has_pending = '0;
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      pending[p] = '0;
+      for (int j = 0; j < int'(LIST); j++) begin
+        if (32'(grants[p]) == 32'(j)) pending[p] = retried_set[p][j];
+      end
+      if (retries[p] != '0) has_pending[p] = 1'b1;
+    end
+    for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+      if (32'(k) < 32'(dut.u_retry.msg_used_q)) begin
+        logic [1:0] position;
+        pair_t entry_pair;
+        position = 2'(dut.u_retry.msg_rd_q + 2'(k));
+        entry_pair = pair_t'({dut.u_retry.msg_q[position].agent, dut.u_retry.msg_q[position].prio});
+        if (dut.u_retry.msg_q[position].grant) begin
+          if (32'(open_count[entry_pair]) >= OPEN_MAX) open_ok = 1'b0;
+          else begin
+            open_set[entry_pair][open_count[entry_pair]] = pending[entry_pair];
+            open_count[entry_pair] = open_count[entry_pair] + 1'b1;
+          end
+          has_pending[entry_pair] = 1'b0;
+        end else begin
+          pending[entry_pair] = set_t'(dut.u_retry.msg_q[position].txn);
+          has_pending[entry_pair] = 1'b1;
+        end
+      end
+    end
+
+    // a queued pair keeps the set of its retried request
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      if (dut.u_retry.count_q[p/2][p%2] != '0 &&
+          dut.u_retry.pair_set_q[p/2][p%2] != SET_W_MAX'(pending[p])) begin
+        open_ok = 1'b0;
+      end
+    end
+
+    // records against open grants
+    records = 0;
+    total   = 0;
+    for (int r = 0; r < int'(A); r++) records = records + 32'(dut.u_retry.record_valid_q[r]);
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      total = total + 32'(open_count[p]);
+      for (int k = 0; k < int'(OPEN_MAX); k++) begin
+        if (32'(k) < 32'(open_count[p])) begin
+          logic found;
+          found = 1'b0;
+          for (int r = 0; r < int'(A); r++) begin
+            if (dut.u_retry.record_valid_q[r] && dut.u_retry.record_set_q[r] == SET_W_MAX'(open_set[p][k])) begin
+              found = 1'b1;
+            end
+          end
+          if (!found) open_ok = 1'b0;
+          for (int q = 0; q < int'(PAIRS); q++) begin
+            for (int m = 0; m < int'(OPEN_MAX); m++) begin
+              if (32'(m) < 32'(open_count[q]) && (q != p || m != k) && open_set[q][m] == open_set[p][k]) begin
+                open_ok = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+    if (records != total) open_ok = 1'b0;
+  end
+
+  // The slots carry the set of their request in the low txn bits, and a
+  // registered resend candidate is its agent's oldest resend.
+  logic txn_ok;
+  logic cand_rs_ok;
+
+  always_comb begin
+    txn_ok = 1'b1;
+    for (int f = 0; f < int'(FRESH); f++) begin
+      if (dut.u_slots.fresh_valid_q[f] &&
+          dut.u_slots.fresh_set_q[f] != SET_W_MAX'(set_t'(dut.u_slots.fresh_txn_q[f]))) begin
+        txn_ok = 1'b0;
+      end
+    end
+    if (dut.in_valid_q && !dut.in_req_q.flit.resend &&
+        dut.in_req_q.set != SET_W_MAX'(set_t'(dut.in_req_q.flit.txn))) begin
+      txn_ok = 1'b0;
+    end
+    cand_rs_ok = 1'b1;
+    if (dut.u_admit.cand_valid_q && dut.u_admit.cand_resend_q) begin
+      if ((dut.u_admit.cand_agent_q & (dut.u_admit.cand_agent_q - 1'b1)) != '0 || dut.u_admit.cand_agent_q == '0) begin
+        cand_rs_ok = 1'b0;
+      end
+      for (int a = 0; a < int'(A); a++) begin
+        if (dut.u_admit.cand_agent_q[a] && (dut.u_slots.rs_count_q[a] == '0 ||
+            dut.u_admit.cand_row_q != dut.u_slots.rs_head_row[a])) begin
+          cand_rs_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 5) begin
+      i_open : assert (open_ok);
+      i_txn_set : assert (txn_ok);
+      i_cand_resend : assert (cand_rs_ok);
+      i_second_off : assert (!second_on);
+      if (first_on) begin
+        i_first :
+        assert (32'(first_ahead) < 32'(seen_count[first_pair]) &&
+                          open_set[first_pair][first_ahead[OPEN_W-2:0]] == first_set);
+      end
+    end
   end
 
 endmodule

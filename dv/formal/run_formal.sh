@@ -8,7 +8,7 @@ mkdir -p "$build"
 jobs=${LHN_JOBS:-$(nproc)}
 time_limit=${LHN_FORMAL_TIMEOUT:-1800}
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "$tool" >/dev/null 2>&1 || { echo "FORMAL FAIL: $tool not found"; exit 1; }
 done
 
