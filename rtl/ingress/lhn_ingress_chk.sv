@@ -313,6 +313,48 @@ module lhn_ingress_chk
         retried[a] |-> !pair_queued[a][fresh_prio_q[head_row[a]]]);
   end
 
+  // RETRY HOLD AT RSP OUT
+  // The Retry and CreditGrant flits of a pair alternate, a Retry first, so
+  // a pair is queued once and is not retried again before its grant.
+  logic [NUM_AGENTS-1:0][1:0] retry_open_q;  // Retry sent, CreditGrant not yet
+  logic msg_out;
+  logic msg_pair_open;
+
+  always_comb begin
+    msg_out = msg_valid && msg_take && 32'(msg.tgt) < NUM_AGENTS;
+    msg_pair_open = 1'b0;
+    for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+      if (msg.tgt == AGENT_W'(a)) msg_pair_open = retry_open_q[a][msg.prio];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_open_q <= '0;
+    end else if (msg_out) begin
+      for (int a = 0; a < int'(NUM_AGENTS); a++) begin
+        if (msg.tgt == AGENT_W'(a) && msg.opcode == RSP_RETRY) retry_open_q[a][msg.prio] <= 1'b1;
+        if (msg.tgt == AGENT_W'(a) && msg.opcode == RSP_CREDIT_GRANT)
+          retry_open_q[a][msg.prio] <= 1'b0;
+      end
+    end
+  end
+
+  a_retry_msg_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_out && msg.opcode == RSP_RETRY |-> !msg_pair_open);
+
+  a_grant_msg_retried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_out && msg.opcode == RSP_CREDIT_GRANT |-> msg_pair_open);
+
+  for (genvar a = 0; a < int'(NUM_AGENTS); a++) begin : g_one_retry
+    for (genvar c = 0; c < 2; c++) begin : g_class
+      a_pair_one_retry :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(pair_count_q[a][c]) <= 1);
+    end
+  end
+
   // RESEND ORDER ON A SET
   // Retries are recorded per pair with their set, grants take the oldest
   // retry of their pair, and a resend taken by P1 must belong to the oldest
