@@ -158,12 +158,12 @@ The admission order at ingress (a fresh request waits behind every older fresh r
      - The retry queue holds B then A. A's request O on L is retried (A's count is 2), then B's younger Y on L (B's count is 2). Grants go B, A, B, A and are used oldest first, so Y allocates before O.
      - target miss
      - A head is not retried while its own (agent, class) pair is in the queue. It waits at its head until the pair is granted, so each pair has at most one retry waiting and grants follow retry order.
-     - unit_ingress ("pair queued"), ao3_pair_queued
+     - unit_ingress ("pair queued"), ao3_pair_queued, ingress_hold (make formal)
    * - AO4
      - O (agent 5) and then Y (agent 3) on one set are granted in that order. Agent 3 resends sooner, or P1 reaches agent 3 first, so Y allocates first and links ahead of O.
      - target miss
      - Resends on one set allocate in grant order. The grant record keeps the set, and the slice holds the next grant on a set while an earlier grant on it awaits its resend (the architecture allows holding the resend instead).
-     - unit_ingress ("resend order"), ao4_resend_order, adm_two_lines_one_set
+     - unit_ingress ("resend order"), ao4_resend_order, adm_two_lines_one_set, ingress_resend (make formal)
    * - AO5
      - Trackers free every 3 cycles and about five grants are always out. Low-class heads count and keep the queue busy. The oldest head on L's set is high class and is refused only because the queue or a grant goes first, so its timer never counts. It is never admitted or retried, and every younger head of its set waits behind it.
      - starvation

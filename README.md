@@ -57,7 +57,7 @@ Built and tested:
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make formal also needs SymbiYosys (sby) with yosys-abc and the Yices SMT solver, make model needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang, and gcc, and use ccache for the testbench builds where it is installed. make formal also needs SymbiYosys (sby) with yosys-abc and the Yices and Bitwuzla SMT solvers, make model needs rumur (Debian package rumur), and make synth needs OpenROAD-flow-scripts with its ASAP7 platform in $FLOW_HOME. The test command, which CI runs through .ci/run, is:
 
 ```
 make lint test elab formal coverage
@@ -70,7 +70,7 @@ make mutants
 | make test | unit tests and top-level tests with assertions on, measured targets printed |
 | make coverage | line and branch coverage of the RTL over the unit and top-level tests on instrumented builds, per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
 | make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
-| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits and retry queue, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
+| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make synth-layout | the same for the layout configuration (outside CI) |
@@ -155,6 +155,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
-- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. Which head is retried (AO1), the hold of a head whose pair is queued (AO3), the resend order on a set (AO4) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
+- make formal checks the ingress grant counts and the retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished them in half an hour. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold) and the resend order on a set (AO4, ingress_resend) are proved by k-induction at 2 agents without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
 - While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
