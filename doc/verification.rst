@@ -474,11 +474,11 @@ Proofs
      - the choice of the head to retry (AO1), which unit_ingress and the admission tests check. Removal, and more than two agents
    * - ingress_hold
      - 2 agents, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
-     - the retry hold (AO3) at RSP out: the Retry and CreditGrant flits of each (agent, class) pair alternate, a Retry first. A head is therefore retried only while its pair is not in the retry queue, and a pair is in the queue at most once, with one retry. The proof reuses the candidate and age invariants of ingress_order
+     - the retry hold (AO3) at RSP out: the Retry and CreditGrant flits of each (agent, class) pair alternate, a Retry first. A head is therefore retried only while its pair is not in the retry queue, and a pair is in the queue at most once, with one retry. The proof reuses the invariants of ingress_order, so it proves the admission order and the credit properties again
      - which head is retried (AO1), and removal
    * - ingress_resend
      - 2 agents, 16 sets, head wait 4 cycles, smtbmc with Bitwuzla k-induction, depth 2
-     - the resend order on a set (AO4): of two CreditGrant flits at RSP out whose retried requests are on one set, P1 takes the resend of the earlier grant first, and that resend carries the set of its request. Two free inputs pick the grants, and each is followed through the open grants of its pair, which the agent uses oldest first
+     - the resend order on a set (AO4): of two CreditGrant flits at RSP out whose retried requests are on one set, P1 takes the resend of the earlier grant first, and that resend carries the set of its request. Two free inputs pick the grants, and each is followed through the open grants of its pair, which the agent uses oldest first. The credit properties and the grant and promise counts of ingress_grants (a_grant_held, a_grant_retried, a_promises) are proved here too, without bound but under this proof's assumptions
      - removal and malformed resends (CompErr and ERR_BAD_OPCODE release a record without P1), and more than two agents
    * - ioport_order
      - one direction's same-ID order unit, 4 slots, 2 AXI IDs, smtbmc k-induction, depth 3
@@ -622,7 +622,7 @@ Not proved
 ----------
 
 * The admission order is proved for fresh requests taken by P1 only. Which head is retried (AO1) has no proof. The retry hold (AO3) and the resend order (AO4) are proved at 2 agents without removal.
-* The retry-queue order and the grant counts are checked only to 12 cycles (see above).
+* The retry-queue order is checked only to 12 cycles (see above). The grant and promise counts are proved without bound only in ingress_resend, where every resend is on the set of its retried request.
 * The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
 * The ingress checker carries the credit, grant and admission properties as concurrent SVA at full size, but not the reference lists and ranks of the order proof. The retry hold is there as a_retry_msg_once, a_grant_msg_retried and a_pair_one_retry, and the resend order as a_resend_order.
 * The head bound of ingress is proved only with free trackers, where no head is retried.

@@ -51,7 +51,7 @@ run_one() {
   else
     kind="unbounded (k-induction, k ${depth:-20})"
   fi
-  printf 'PROOF %-28s %-6s %-12s %-34s %5d s\n' "$name" "$status" "$engine" "$kind" $((SECONDS - start))
+  printf 'PROOF %-28s %-6s %-15s %-34s %5d s\n' "$name" "$status" "$engine" "$kind" $((SECONDS - start))
 }
 
 # RUN, JOBS AT A TIME
