@@ -475,7 +475,7 @@ Proofs
    * - ingress_hold
      - 2 agents, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
      - the retry hold (AO3) at RSP out: the Retry and CreditGrant flits of each (agent, class) pair alternate, a Retry first. A head is therefore retried only while its pair is not in the retry queue, and a pair is in the queue at most once, with one retry. The proof reuses the invariants of ingress_order, so it proves the admission order and the credit properties again
-     - which head is retried (AO1), and removal
+     - which head is retried (AO1), removal, and more than two agents
    * - ingress_resend
      - 2 agents, 16 sets, head wait 4 cycles, smtbmc with Bitwuzla k-induction, depth 2
      - the resend order on a set (AO4): of two CreditGrant flits at RSP out whose retried requests are on one set, P1 takes the resend of the earlier grant first, and that resend carries the set of its request. Two free inputs pick the grants, and each is followed through the open grants of its pair, which the agent uses oldest first. The credit properties and the grant and promise counts of ingress_grants (a_grant_held, a_grant_retried, a_promises) are proved here too, without bound but under this proof's assumptions
