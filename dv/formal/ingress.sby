@@ -4,6 +4,7 @@ grants
 progress
 order
 hold
+hold3
 resend
 
 [options]
@@ -16,6 +17,8 @@ order: mode prove
 order: depth 4
 hold: mode prove
 hold: depth 4
+hold3: mode prove
+hold3: depth 4
 resend: mode prove
 resend: depth 2
 
@@ -25,6 +28,7 @@ grants: smtbmc yices
 progress: smtbmc yices
 order: smtbmc yices
 hold: smtbmc yices
+hold3: smtbmc bitwuzla
 resend: smtbmc bitwuzla
 
 [script]
@@ -37,6 +41,7 @@ grants: read_slang --top lhn_ingress_fv -G GROUP=1 lhn_pkg.sv lhn_ingress_if.sv 
 progress: read_slang --top lhn_ingress_fv -G GROUP=2 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 order: read_slang --top lhn_ingress_fv -G GROUP=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 hold: read_slang --top lhn_ingress_fv -G GROUP=4 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+hold3: read_slang --top lhn_ingress_fv -G GROUP=4 -G NUM_AGENTS=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 resend: read_slang --top lhn_ingress_fv -G GROUP=5 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
 # The SMT2 writer reports a loop through the arrays of the retry queue, so

@@ -1035,6 +1035,16 @@ module lhn_ingress_fv
     if (records != total) open_ok = 1'b0;
   end
 
+  // set of the watched first grant
+  set_t first_open;
+
+  always_comb begin
+    first_open = '0;
+    for (int k = 0; k < int'(OPEN_MAX); k++) begin
+      if (32'(first_ahead) == 32'(k)) first_open = open_set[first_pair][k];
+    end
+  end
+
   // The slots carry the set of their request in the low txn bits, and a
   // registered resend candidate is its agent's oldest resend.
   logic txn_ok;
@@ -1074,8 +1084,8 @@ module lhn_ingress_fv
       i_second_off : assert (!second_on);
       if (first_on) begin
         i_first :
-        assert (32'(first_ahead) < 32'(seen_count[first_pair]) &&
-                          open_set[first_pair][first_ahead[OPEN_W-2:0]] == first_set);
+        assert (32'(first_pair) < PAIRS && 32'(first_ahead) < 32'(seen_count[first_pair]) &&
+                first_open == first_set);
       end
     end
   end
