@@ -155,6 +155,6 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - lhn_tracker_table.sv is 610 lines, about 120 of them port declarations, just above the 600-line guide. An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
-- make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold) and the resend order on a set (AO4, ingress_resend) are proved by k-induction at 2 agents without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
+- make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold and ingress_hold3) is proved by k-induction at 2 and 3 agents and the resend order on a set (AO4, ingress_resend) at 2 agents, both without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
 - While memory holds AR not ready, WriteBacks do not reach memory either (none of four in 600 cycles in backpressure_memory), although R, AW, W and B held alone stop only what needs them. The specification does not require writes to pass a held AR, so the test only prints the figure.
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
