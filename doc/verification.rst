@@ -427,7 +427,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per property group, each on a harness (``lhn_*_fv.sv``) that instantiates the unit at a small size. The harness holds a reference model of what the unit must do, the assumptions of its legal environment and the properties as immediate assertions, because the Yosys flow takes no SVA sequences or implications. The properties are also written as concurrent SVA in the bound checkers of the hazard unit, the snoop unit, the FIFO, the arbiter, the I/O port, the tracker and ingress, where Verilator checks them at full size in the unit tests and the top-level tests. ``dv/formal/run_formal.sh`` runs the tasks side by side, prints each proof's result, engine, depth and wall time, and fails on any result other than PASS. An undecided proof, a time-out and a missing tool fail as well.
 
-Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, the proof is by k-induction with smtbmc and Yices (Bitwuzla for ingress_resend, whose induction step Yices did not close in six minutes, and for ingress_hold3, which took Yices 297 s), and the invariants it needs are written as further assertions of the harness (named ``i_*``). For the I/O port order the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order. For ingress every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. For the retry hold the Retry and CreditGrant messages of each pair alternate through that queue, ending in the unit's retry count. For the resend order every open grant is listed per pair, oldest first, with its set, and the open sets are distinct and each has its own grant record. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers the first Retry and the first CreditGrant to fire (a planted fault in the promise count fails at step 11), but not the resends or a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
+Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, or took minutes where k-induction takes seconds (ingress_hold), the proof is by k-induction with smtbmc and Yices (Bitwuzla for ingress_resend, whose induction step Yices did not close in six minutes, and for ingress_hold3, which took Yices 297 s), and the invariants it needs are written as further assertions of the harness (named ``i_*``). For the I/O port order the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order. For ingress every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. For the retry hold the Retry and CreditGrant messages of each pair alternate through that queue, ending in the unit's retry count. For the resend order every open grant is listed per pair, oldest first, with its set, and the open sets are distinct and each has its own grant record. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers the first Retry and the first CreditGrant to fire (a planted fault in the promise count fails at step 11), but not the resends or a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
 
 Proofs
 ------
@@ -542,7 +542,7 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
      - i_cand in the induction step, and i_cand at step 8 in a bounded run of depth 16
    * - ingress_hold, ingress_hold3
      - a head retried while its own pair is in the retry queue (the pair check left out of the retry choice)
-     - i_alternate in the induction step of both, i_alternate at step 15 in a bounded run of depth 30, and a_retry_pair_idle at step 15 with the invariants taken out
+     - i_alternate in the induction step of both. At 2 agents a bounded run of depth 30 fails i_alternate at step 15, and a_retry_pair_idle at step 15 with the invariants taken out
    * - ingress_resend
      - the head pair granted while an earlier grant on its set awaits its resend (the record check left out of the grant hold)
      - i_open in the induction step, i_open at step 12 in a bounded run of depth 30, and a_resend_order at step 17 with the invariants taken out. In that trace agents 0 and 1 are retried on one set and granted in that order, agent 1 resends first, and P1 takes its resend
