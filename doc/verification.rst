@@ -560,7 +560,7 @@ Results
 
 ``make formal`` passed all eleven proofs in 529 s of wall time with four proofs at a time, on the shared 8-core host under a load average of 15 to 19 from other builds. The hazard proof sets the length. In a .ci/run on a clean clone with every stage at the same priority, the hazard proof passed the time limit (then 900 s) and failed while the testbench builds of three stages held the cores. The simulation stages of .ci/run now run at a lower priority and the limit is 1,800 s. make formal on the same clone, beside the start of the planted-fault stage, then passed all eleven in 121 s, hazard in 119 s.
 
-ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are from ``dv/formal/run_formal.sh`` on the ingress group alone under a load average of about 20, two proofs at a time for ingress_hold and ingress_resend and one at a time for ingress_hold3, where the seven ingress proofs took 121 s together. On the same host abc pdr, run on a first version of the harness without the ``i_*`` invariants of these two proofs, proved the retry hold in 213 s and had not proved the resend order after 10 minutes. Yices had not closed the induction step of the resend order after six minutes at depth 2, and runs at depths 3 and 4 were stopped still open after two to four minutes. At 3 agents Bitwuzla had not closed the induction step of the resend order after five minutes, and a bounded run at 3 agents found no failure in steps 0 to 15 before it was stopped at 15 minutes, so the resend order has no proof at 3 agents.
+ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are from ``dv/formal/run_formal.sh`` on the ingress group alone under a load average of about 20, two proofs at a time for ingress_hold and ingress_resend and one at a time for ingress_hold3, where the seven ingress proofs took 121 s together. make formal with all fourteen proofs then passed in 108 s of wall time, two proofs at a time under a load average of 11 to 13, with the hazard proof at 102 s, ingress_hold at 8 s, ingress_hold3 at 19 s and ingress_resend at 16 s. On the same host abc pdr, run on a first version of the harness without the ``i_*`` invariants of these two proofs, proved the retry hold in 213 s and had not proved the resend order after 10 minutes. Yices had not closed the induction step of the resend order after six minutes at depth 2, and runs at depths 3 and 4 were stopped still open after two to four minutes. At 3 agents Bitwuzla had not closed the induction step of the resend order after five minutes, and a bounded run at 3 agents found no failure in steps 0 to 15 before it was stopped at 15 minutes, so the resend order has no proof at 3 agents.
 
 .. list-table::
    :header-rows: 1
