@@ -317,7 +317,7 @@ An agent that is enabled again is owed two request credits from cycle A+3, where
      - 1 runs scrub passes, visiting the sets in increasing order and starting again at set 0 after the last set
    * - SCRUB_INTERVAL.cycles
      - 23:0
-     - Cycles between scrub pass requests while scrub is enabled. Zero acts as one. The count stops while a requested pass waits for the pipeline.
+     - Cycles between scrub pass requests while scrub is enabled. Zero acts as one. The count stops while a requested pass waits for the pipeline. A new value applies to the count in progress, so a pass is requested at once when the count has already reached it. Clearing SCRUB_CTRL.enable restarts the count.
 
 .. list-table:: MAINT_STATUS
    :header-rows: 1

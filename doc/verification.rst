@@ -375,7 +375,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - walker_scrub_top
      - in the long list: scrub at SCRUB_INTERVAL 1 on an idle slice until MAINT_STATUS.scrub_rounds reaches 0xFFFF, 6.3 million cycles at 16 sets. The count never falls and rises by one at a time in close reads over the first 8 rounds and the last 512, and no faster than one round in FILTER_SETS cycles in between. It reaches 0xFFFF within 10% of 65,535 times the round time of the first rounds. Then a check bit flipped in one row is corrected, so rounds go on, while every read for four round limits (FILTER_SETS x 18 + 64 cycles each) shows 0xFFFF, and it still reads 0xFFFF with scrub switched off. The run took 2,794 s of wall time on the shared host
    * - walker_scrub_retime
-     - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write. It came 498 cycles after the write, so the slice compares the count in progress with the new value. The specification does not say whether a new interval applies to the count in progress, so these bounds hold whether the count runs on to the new value, the old interval ends first or the count restarts
+     - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write. It came 498 cycles after the write, as the register description's rule for a new value gives (the count in progress runs on to the new value). The bounds were written before that rule was stated, so they also hold where the old interval ends first or the count restarts
    * - walker_flush_in_wait
      - an agent removed while a way is quarantined waits in AGENT_FLUSH_WAIT, and a flush starts. Every holder of every other line gets exactly one SnpUnique from a reserved tracker and the waiting agent none, the flush ends within 16 x FILTER_SETS + 10,000 cycles with flush_done, no entry is left and dirty data is in memory, and the agent keeps waiting (AGENT_FLUSH_WAIT, AGENT_REMOVING, IRQ_STATUS.flush_wait, MAINT_STATUS showing only the quarantine) until its own WriteBack and AGENT_FLUSH_DONE. Then the same with AGENT_FLUSH_DONE written while the flush waits for a held answer: the agent is out while FLUSH_CTRL still reads 1, and the flush ends as before
    * - random_mode_change_*
