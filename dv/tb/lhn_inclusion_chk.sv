@@ -210,10 +210,25 @@ module lhn_inclusion_chk
     bad_state_words[set*WAYS+way] = word;
   endfunction
 
+  // A line whose entry the check cannot expect
+  function automatic bit exempt_line(logic [LINE_W-1:0] line);
+    int set;
+    set = int'(set_index(line, SET_W));
+    if (unknown_sets.exists(set) || quarantined_ways.exists(set)) return 1'b1;
+    for (int way = 0; way < WAYS; way++) if (bad_state_words.exists(set * WAYS + way)) return 1'b1;
+    return lhn_home_presence_unknown(longint'(line)) != 0;
+  endfunction
+
   // WHOLE FILTER
-  task automatic check_inclusion();
+  // The caller passes the lines that its agents hold. They are counted apart from the
+  // reference model, so a view that reads nothing cannot pass against a model that holds
+  // nothing.
+  task automatic check_inclusion(string stage, bit agent_lines[logic [LINE_W-1:0]]);
     bit found[logic [LINE_W-1:0]];
     int start_errors;
+    int held_count;
+    int expected_count;
+    int entered_count;
     start_errors = miss_count;
     entry_count  = 0;
     compare_due(1'b1);
@@ -251,10 +266,12 @@ module lhn_inclusion_chk
       end
     end
 
+    held_count = 0;
     for (int i = 0; i < lhn_ref::line_count(); i++) begin
       logic [LINE_W-1:0] line;
       logic [MAX_AGENTS-1:0] holders;
       lhn_ref::line_get(i, line, holders);
+      if (holders != '0) held_count++;
       if (holders == '0 || found.exists(line)) continue;
       if (unknown_sets.exists(int'(set_index(line, SET_W)))) continue;
       if (lhn_home_presence_unknown(longint'(line)) != 0) continue;
@@ -273,8 +290,33 @@ module lhn_inclusion_chk
              ));
     end
 
-    $display("LHN-INCL check: %0d filter entries, %0d model lines, %0d misses", entry_count,
-             lhn_ref::line_count(), miss_count - start_errors);
+    // AGENTS' OWN LINES
+    expected_count = 0;
+    entered_count  = 0;
+    foreach (agent_lines[line]) begin
+      if (exempt_line(line)) continue;
+      expected_count++;
+      if (found.exists(line)) entered_count++;
+    end
+    if (entered_count != expected_count)
+      miss($sformatf(
+           "%s: %0d of the %0d lines held by the agents outside broken sets have a filter entry",
+           stage,
+           entered_count,
+           expected_count
+           ));
+    if (held_count != agent_lines.num())
+      miss($sformatf(
+           "%s: the agents hold %0d lines, the reference model %0d",
+           stage,
+           agent_lines.num(),
+           held_count
+           ));
+
+    $display(
+        "LHN-INCL check %s: %0d filter entries, %0d model lines (%0d held), %0d agent lines (%0d expected in the filter), %0d misses",
+        stage, entry_count, lhn_ref::line_count(), held_count, agent_lines.num(), expected_count,
+        miss_count - start_errors);
   endtask
 
   function automatic int misses();

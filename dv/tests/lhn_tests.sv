@@ -132,6 +132,13 @@ function automatic void expect_memory(line_t line, string what);
 endfunction
 
 // END OF TEST
+// Inclusion against the lines that the agents' own caches hold
+task automatic check_filter(string stage);
+  bit lines[line_t];
+  for (int a = 0; a < NUM_AGENTS; a++) foreach (agents[a].state_of[l]) lines[l] = 1'b1;
+  u_incl.check_inclusion(stage, lines);
+endtask
+
 task automatic flush_caches();
 
   for (int a = 0; a < NUM_AGENTS; a++) begin
@@ -159,7 +166,12 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
   end
   u_dma.random_on = 0;
   wait_idle();
-  if (flush) flush_caches();
+
+  // Checked before the flush as well, because the flush leaves the filter empty
+  if (flush) begin
+    check_filter("before the flush");
+    flush_caches();
+  end
   for (int a = 0; a < NUM_AGENTS; a++)
     for (int p = 0; p < 2; p++)
       if (agents[a].grants_banked[p] != 0)
@@ -171,7 +183,7 @@ task automatic finish_test(bit flush = 1, bit errors_expected = 0);
   u_dma.final_check();
   u_mon.final_check();
   if (u_mon.errors() != 0) tb_error($sformatf("port monitor: %0d errors", u_mon.errors()));
-  u_incl.check_inclusion();
+  check_filter(flush ? "after the flush" : "at the end");
   if (u_incl.misses() != 0) tb_error($sformatf("inclusion check: %0d misses", u_incl.misses()));
   lhn_ref::final_check();
 
@@ -476,23 +488,28 @@ task automatic t_victim_wait();
   line_t held[16];
   line_t incoming = set_line(0, 16);
   int offset = $urandom_range(12);
+  int reader = 16;  // a variable, so the smaller builds compile the index without a warning
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("victim_wait needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
   for (int k = 0; k < 16; k++) held[k] = set_line(0, k);
   for (int k = 0; k < 16; k++) agents[k].request(REQ_READ_SHARED, held[k]);
   wait_idle();
   u_mesh.clear_stats();
-  agents[16].request(REQ_READ_SHARED, incoming);
+  agents[reader].request(REQ_READ_SHARED, incoming);
   wait_cycles(offset);
   for (int k = 0; k < 15; k++) agents[17+k].request(REQ_READ_SHARED, held[k]);
   agents[0].request(REQ_READ_SHARED, held[15]);
   wait_idle();
   $display(
       "victim_wait: requests for resident lines sent %0d cycles after the new line, %0d snoops to its reader",
-      offset, u_mesh.snoop_to[16]);
+      offset, u_mesh.snoop_to[reader]);
 
   // The re-read of the first victim may in turn pick the new line as its victim,
   // so the line may have left its reader by a back-invalidation.
-  check(agents[16].outstanding() == 0, "the read of the new line did not complete");
-  check(agents[16].state(incoming) != ST_I || u_mesh.snoop_to[16] != 0,
+  check(agents[reader].outstanding() == 0, "the read of the new line did not complete");
+  check(agents[reader].state(incoming) != ST_I || u_mesh.snoop_to[reader] != 0,
         "the new line was not filled");
   check(u_mesh.snoops_seen[SNP_UNIQUE] != 0, "no back-invalidation snoop seen");
 endtask

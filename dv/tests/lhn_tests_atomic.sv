@@ -107,6 +107,12 @@ endtask
 task automatic t_atomic_holders();
   line_t line;
   bit moesi = cfg_moesi;
+  int owner = 14;  // variables, so the smaller builds compile the indices without a warning
+  int sharer = 15;
+  if (NUM_AGENTS < 20) begin
+    tb_error($sformatf("atomic_holders needs 20 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
 
   // M in another agent, with direct transfer as configured
   line = plain_line(50);
@@ -141,13 +147,13 @@ task automatic t_atomic_holders();
 
   // the requester's own copy, M and then S with another sharer
   line = plain_line(53);
-  make_dirty(14, line);
-  holders_case(14, line, 1, "atomic from the M owner");
-  check(u_mesh.snoop_to[14] == 1, "the requester's own M copy was not snooped");
-  do_request(15, REQ_READ_SHARED, line);
+  make_dirty(owner, line);
+  holders_case(owner, line, 1, "atomic from the M owner");
+  check(u_mesh.snoop_to[owner] == 1, "the requester's own M copy was not snooped");
+  do_request(sharer, REQ_READ_SHARED, line);
   do_request(16, REQ_READ_SHARED, line);
-  holders_case(15, line, 2, "atomic from a sharer");
-  check(u_mesh.snoop_to[15] == 1, "the requester's own S copy was not snooped");
+  holders_case(sharer, line, 2, "atomic from a sharer");
+  check(u_mesh.snoop_to[sharer] == 1, "the requester's own S copy was not snooped");
   expect_no_entry(17, line, "atomic from a sharer");
 endtask
 

@@ -23,10 +23,9 @@ endfunction
 
 // Set index and bank of the interface specification
 function automatic int dma_set_of(line_t line);
-  logic [2*SET_W_MAX-1:0] low = line[2*SET_W_MAX-1:0];
-  logic [  SET_W_MAX-1:0] fold = low[2*SET_W-1-:SET_W_MAX] >> (SET_W_MAX - SET_W);
-  logic [  SET_W_MAX-1:0] set = low[SET_W_MAX-1:0] ^ fold ^ (fold << 1);
-  return int'(set) & (FILTER_SETS - 1);
+  line_t mask = line_t'(FILTER_SETS - 1);
+  line_t fold = (line >> SET_W) & mask;
+  return int'((line ^ fold ^ (fold << 1)) & mask);
 endfunction
 
 function automatic int dma_bank_of(line_t line);

@@ -234,7 +234,7 @@ task automatic t_hr1_backinval();
           ));
     check(agents[follower].last_fill > agents[holder].last_snoop_answer, $sformatf(
           "%s: the request behind it filled before the victim's holder answered", what));
-    u_incl.check_inclusion();
+    check_filter(what);
 
     agents[holder].release_holds();
     agents[reader].release_holds();
@@ -291,7 +291,7 @@ task automatic t_hr1_backinval_wait();
     hr1_check_case(what, offset, 0, 0);
     expect_state(waiter, victim, ST_E, what);
     expect_state(holder, victim, ST_I, what);
-    u_incl.check_inclusion();
+    check_filter(what);
 
     agents[holder].release_holds();
     agents[waiter].release_holds();
