@@ -141,7 +141,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make synth at 4,096 sets misses 333 MHz by 7.6 ps at the slow corner on the netlist (commit 5ede3f4). The path is a round trip between units: the I/O port's W engine drives the DMA merge issue in the data buffer, whose byte-mask entry lookup (a 128-to-1 selection of the 5-bit entry number) was added with the mask table, and the result comes back into the I/O port's write order queue in the same cycle. Before the mask table the same path had +324.6 ps. The figures are from the netlist only, without placement, clock tree or wires. The layout configuration has +216.7 ps on the same kind of path.
 - The slice is far above the 40,000-cell layout guide (716,634 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 440,306 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (154,816 cells), the I/O port (68,598), the tracker (56,639) and the filter (44,869) are above the guide at that size and have not been placed.
 - Of the ten units only the register and hazard units have routed results (make pnr passed, see the results table). The walker, memory port, ingress, snoop, filter, tracker, I/O port and data buffer have not been run through make pnr. The wall times were taken on a machine shared with other builds, so they are upper figures.
-- make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The inclusion checker's closing line gives 0 filter entries in both the netlist run and the RTL run of that test, which has not been looked into.
+- make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run has not been repeated since the inclusion check also runs before the closing flush, so its netlist_mixed figure comes from a check that saw only the empty filter after the flush. The RTL run of the same test and seed checks 21 filter entries before the flush.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
 - sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%.
