@@ -210,12 +210,9 @@ module lhn_inclusion_chk
     bad_state_words[set*WAYS+way] = word;
   endfunction
 
-  // A line whose entry the check cannot expect
+  // A held line may go without an entry only in a corrupted set or under unknown presence
   function automatic bit exempt_line(logic [LINE_W-1:0] line);
-    int set;
-    set = int'(set_index(line, SET_W));
-    if (unknown_sets.exists(set) || quarantined_ways.exists(set)) return 1'b1;
-    for (int way = 0; way < WAYS; way++) if (bad_state_words.exists(set * WAYS + way)) return 1'b1;
+    if (unknown_sets.exists(int'(set_index(line, SET_W)))) return 1'b1;
     return lhn_home_presence_unknown(longint'(line)) != 0;
   endfunction
 
@@ -272,9 +269,7 @@ module lhn_inclusion_chk
       logic [MAX_AGENTS-1:0] holders;
       lhn_ref::line_get(i, line, holders);
       if (holders != '0) held_count++;
-      if (holders == '0 || found.exists(line)) continue;
-      if (unknown_sets.exists(int'(set_index(line, SET_W)))) continue;
-      if (lhn_home_presence_unknown(longint'(line)) != 0) continue;
+      if (holders == '0 || found.exists(line) || exempt_line(line)) continue;
       for (int a = 0; a < NUM_AGENTS; a++)
       if (holders[a])
         miss($sformatf(
@@ -300,7 +295,7 @@ module lhn_inclusion_chk
     end
     if (entered_count != expected_count)
       miss($sformatf(
-           "%s: %0d of the %0d lines held by the agents outside broken sets have a filter entry",
+           "%s: %0d of the %0d lines held by the agents with a known entry have one in the filter",
            stage,
            entered_count,
            expected_count
