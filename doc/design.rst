@@ -822,7 +822,7 @@ The rest of the slice is expected to need about 70,000 cells, above the layout g
 Storage outside the RAM macros
 ------------------------------
 
-RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit 5ede3f4, and the array sizes from the declarations.
+RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit f1f6e00, and the array sizes from the declarations.
 
 .. list-table::
    :header-rows: 1
@@ -833,16 +833,16 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Largest arrays (bits)
      - Access
    * - lhn_databuf
-     - 21,408
-     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604, added after the count was taken), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - 22,057
+     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
-     - 12,315
+     - 12,317
      - same-set age vectors 64 x 64 (4,096), set, class and stage fields of the 192 slots, retry queue and grant records. The request payloads (192 x 58) are in a lhn_ram_1r1w register file
      - read whole every cycle by P1 eligibility, the age order and the retry choice
    * - lhn_tracker
-     - 10,864
-     - entry flags 39 x 128 (4,992), message fields 128 x 27 (3,456), back-invalidation records 4 x 193 (772), stage registers P2 to P6 (994). The static fields (128 x 73) and the line copy (128 x 42) are lhn_ram_1r1w register files
+     - 11,182
+     - entry flags 39 x 128 (4,992), message fields 128 x 27 (3,456), back-invalidation records 4 x 193 (772), stage registers P2 to P6 (994), memory read and write job queues 2 x 4 x 49 (392). The static fields (128 x 73) and the line copy (128 x 42) are lhn_ram_1r1w register files
      - flags and the requester read whole every cycle, the other fields at one or two rows
    * - lhn_snoop
      - 11,106

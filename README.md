@@ -85,7 +85,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 
 ## Synthesis and layout
 
-The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 430,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
+The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 450,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
 
 We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice: 30% of the period as the maximum input and output delay, 5% of the period as the minimum input delay and 0 as the minimum output delay, on every port but the clock. The wiring between units is therefore not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
 
@@ -95,6 +95,19 @@ make pnr LAYOUT_UNIT=hazard BUILD=build # one unit, NUM_CORES=4 by default
 make netlist-test BUILD=build           # whole slice netlist in the top-level testbench
 make netlist-xprop BUILD=build
 ```
+
+The units of the layout configuration that have been through make pnr, at 333 MHz with the WC and BC corners:
+
+| unit | commit | cells (synthesis / finish) | result | router DRC | WC setup / hold slack | BC setup / hold slack | wall time, cores | peak memory |
+|---|---|---|---|---|---|---|---|---|
+| regs | 4ca3b62 | 3,689 | passed | 0 | +425.3 / +49.0 ps | +865.0 / +52.4 ps | 1 h 48 min, 4 | 3.9 GB |
+| hazard | 756a7a0 | 14,093 placed | passed | 0 | +670.3 / +24.4 ps | +1,461.5 / +49.4 ps | 1 h 08 min, 2 | 5.8 GB |
+| walker | bf3af68 | 2,554 / 3,228 | passed | 0 | +1,043.4 / +46.6 ps | +1,128.3 / +44.4 ps | 27 min, 2 | 1.8 GB |
+| memport | bf3af68 | 20,954 / 23,010 | passed | 0 | +1,042.0 / +43.0 ps | +1,124.6 / +50.0 ps | 1 h 48 min, 2 | 7.5 GB |
+| snoop | bf3af68 | 39,417 / 40,492 after clock tree | stopped in detailed routing | not reached | +623.0 / +49.6 ps after global routing | not reached | stopped at 1 h 06 min, 2 | 0.8 GB when stopped |
+| ingress | bf3af68 | 36,981 / 38,879 after clock tree | stopped in detailed routing | 6,562 after the first iteration, 1,827 at 80% of the second | +85.1 / +42.1 ps after global routing | not reached | stopped at 2 h 13 min, 2 | 11.4 GB when stopped |
+
+Every run shared the 8-core host with other builds (load average 8 to 55), so the wall times are upper figures. The slack after global routing comes from the flow's metrics with estimated wires, at the WC corner only. The snoop run was stopped at the start of detailed routing, when three detailed routers and the other work of the host came near its 24 GB. The ingress run was stopped in its second routing iteration, because it would not have finished before the CI run and the landing, which need the host's memory. The worst setup path of the walker and of the memory port runs from an input port to an output port through a few cells (the window set to the walk candidate's set in the walker, the W strobes from the data buffer to WSTRB in the memory port), so it is set by the 30% port budgets, not by the unit. The filter (44,877 cells at commit f1f6e00), the tracker (58,384), the I/O port (69,128) and the data buffer (160,371) are above the guide and have not been run. At about 0.3 GB per thousand cells in detailed routing (the memory port took 7.5 GB for 23,000 cells), the tracker, the I/O port and the data buffer would need about 18, 21 and 48 GB.
 
 make netlist-test first has Yosys replace every cell of the netlist by its function in the ASAP7 RVT Liberty files, inside the units, which keep their hierarchy and instance names. Verilator is not given the cell instances themselves, because its inlining decision on the 440,000 cells had not finished after an hour. The result is compiled with the fakeram models of syn/models and the top-level testbench, and a 4,000-cycle random test with DMA runs in MOESI with direct transfer at the layout size. The test passes only on the testbench's PASS line. The Liberty functions are the ones synthesis mapped to, so an error in one of them would not show in this test, while make netlist-xprop simulates the ASAP7 Verilog cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v). dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
@@ -108,16 +121,16 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full, with Retry | 100% (0.500 lines a cycle), no Retry occurred (known issue) | make test (bandwidth_retry) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 by the agents and 31 at the ports | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
-| Clock | 333 MHz on ASAP7 | worst setup slack -7.6 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires (known issue). Path: the I/O port's W engine (err_slot), the DMA merge issue in the data buffer with its byte-mask entry lookup, and back into the I/O port's write order queue, 81 cells. Measured on the RTL of commit 5ede3f4 | make synth |
-| Size | none given (40,000-cell layout guide) | 716,634 cells, 111 RAM macros and 367,841 um2 at 4,096 sets, on the same design as the clock figure. Ingress 100,706 cells and 12,315 flops (per unit in doc/design_review.rst, DR9) | make synth |
+| Clock | 333 MHz on ASAP7 | worst setup slack +425.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the RTL of commit f1f6e00 (bf3af68 gives the same). Path: from the DMA merge queue's registers in the data buffer through the merge issue and the I/O port's read engine into the I/O port's read order queue, 71 cells. 1,730 s and 2.1 GB for the run | make synth |
+| Size | none given (40,000-cell layout guide) | 724,977 cells, 84,651 flops, 111 RAM macros and 368,820 um2 at 4,096 sets, on the RTL of commit f1f6e00 (per unit in doc/design_review.rst, DR9) | make synth |
 | CI time | half an hour on 8 cores | 30.1 minutes (1,808 s) from a clean clone with a cold compiler cache on the 8-core host of these notes: lint, unit tests, top-level tests, elab, formal and coverage side by side in 1,343 s (commit 2e8e311, where the formal stage failed on a time-out, see the known issues), then make mutants in 465 s on the same clone after the fix (commit db3806a) | .ci/run, make mutants |
 | Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (612/618) of line points and 98.7% (930/942) of branch points over 17 unit benches and 256 top-level tests (per unit in doc/verification.rst) | make coverage (CI stage) |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 440,306 cells, 60,985 flops, 32 RAM macros and 106,648 um2 for the whole slice, worst setup slack +216.7 ps at the slow corner on the netlist (the same I/O port round trip through the data buffer), on the RTL of commit 756a7a0. With the registered W beats (commit c0c4c10): 449,469 cells, 107,531 um2, +498.3 ps. Largest units: data buffer 154,816, I/O port 68,598, tracker 56,639, filter 44,869 (per unit in DR9) | make synth-layout |
-| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | registers unit (3,689 cells): every net routed, 0 router DRC violations, worst setup slack +425.3 ps (WC) and +865.0 ps (BC), worst hold slack +49.0 ps (WC) and +52.4 ps (BC), 1 h 48 min on 4 cores, 3.9 GB peak memory, commit 4ca3b62. Hazard unit (14,093 cells after placement): every net routed, 0 router DRC violations, worst setup slack +670.3 ps (WC) and +1,461.5 ps (BC), worst hold slack +24.4 ps (WC) and +49.4 ps (BC), 1 h 08 min on 2 cores, 5.8 GB peak memory, commit 756a7a0. Both under a load average of 11 to 55 from other work. The other eight units are not run (known issue) | make pnr LAYOUT_UNIT=regs, make pnr LAYOUT_UNIT=hazard |
-| Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked, and low in reset (netlist of the RTL of commit 756a7a0) | make netlist-xprop |
-| Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 649 requests by cycle 4,092, no error from the reference model, the port monitor or the DMA checks, and a log identical to the RTL run of the same seed (netlist of the RTL of commit 756a7a0, 15 min wall time, 6.2 GB) | make netlist-test |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 449,719 cells, 62,132 flops, 32 RAM macros and 107,678 um2 for the whole slice, worst setup slack +492.3 ps at the slow corner on the netlist (the merge queue to the I/O port's read order queue), on the RTL of commit f1f6e00. Largest units: data buffer 160,371, I/O port 69,128, tracker 58,384, filter 44,877 (per unit in DR9) | make synth-layout |
+| Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker and memory port units (table under Synthesis and layout). The snoop and ingress runs were stopped in detailed routing, with +623.0 ps and +85.1 ps of setup slack at WC after global routing, and the filter, tracker, I/O port and data buffer have not been run (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport, snoop, ingress |
+| Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (2,736 checks), and low in reset (netlist of the RTL of commit f1f6e00) | make netlist-xprop |
+| Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 695 requests by cycle 4,092, 199 Retry, 220 DMA writes and 101 DMA reads, 22 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks (netlist of the RTL of commit f1f6e00, 12 min 47 s wall time, 6.0 GB) | make netlist-test |
 | Planted faults | every fault killed, at most two waived | 74 of 76 rows killed, M23 and M25 waived (commit db3806a) | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
@@ -138,10 +151,10 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 
 ## Known issues
 
-- make synth at 4,096 sets misses 333 MHz by 7.6 ps at the slow corner on the netlist (commit 5ede3f4). The path is a round trip between units: the I/O port's W engine drives the DMA merge issue in the data buffer, whose byte-mask entry lookup (a 128-to-1 selection of the 5-bit entry number) was added with the mask table, and the result comes back into the I/O port's write order queue in the same cycle. Before the mask table the same path had +324.6 ps. The figures are from the netlist only, without placement, clock tree or wires. The layout configuration has +216.7 ps on the same kind of path.
-- The slice is far above the 40,000-cell layout guide (716,634 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 440,306 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (154,816 cells), the I/O port (68,598), the tracker (56,639) and the filter (44,869) are above the guide at that size and have not been placed.
-- Of the ten units only the register and hazard units have routed results (make pnr passed, see the results table). The walker, memory port, ingress, snoop, filter, tracker, I/O port and data buffer have not been run through make pnr. The wall times were taken on a machine shared with other builds, so they are upper figures.
-- make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run has not been repeated since the inclusion check also runs before the closing flush, so its netlist_mixed figure comes from a check that saw only the empty filter after the flush. The RTL run of the same test and seed checks 21 filter entries before the flush.
+- The synthesis figures are from the netlist only, with an ideal clock and no placement or wires, and the units that have been laid out were laid out alone, so the paths between units (the worst ones at both sizes, from the data buffer's merge queue into the I/O port) have not been timed with wires. make synth missed 333 MHz by 7.6 ps on commit 5ede3f4, on a round trip from the I/O port's W engine through the DMA merge issue and back into the I/O port. The registered W beat FIFO broke that round trip, and make synth on commits bf3af68 and f1f6e00 gives +425.8 ps.
+- The slice is far above the 40,000-cell layout guide (724,977 cells at 4,096 sets), and even the layout configuration (256 sets, 8 agents, 32 trackers) is 449,719 cells, so the layout goes unit by unit and the wiring between units is not laid out (see DR9 in doc/design_review.rst). The data buffer (160,371 cells), the I/O port (69,128), the tracker (58,384) and the filter (44,877) are above the guide at that size and have not been placed.
+- make pnr has met its checks on four of the ten units (registers, hazard, walker, memory port). The snoop and ingress runs were stopped in detailed routing, for memory and for time, after global routing with +623.0 ps and +85.1 ps of setup slack at WC. Ingress still had 1,827 router violations at 80% of its second iteration, so it needed more iterations than this host could give it. The filter, tracker, I/O port and data buffer have not been run, because they are above the guide. By the memory port's figure the data buffer would need about 48 GB in detailed routing, twice the host's 24 GB, and the tracker and the I/O port about 18 and 21 GB, which the host could give only with nothing else running, for several hours each. This is the second round of layout runs, so the miss is listed here with the best figures in the table under Synthesis and layout.
+- make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run on commit f1f6e00 checks 22 filter entries before the closing flush, the same as the agents hold.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
 - sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%.
@@ -153,7 +166,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port now enter the DMA merge through a two-entry FIFO with a registered ready, and their mask entry is looked up on entry, which breaks the round trip that failed make synth by 7.6 ps. It adds a cycle before a W beat can issue, and dma_throughput keeps its figures. make synth-layout on commit c0c4c10 times the fix at the layout size: worst setup slack +498.3 ps (449,469 cells), up from +216.7 ps, with the worst path now starting at the merge queue's registers. The full-size synthesis has not timed it: make synth on commit 592a8c6 stopped after 54 minutes at Yosys's final check, because the split of ingress had connected the admission module to the whole P1 interface, so its unused message and DMA outputs were a second driver of those nets. The admission module now has plain ports for what it uses. make elab (tried also with the design flattened) and the Verilator and slang lint do not report it, so only the synthesis flow shows such a fault.
+- An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port enter the DMA merge through a two-entry FIFO with a registered ready, which adds a cycle before a W beat can issue (dma_throughput keeps its figures). make elab and the Verilator and slang lint do not report a net with two drivers between an interface and a plain port (the split of ingress once made one), so only the synthesis flow shows such a fault.
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold and ingress_hold3) is proved by k-induction at 2 and 3 agents and the resend order on a set (AO4, ingress_resend) at 2 agents, both without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
