@@ -663,7 +663,7 @@ The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's 
 
 The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90%, when a test fails that is not a known issue, or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points.
 
-The figures below are from the coverage stage of one .ci/run on a clean clone (commit 2e8e311), over the 17 unit benches and the 256 top-level tests, with the two known failures (`Tests`_) left out. The stage took 1,343 s beside the other stages.
+The figures below are from the coverage stage of one .ci/run on a clean clone (commit 5f0c44a), over the 17 unit benches and the 258 top-level tests, with the two known failures (`Tests`_) left out. The stage took 1,322 s beside the other stages.
 
 .. list-table::
    :header-rows: 1
@@ -706,10 +706,10 @@ The figures below are from the coverage stage of one .ci/run on a clean clone (c
      - 100.0% (27/27)
      - 97.0% (64/66)
    * - rtl/tracker
-     - 96.8% (152/157)
+     - 96.8% (149/154)
      - 97.5% (234/240)
    * - slice
-     - 99.0% (612/618)
+     - 99.0% (609/615)
      - 98.7% (930/942)
 
 The points still missed are:
@@ -720,6 +720,6 @@ The points still missed are:
 * a granted pair that goes back to the tail of the retry queue with retries left, which the rule that no head is retried while its pair is queued leaves unreachable;
 * a link credit returned while the DAT-out or SNP-out count is full, a read and a write error of the memory port in the same cycle, a saturated per-code error counter, an unexpected RSP and DAT answer in one cycle, and a merge-credit count above the merge queue's size.
 
-Over the top-level tests, unknown presence was reached 31 times for an Upgrade and 92 times for an Atomic, each checked by the home model.
+Over the top-level tests, unknown presence was reached 31 times for an Upgrade, 92 times for an Atomic, 13 times for a DMA read and 22 times for a DMA write, each checked by the home model.
 
 It then prints the cover points with their hits: the home model's points (`Cover points`_), summed over every passing top-level test, and the SystemVerilog cover statements and covergroup bins, read from the merged data file because ``get_coverage()`` returns zero under Verilator. The SystemVerilog points are the six cover statements of the I/O port checker (the 32-burst quota reached, a W beat refused before its AW, SLVERR on R and on B, AW and AR taken in one cycle, and a last W beat). No covergroup is written in the RTL or the testbench. A home model point that stays at zero fails the run unless `Cover points`_ lists it with its reason.

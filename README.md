@@ -123,15 +123,15 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +425.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the RTL of commit f1f6e00 (bf3af68 gives the same). Path: from the DMA merge queue's registers in the data buffer through the merge issue and the I/O port's read engine into the I/O port's read order queue, 71 cells. 1,730 s and 2.1 GB for the run | make synth |
 | Size | none given (40,000-cell layout guide) | 724,977 cells, 84,651 flops, 111 RAM macros and 368,820 um2 at 4,096 sets, on the RTL of commit f1f6e00 (per unit in doc/design_review.rst, DR9) | make synth |
-| CI time | half an hour on 8 cores | 30.1 minutes (1,808 s) from a clean clone with a cold compiler cache on the 8-core host of these notes: lint, unit tests, top-level tests, elab, formal and coverage side by side in 1,343 s (commit 2e8e311, where the formal stage failed on a time-out, see the known issues), then make mutants in 465 s on the same clone after the fix (commit db3806a) | .ci/run, make mutants |
-| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (612/618) of line points and 98.7% (930/942) of branch points over 17 unit benches and 256 top-level tests (per unit in doc/verification.rst) | make coverage (CI stage) |
+| CI time | half an hour on 8 cores | 29.3 minutes (1,755 s) for .ci/run from a clean clone with an empty HOME and a cold compiler cache on the 8-core host of these notes, with no other work running: lint 59 s, unit tests 1,014 s, top-level tests 1,291 s, elab 86 s, formal 118 s and coverage 1,322 s side by side, then make mutants in 433 s (commit 5f0c44a) | .ci/run |
+| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (609/615) of line points and 98.7% (930/942) of branch points over 17 unit benches and 258 top-level tests, commit 5f0c44a (per unit in doc/verification.rst) | make coverage (CI stage) |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 449,719 cells, 62,132 flops, 32 RAM macros and 107,678 um2 for the whole slice, worst setup slack +492.3 ps at the slow corner on the netlist (the merge queue to the I/O port's read order queue), on the RTL of commit f1f6e00. Largest units: data buffer 160,371, I/O port 69,128, tracker 58,384, filter 44,877 (per unit in DR9) | make synth-layout |
 | Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker and memory port units (table under Synthesis and layout). The snoop and ingress runs were stopped in detailed routing, with +623.0 ps and +85.1 ps of setup slack at WC after global routing, and the filter, tracker, I/O port and data buffer have not been run (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport, snoop, ingress |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (2,736 checks), and low in reset (netlist of the RTL of commit f1f6e00) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 695 requests by cycle 4,092, 199 Retry, 220 DMA writes and 101 DMA reads, 22 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks (netlist of the RTL of commit f1f6e00, 12 min 47 s wall time, 6.0 GB) | make netlist-test |
-| Planted faults | every fault killed, at most two waived | 74 of 76 rows killed, M23 and M25 waived (commit db3806a) | make mutants |
+| Planted faults | every fault killed, at most two waived | 74 of 76 rows killed, M23 and M25 waived (commit 5f0c44a, in the CI run above) | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
 
@@ -158,7 +158,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
 - sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%.
-- CI was timed once as a whole on a clean clone, and its formal stage failed there: the hazard proof passed its 900 s limit while the testbench builds of the unit, top-level and coverage stages (ten testbench builds and the unit benches, each stage with eight compile jobs) held the 8 cores, at a load average of about 80. The simulation stages now run at a lower priority and the proof limit is 1,800 s, and make formal then passed on the same clone in 121 s. The corrected .ci/run has not been timed as a whole. Its figure in the results table adds the first run's parallel phase (1,343 s, set by the coverage stage) and make mutants (465 s), just over the half-hour aim. The local memory stayed above 1.5 GB free during that run with a synthesis running beside it.
+- The CI figure (29.3 minutes) was taken with no other work on the host and is within the half-hour aim by 45 s, so a slower host or a longer test list can take it past half an hour. The coverage stage sets the length of the parallel phase, and make mutants follows it.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - walker_scrub_top, which runs scrub until MAINT_STATUS.scrub_rounds stops at 0xFFFF, simulates 6.3 million cycles, and its one run took 2,794 s of wall time on the shared host. It therefore sits in dv/tests/cases/testlist_long, which neither make test nor CI runs (doc/verification.rst gives the command).
