@@ -282,6 +282,14 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - a new line taking a victim in a full set while atomics arrive for all 16 resident lines
    * - atomic_reset, random_atomic_*
      - reset with atomics outstanding and an Atomic sent at the first request credit after reset, and mixed random traffic with atomics on 16-set and 4,096-set filters
+   * - atomic_dat_out_starved
+     - the mesh returns no DAT-out link credit for 3,000 cycles from the point at which eight read misses have used up the home's credits. Meanwhile eight agents send legal Atomics of random kind to eight lines (two of them held M by other agents), six agents write back M lines, and two agents read M lines of others with ReadShared and ReadUnique, so that snoop data arrives on DAT in. At least nine DAT-in flits must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory before the credits resume. After they resume every Atomic completes with the old value of the reference model, every line in memory holds its latest value, and every read is filled in its granted state
+   * - atomic_rsp_out_starved
+     - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and every message completes after it resumes
+   * - atomic_both_out_starved
+     - the same traffic with DAT-out credits withheld first and RSP-out credits withheld from 1,000 cycles later, after the WriteBacks got GoWrite. Every WriteBack must be in memory at the end of the 3,000 cycles, DAT out resumes 500 cycles before RSP out, and every message completes
+   * - atomic_random_dat_hold_*
+     - mixed random traffic with atomics (10% to 40% of the random actions, 5% of them misaligned or unsupported) on a 16-set and a 4,096-set filter, with DAT-out credits withheld for 800 to 3,000 cycles at a time and returned for 200 to 1,200 cycles in between. At least one hold must bring nine DAT-in flits while the home holds no DAT-out credit
    * - dma_partial_dirty_*
      - a DMA partial write to a line held M by an agent, to an Owned line with a sharer and to a line held E, in MESI and MOESI with direct transfer on and off: SnpUnique to every holder, no memory read, one memory write of the DMA bytes over the dirty line, every copy invalidated, and a later read that sees the merged line
    * - dma_partial_writeback_*

@@ -172,3 +172,21 @@ always @(posedge clk) begin
   if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
     grant_flits_of[rsp_out_flit.prio]++;
 end
+
+// DAT IN WHILE THE HOME HOLDS NO LINK CREDIT OF ONE CHANNEL
+bit starve_watch;
+int starve_channel;
+longint starved_cycles;
+longint starved_dat_in;
+longint starved_operands;  // atomic WriteData, with dirty and cancel clear
+always @(posedge clk) begin
+  if (rst_n && starve_watch && u_mesh.lcrd_stop[starve_channel] &&
+      u_mesh.credit_held[starve_channel] == 0) begin
+    starved_cycles++;
+    if (dat_in_valid) begin
+      starved_dat_in++;
+      if (dat_in_flit.opcode == DAT_WRITE_DATA && !dat_in_flit.dirty && !dat_in_flit.cancel)
+        starved_operands++;
+    end
+  end
+end

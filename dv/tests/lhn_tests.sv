@@ -876,6 +876,10 @@ task automatic run_test(string name);
     "atomic_writeback_crossing": t_atomic_writeback_crossing();
     "atomic_victim": t_atomic_victim();
     "atomic_comp_err_fields": t_atomic_comp_err_fields();
+    "atomic_dat_out_starved": t_atomic_out_starved(1, 0);
+    "atomic_rsp_out_starved": t_atomic_out_starved(0, 1);
+    "atomic_both_out_starved": t_atomic_out_starved(1, 1);
+    "atomic_random_dat_hold": t_atomic_random_dat_hold();
     default:
     if (is_dma_test(name)) run_dma_test(name);
     else if (is_reduced_test(name)) run_reduced_test(name);

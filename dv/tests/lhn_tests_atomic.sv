@@ -469,3 +469,194 @@ task automatic t_atomic_victim();
     expect_memory(held[k], "resident line after its atomic");
   end
 endtask
+
+// LINK CREDITS WITHHELD UNDER ATOMICS
+localparam int LINK_RSP = 1;
+localparam int LINK_DAT = 2;
+localparam int STARVE_CYCLES = 3000;
+
+// A legal atomic of random kind, size and offset. Half of the CAS compare with the latest value.
+function automatic void random_legal_atomic(int agent, line_t line);
+  lhn_atomic_op_e op = lhn_atomic_op_e'($urandom_range(AOP_CAS));
+  int size = $urandom_range(op == AOP_CAS ? 4 : 3);
+  int bytes = atomic_bytes(size);
+  int offset = $urandom_range(64 / bytes - 1) * bytes;
+  logic [127:0] compare = random128();
+  if (op == AOP_CAS && $urandom_range(1) == 1)
+    compare = line_bytes(expected_value(line), offset, bytes);
+  agents[agent].atomic(line, 4'(op), size, offset, atomic_flit(size, random128(), compare));
+endfunction
+
+task automatic wait_link_credits_used(int channel, string what);
+  int waited = 0;
+  while (u_mesh.credit_held[channel] != 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(u_mesh.credit_held[channel] == 0, $sformatf(
+        "%s: the home still holds %0d link credits at cycle %0d",
+        what,
+        u_mesh.credit_held[channel],
+        cycle
+        ));
+endtask
+
+// Eight atomics on distinct lines, six WriteBacks and two reads of Modified lines meet
+// withheld DAT-out credits, RSP-out credits, or both. With both, DAT out stops first, the
+// WriteBacks get GoWrite, RSP out stops later, and DAT out resumes 500 cycles before RSP out.
+// DAT in has no backpressure, so every WriteData that got GoWrite must reach memory while
+// DAT out is withheld, and every read that needs no RSP flit completes while RSP out is.
+task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
+  string what = hold_dat && hold_rsp ? "DAT and RSP out withheld" :
+      hold_dat ? "DAT out withheld" : "RSP out withheld";
+  line_t atomic_lines[8];
+  line_t written[6];
+  line_t dirty_lines[2];
+  line_t drain_reads[8];
+  line_t drain_evicts[16];
+  line_t miss = plain_line(1860);
+  longint done[8];
+  longint stop_cycle;
+  longint release_cycle;
+  longint issued;
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("atomic_out_starved needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+
+  // LINES AND HOLDERS
+  for (int k = 0; k < 8; k++) atomic_lines[k] = plain_line(1800 + k);
+  make_dirty(16, atomic_lines[6]);
+  make_dirty(17, atomic_lines[7]);
+  for (int k = 0; k < 6; k++) begin
+    written[k] = plain_line(1810 + k);
+    make_dirty(8 + k, written[k]);
+  end
+  dirty_lines[0] = plain_line(1820);
+  dirty_lines[1] = plain_line(1821);
+  make_dirty(20, dirty_lines[0]);
+  make_dirty(22, dirty_lines[1]);
+  for (int k = 0; k < 8; k++) drain_reads[k] = plain_line(1850 + k);
+  for (int k = 0; k < 16; k++) begin
+    drain_evicts[k] = plain_line(1830 + k);
+    agents[24+k/2].request(REQ_READ_SHARED, drain_evicts[k]);
+  end
+  wait_idle();
+  for (int k = 0; k < 8; k++) done[k] = agents[k].atomics_done;
+  issued = lhn_ref::atomic_count(0);
+  starve_channel = hold_dat ? LINK_DAT : LINK_RSP;
+  starved_cycles = 0;
+  starved_dat_in = 0;
+  starved_operands = 0;
+  starve_watch = 1;
+
+  // FIRST CHANNEL STOPS, ITS CREDITS USED UP
+  stop_cycle = cycle;
+  if (hold_dat) begin
+    u_mesh.lcrd_stop[LINK_DAT] = 1;
+    for (int k = 0; k < 8; k++) agents[24+k].request(REQ_READ_SHARED, drain_reads[k]);
+    wait_link_credits_used(LINK_DAT, what);
+  end else begin
+    u_mesh.lcrd_stop[LINK_RSP] = 1;
+    for (int k = 0; k < 16; k++) agents[24+k/2].evict(drain_evicts[k]);
+    wait_link_credits_used(LINK_RSP, what);
+  end
+
+  // ATOMICS, THEN WRITEBACKS AND READS OF DIRTY LINES
+  for (int k = 0; k < 8; k++) random_legal_atomic(k, atomic_lines[k]);
+  wait_cycles(600);
+  for (int k = 0; k < 6; k++) agents[8+k].evict(written[k]);
+  agents[21].request(REQ_READ_SHARED, dirty_lines[0]);
+  agents[23].request(REQ_READ_UNIQUE, dirty_lines[1]);
+  agents[18].request(REQ_READ_SHARED, miss);
+  if (hold_dat && hold_rsp) begin
+    wait_cycles(400);
+    u_mesh.lcrd_stop[LINK_RSP] = 1;
+    for (int k = 0; k < 16; k++) agents[24+k/2].evict(drain_evicts[k]);
+    wait_link_credits_used(LINK_RSP, what);
+  end
+  while (cycle < stop_cycle + STARVE_CYCLES) @(posedge clk);
+
+  // WHAT MUST HAVE COMPLETED MEANWHILE
+  $display(
+      "%s: cycles %0d to %0d, %0d cycles without a credit at the home, %0d DAT-in flits in them (%0d atomic operands), %0d atomics got GoWrite",
+      what, stop_cycle, cycle, starved_cycles, starved_dat_in, starved_operands,
+      lhn_ref::atomic_count(0) - issued);
+  if (hold_dat) begin
+    check(starved_dat_in >= 9, $sformatf(
+          "%s: only %0d DAT-in flits while the home held no DAT-out credit", what, starved_dat_in));
+    for (int k = 0; k < 6; k++) begin
+      check(agents[8+k].outstanding() == 0, $sformatf(
+            "%s: WriteBack of agent %0d still outstanding at cycle %0d", what, 8 + k, cycle));
+      check(u_mem.peek(written[k]) == expected_value(written[k]), $sformatf(
+            "%s: WriteBack of agent %0d not in memory at cycle %0d", what, 8 + k, cycle));
+    end
+  end else begin
+    check(starved_dat_in >= 4, $sformatf(
+          "%s: only %0d DAT-in flits while the home held no RSP-out credit", what, starved_dat_in));
+    expect_state(21, dirty_lines[0], ST_S, $sformatf("%s: ReadShared by cycle %0d", what, cycle));
+    expect_state(23, dirty_lines[1], ST_M, $sformatf("%s: ReadUnique by cycle %0d", what, cycle));
+    expect_state(18, miss, ST_E, $sformatf("%s: read miss by cycle %0d", what, cycle));
+  end
+
+  // CREDITS RESUME
+  u_mesh.lcrd_stop[LINK_DAT] = 0;
+  if (hold_dat && hold_rsp) wait_cycles(500);
+  u_mesh.lcrd_stop[LINK_RSP] = 0;
+  release_cycle = cycle;
+  starve_watch = 0;
+  wait_idle();
+  $display("%s: credits resumed at cycle %0d, idle at cycle %0d", what, release_cycle, cycle);
+  for (int k = 0; k < 8; k++) begin
+    check(agents[k].atomics_done == done[k] + 1, $sformatf(
+          "%s: atomic of agent %0d on line %h did not complete", what, k, atomic_lines[k]));
+    expect_memory(atomic_lines[k], what);
+  end
+  check(lhn_ref::atomic_count(0) - issued == 8, $sformatf(
+        "%s: %0d atomics performed, expected 8", what, lhn_ref::atomic_count(0) - issued));
+  for (int k = 0; k < 6; k++) expect_memory(written[k], $sformatf("%s: WriteBack", what));
+  expect_state(16, atomic_lines[6], ST_I, what);
+  expect_state(17, atomic_lines[7], ST_I, what);
+  expect_state(20, dirty_lines[0], cfg_moesi ? ST_O : ST_S, what);
+  expect_state(21, dirty_lines[0], ST_S, what);
+  expect_state(22, dirty_lines[1], ST_I, what);
+  expect_state(23, dirty_lines[1], ST_M, what);
+  expect_state(18, miss, ST_E, what);
+  if (hold_dat) for (int k = 0; k < 8; k++) expect_state(24 + k, drain_reads[k], ST_E, what);
+endtask
+
+// RANDOM ATOMIC TRAFFIC WITH LONG DAT-OUT HOLDS
+task automatic t_atomic_random_dat_hold();
+  line_t pool[$];
+  int cycles;
+  int holds = 0;
+  longint most = 0;
+  longint end_cycle;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
+  randomize_agents(pool);
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].pct_atomic = $urandom_range(40, 10);
+    agents[a].pct_atomic_bad = 5;
+  end
+  starve_channel = LINK_DAT;
+  end_cycle = cycle + cycles;
+  while (cycle < end_cycle) begin
+    wait_cycles($urandom_range(1200, 200));
+    starved_dat_in = 0;
+    starve_watch = 1;
+    u_mesh.lcrd_stop[LINK_DAT] = 1;
+    wait_cycles($urandom_range(STARVE_CYCLES, 800));
+    u_mesh.lcrd_stop[LINK_DAT] = 0;
+    starve_watch = 0;
+    if (starved_dat_in > most) most = starved_dat_in;
+    holds++;
+  end
+  $display(
+      "random atomics with DAT-out holds: %0d holds, at most %0d DAT-in flits in one hold while the home held no DAT-out credit, %0d requests completed by cycle %0d, atomics issued %0d, CompErr %0d",
+      holds, most, completions, cycle, lhn_ref::atomic_count(0), lhn_ref::atomic_count(3));
+  check(lhn_ref::atomic_count(0) > 100, "fewer than 100 atomics performed");
+  check(most >= 9, $sformatf(
+        "at most %0d DAT-in flits in one hold while the home held no DAT-out credit", most));
+endtask
