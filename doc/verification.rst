@@ -35,7 +35,7 @@ From the entry at the start, the modes and the request, the model predicts:
 
 * the snoop targets, the opcode, KeepDirty and the Fwd fields;
 * the home response (CompData, Comp(M), GoWrite or Comp(I)) and the granted state, with the grant of a ReadUnique taken from the dirty answers as they arrive;
-* for an Atomic, GoWrite once the line is in the buffer, the operand WriteData (one flit in the half that holds the target, with cancel clear), and one CompData(I) flit in the same half, or CompErr with tracker zero and nothing else when the operand is misaligned or unsupported (legality is taken from the atomic reference model);
+* for an Atomic, GoWrite once the line is in the buffer, the operand WriteData (one flit in the half that holds the target, with cancel clear), and one CompData(I) flit in the same half, or CompErr with tracker zero and nothing else when the operand is misaligned or unsupported (legality is taken from the atomic reference model). The line of an Atomic is released at the B response of its memory write, as the interface specification gives, and its CompData may leave later, while DAT-out credits are withheld. The model then owes the request one CompData flit with the Atomic's tracker, state I and the target's half, matched by agent and txn because the tracker and the line may already serve other transactions. A new request with the same txn before that flit, and a flit still owed at the end, are errors;
 * whether a memory read is due, and for the rows that read after an answer without data, that the read follows the answers;
 * whether a memory write is due (dirty data that no agent keeps, WriteData that is not cancelled, or the line an Atomic has computed);
 * the entry after the answers, as the corrective pass writes it.
@@ -48,7 +48,7 @@ DMA transactions are described in `DMA checks`_, and removal and unknown presenc
 
 Victims are checked when a back-invalidation starts, except during a flush (16 x FILTER_SETS + 10,000 cycles after the FLUSH_CTRL write), for a walk that snoops an agent in removal and for a line whose state word is broken. The victim entry must have a holder, because a free way or a tombstone is never taken. Each back-invalidation uses up one read of its set that found no entry, and there must be one. The set must also have been full: counting quarantined ways, every way is in use or may have been in use since the REQ flit of that read. A line counts when it holds an entry, is active, has a request or DMA burst waiting, or lost its entry after that REQ flit. The choice of a victim does not show at the ports, so this bound is loose. A read stays eligible for 4,000 cycles after its release, because a snoop may leave long after the pass that wrote the read's entry, and the policy's preference for a single sharer is not checked.
 
-At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, and an Atomic on an evicting entry that must leave a tombstone, and it must flag a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
 
 Removal and filter errors
 -------------------------

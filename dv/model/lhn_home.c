@@ -151,6 +151,9 @@ typedef struct {
   int atomic_size;
   int offset; /* addr[5:0] */
   long long req_cycle;
+  int data_owed; /* an Atomic released its line before its CompData left */
+  int owed_htrk;
+  int owed_idx;
 } request_t;
 
 /* COVER POINTS */
@@ -292,6 +295,7 @@ typedef struct {
   long long views_ahead; /* differing views taken after the next transaction's pass */
   long long victims_checked;
   long long entries_at_data; /* CompData flits checked against the filter view */
+  long long late_atomic_data; /* Atomic CompData flits after the release of their line */
   int draining;
   int prev_moesi;
   int prev_direct;
@@ -936,11 +940,21 @@ static void try_release(trk_t *t) {
         if (!t->response_seen) return;
         break;
       case EXPECT_ATOMIC:
-        if (!t->response_seen || !t->write_data || !t->writes) return;
+        if (!t->write_data || !t->writes) return;
         break;
       default:
         return;
     }
+  }
+  /* The line of an Atomic is released after the B response of its memory write, and the old value may still
+   * wait for a DAT-out credit. Its CompData is then matched by agent and txn, because the tracker may serve
+   * another transaction by the time it leaves. */
+  if (t->response == EXPECT_ATOMIC && !t->response_seen) {
+    request_t *r = &home.req[t->agent][t->txn];
+    r->data_owed = 1;
+    r->owed_htrk = (int)(t - home.trk);
+    r->owed_idx = t->atomic_idx;
+    r->line = t->line;
   }
   release(t, 0, NULL);
 }
@@ -1443,6 +1457,10 @@ void lhn_home_flush(void) {
 void lhn_home_request(int agent, int txn, int op, long long line) {
   if (agent < 0 || agent >= AGENTS || txn < 0 || txn >= TXNS) return;
   request_t *r = &home.req[agent][txn];
+  if (r->data_owed)
+    fail(NULL, "agent %d txn %d %s line 0x%011llx while its Atomic on line 0x%011llx still waits for CompData", agent,
+         txn, op_name[op & 7], (unsigned long long)line, (unsigned long long)r->line);
+  r->data_owed = 0;
   r->open = 1;
   r->op = op;
   r->line = (uint64_t)line & ((1ULL << 42) - 1);
@@ -1713,6 +1731,17 @@ void lhn_home_installed(int tgt, int txn, int installed) {
 void lhn_home_data(int tgt, int txn, int htrk, int state, int idx) {
   int installed = home.installed_agent == tgt && home.installed_txn == txn ? home.installed : -1;
   home.installed = -1;
+  if (tgt >= 0 && tgt < AGENTS && txn >= 0 && txn < TXNS && home.req[tgt][txn].data_owed) {
+    request_t *r = &home.req[tgt][txn];
+    char text[96];
+    snprintf(text, sizeof(text), "Atomic of agent %d txn %d line 0x%011llx", tgt, txn, (unsigned long long)r->line);
+    r->data_owed = 0;
+    home.late_atomic_data++;
+    if (htrk != r->owed_htrk) fail(NULL, "%s: CompData names tracker %d, the Atomic had tracker %d", text, htrk, r->owed_htrk);
+    if (state != LHN_ST_I) fail(NULL, "%s: CompData(%s), CompData(I) due", text, state_name[state & 7]);
+    if (idx != r->owed_idx) fail(NULL, "%s: CompData flit idx %d, idx %d due (addr[5])", text, idx, r->owed_idx);
+    return;
+  }
   trk_t *t = start_request(htrk, tgt, txn, "CompData");
   if (!t || !t->bound) return;
 
@@ -2028,14 +2057,20 @@ int lhn_home_final_check(void) {
              (unsigned long long)home.lines[i]->line);
   for (int a = 0; a < AGENTS; a++)
     for (int x = 0; x < TXNS; x++)
+    {
       if (home.req[a][x].open)
         fail(NULL, "agent %d txn %d %s line 0x%011llx never served", a, x, op_name[home.req[a][x].op & 7],
              (unsigned long long)home.req[a][x].line);
+      if (home.req[a][x].data_owed)
+        fail(NULL, "agent %d txn %d Atomic line 0x%011llx never got its CompData", a, x,
+             (unsigned long long)home.req[a][x].line);
+    }
   printf("LHN-HOME final check: %lld filter entries compared, %lld checks skipped on active lines, %lld differing "
          "views matched the next transaction's first pass, %lld victims checked, %lld CompData checked against the "
          "filter, %d errors\n",
          home.filter_checks, home.filter_skips, home.views_ahead, home.victims_checked, home.entries_at_data,
          home.errors - start);
+  printf("LHN-HOME atomics: %lld CompData flits after the release of their line\n", home.late_atomic_data);
   fflush(stdout);
   return home.errors - start;
 }

@@ -1003,6 +1003,32 @@ static void home_atomic_entry_kept(void) {
   expect("home: entry left valid after an Atomic", 1);
 }
 
+/* The line is released at the B response while the old value waits for DAT out. Its tracker and its line then
+ * serve other requests before the CompData leaves. */
+static void home_atomic_late_data(int idx, int htrk, int send, const char *name, int errors) {
+  long long line = 0x6b00;
+  home_start(0, 0);
+  atomic_request(1, 2, line, LHN_AOP_ADD, 3, 32);
+  port();
+  lhn_home_mem_read(4, line);
+  port();
+  lhn_home_response(1, 2, 4, LHN_RSP_GO_WRITE, LHN_ST_I);
+  port();
+  lhn_home_write_data(1, 4, 0, 1);
+  port();
+  lhn_home_mem_write(4, line);
+  port();
+  lhn_home_mem_b(4);
+  home_read_miss(0, 1, 4, 0x6c00, LHN_REQ_READ_SHARED, LHN_ST_E);
+  home_read_miss(2, 1, 5, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  if (send) {
+    port();
+    lhn_home_data(1, 2, htrk, LHN_ST_I, idx);
+  }
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 
 /* DMA */
 /* OPERAND FLIT */
@@ -1751,6 +1777,10 @@ int main(void) {
   home_atomic_no_write();
   home_atomic_wrong_state();
   home_atomic_entry_kept();
+  home_atomic_late_data(1, 4, 1, "home: Atomic CompData after its line and tracker moved on", 0);
+  home_atomic_late_data(0, 4, 1, "home: late Atomic CompData in the wrong half", 1);
+  home_atomic_late_data(1, 5, 1, "home: late Atomic CompData naming another tracker", 1);
+  home_atomic_late_data(1, 4, 0, "home: Atomic CompData never sent", 1);
   home_operand(1, 0, "home: operand flit in the target's half", 0);
   home_operand(0, 0, "home: operand flit in the wrong half", 1);
   home_operand(1, 1, "home: operand flit with cancel set", 1);
