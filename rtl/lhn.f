@@ -34,6 +34,7 @@ rtl/tracker/lhn_tracker_dma.sv
 rtl/tracker/lhn_tracker_walk.sv
 rtl/tracker/lhn_tracker_unknown.sv
 rtl/tracker/lhn_tracker_merge.sv
+rtl/tracker/lhn_tracker_atomic.sv
 rtl/tracker/lhn_tracker_jobs.sv
 rtl/tracker/lhn_tracker_p5.sv
 rtl/tracker/lhn_tracker_pipe.sv

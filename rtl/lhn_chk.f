@@ -20,6 +20,7 @@ rtl/snoop/lhn_snoop_chk.sv
 rtl/tracker/lhn_tracker_chk.sv
 rtl/tracker/lhn_tracker_unknown_chk.sv
 rtl/tracker/lhn_tracker_jobs_chk.sv
+rtl/tracker/lhn_tracker_atomic_chk.sv
 rtl/common/lhn_fifo_bind.sv
 rtl/common/lhn_ram_1p_bind.sv
 rtl/common/lhn_ram_1r1w_bind.sv
@@ -42,3 +43,4 @@ rtl/snoop/lhn_snoop_bind.sv
 rtl/tracker/lhn_tracker_bind.sv
 rtl/tracker/lhn_tracker_unknown_bind.sv
 rtl/tracker/lhn_tracker_jobs_bind.sv
+rtl/tracker/lhn_tracker_atomic_bind.sv

@@ -24,12 +24,20 @@ interface lhn_dataout_if;
   logic           [     TRK_W-1:0] al_trk;
   logic                            al_dma_write;
 
-  // ATOMIC JOB: the tracker's next WriteData is an operand
+  // ATOMIC JOB: operation of the tracker's Atomic
   logic                            at_valid;
   logic           [     TRK_W-1:0] at_trk;
   lhn_atomic_op_e                  at_op;
   logic           [           2:0] at_size;
   logic           [LINE_OFS_W-1:0] at_offset;  // addr[5:0]
+
+  // ATOMIC GOWRITE: the tracker's next WriteData is its operand
+  logic                            at_go_valid;
+  logic           [     TRK_W-1:0] at_go_trk;
+
+  // ATOMIC TAKE: the ALU took the operand, and its credit returns
+  logic                            at_take_valid;
+  logic           [     TRK_W-1:0] at_take_trk;
 
   // ATOMIC DONE: result in the line, old value queued for DAT out
   logic                            at_done_valid;
@@ -57,6 +65,10 @@ interface lhn_dataout_if;
       input at_op,
       input at_size,
       input at_offset,
+      input at_go_valid,
+      input at_go_trk,
+      output at_take_valid,
+      output at_take_trk,
       output at_done_valid,
       output at_done_trk
   );
@@ -83,6 +95,10 @@ interface lhn_dataout_if;
       output at_op,
       output at_size,
       output at_offset,
+      output at_go_valid,
+      output at_go_trk,
+      input at_take_valid,
+      input at_take_trk,
       input at_done_valid,
       input at_done_trk
   );

@@ -37,7 +37,8 @@ module lhn_databuf
   localparam int unsigned RAM_W = WORDS_PER_FLIT * CELL_W;
 
   // Bank ports, in round-robin order
-  localparam int unsigned NUM_PORTS = 8;
+  localparam int unsigned NUM_PORTS = 9;
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
@@ -46,6 +47,7 @@ module lhn_databuf
   localparam int unsigned PORT_MERGE_RD = 5;
   localparam int unsigned PORT_MERGE_WR = 6;
   localparam int unsigned PORT_DMA_READ = 7;
+  localparam int unsigned PORT_ATOMIC_RD = 8;
 
   // Error event sources
   localparam int unsigned ERR_SOURCES = 6;
@@ -97,7 +99,6 @@ module lhn_databuf
   logic [TXN_W-1:0] din_in_txn;
   logic din_in_atomic;
   logic atomic_armed;
-  logic atomic_space;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,7 +130,9 @@ module lhn_databuf
 
   // DAT IN FIFO
   // DAT in cannot be stalled. When this FIFO is half full its head wins its
-  // bank over the round-robin, so it drains as fast as flits arrive.
+  // bank over the round-robin, so it drains as fast as flits arrive. Atomic
+  // operands and snoop data for DMA write lines leave the head at once for
+  // queues of their own, whose room the tracker reserves.
   din_t                           din_push;
   din_t                           din_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,15 +186,15 @@ module lhn_databuf
   assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
   assign din_evt_ok = !din_head.idx || din_head.atomic || din_evt_push_ready;
   assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok &&
-      (!din_head.atomic || atomic_space) && !din_divert;
+      !din_head.atomic && !din_divert;
   assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
   // Snoop data for a DMA write line goes to the merge queue, whose line event
   // follows the merged write.
-  assign din_pop = din_head_valid &&
-      (din_divert || (din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN])));
+  assign din_pop = din_head_valid && (din_divert || din_head.atomic ||
+      (din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN])));
   assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
 
   // Snoop data for the merge is sliced from its freshly encoded row, which has
@@ -247,102 +250,67 @@ module lhn_databuf
   );
 
   // ATOMIC OPERATIONS
-  // The operand waits at the DAT-in head until the ALU has room, then reads
-  // the target flit from the bank its own write would have used.
-  logic                      atomic_start;
-  logic                      atomic_rd_valid;
-  logic [         TRK_W-1:0] atomic_rd_trk;
-  logic [       AGENT_W-1:0] atomic_rd_agent;
-  logic [         TXN_W-1:0] atomic_rd_txn;
-  logic [    BANK_IDX_W-1:0] atomic_rd_bank;
-  logic [   FLIT_DATA_W-1:0] atomic_operand;
-  logic [WORDS_PER_FLIT-1:0] atomic_operand_poison;
-  logic [   FLIT_DATA_W-1:0] atomic_target;
-  logic [WORDS_PER_FLIT-1:0] atomic_target_poison;
-  logic                      atomic_ce;
-  logic                      atomic_ue;
-  logic                      atomic_wb_valid;
-  logic [         TRK_W-1:0] atomic_wb_trk;
-  logic                      atomic_wb_idx;
-  logic [         RAM_W-1:0] atomic_wb_row;
-  logic                      old_valid;
-  logic                      old_pop;
-  logic [         TRK_W-1:0] old_trk;
-  logic [       AGENT_W-1:0] old_agent;
-  logic [         TXN_W-1:0] old_txn;
-  logic                      old_idx;
-  logic [   FLIT_DATA_W-1:0] old_data;
-  logic [WORDS_PER_FLIT-1:0] old_poison;
-
-  assign atomic_start = port_grant[PORT_DAT_IN] && din_head.atomic;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) atomic_rd_valid <= 1'b0;
-    else atomic_rd_valid <= atomic_start;
-  end
-
-  // The operand is sliced from its freshly encoded row, which has no error to correct.
-  always_ff @(posedge clk) begin
-    if (atomic_start) begin
-      atomic_rd_trk   <= din_head.trk;
-      atomic_rd_agent <= din_head.agent;
-      atomic_rd_txn   <= din_head.txn;
-      atomic_rd_bank  <= port_bank[PORT_DAT_IN];
-      for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-        atomic_operand[w*WORD_W+:WORD_W] <= din_head.row[w*CELL_W+:WORD_W];
-        atomic_operand_poison[w]         <= din_head.row[w*CELL_W+CELL_W-1];
-      end
-    end
-  end
-
-  lhn_databuf_dec u_atomic_dec (
-      .row   (bank_rdata[atomic_rd_bank]),
-      .data  (atomic_target),
-      .poison(atomic_target_poison),
-      .ce    (atomic_ce),
-      .ue    (atomic_ue)
-  );
+  logic                              atomic_wb_valid;
+  logic         [         TRK_W-1:0] atomic_wb_trk;
+  logic                              atomic_wb_idx;
+  logic         [         RAM_W-1:0] atomic_wb_row;
+  logic                              old_valid;
+  logic                              old_pop;
+  logic         [         TRK_W-1:0] old_trk;
+  logic         [       AGENT_W-1:0] old_agent;
+  logic         [         TXN_W-1:0] old_txn;
+  logic                              old_idx;
+  logic         [   FLIT_DATA_W-1:0] old_data;
+  logic         [WORDS_PER_FLIT-1:0] old_poison;
+  lhn_err_evt_t                      atomic_err;
 
   lhn_databuf_atomic #(
       .NUM_TRACKERS(NUM_TRACKERS),
       .RAM_W       (RAM_W),
       .DEPTH       (ATOMIC_DEPTH)
   ) u_atomic (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .arm_valid           (dout.at_valid),
-      .arm_trk             (dout.at_trk),
-      .arm_op              (dout.at_op),
-      .arm_size            (dout.at_size),
-      .arm_offset          (dout.at_offset),
-      .query_trk_valid     (dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA),
-      .query_trk           (dat_in_flit.htrk),
-      .query_armed         (atomic_armed),
-      .space               (atomic_space),
-      .issue_start         (atomic_start),
-      .issue_valid         (atomic_rd_valid),
-      .issue_trk           (atomic_rd_trk),
-      .issue_agent         (atomic_rd_agent),
-      .issue_txn           (atomic_rd_txn),
-      .issue_target        (atomic_target),
-      .issue_target_poison (atomic_target_poison),
-      .issue_operand       (atomic_operand),
-      .issue_operand_poison(atomic_operand_poison),
-      .wb_valid            (atomic_wb_valid),
-      .wb_grant            (port_grant[PORT_ATOMIC]),
-      .wb_trk              (atomic_wb_trk),
-      .wb_idx              (atomic_wb_idx),
-      .wb_row              (atomic_wb_row),
-      .old_valid           (old_valid),
-      .old_pop             (old_pop),
-      .old_trk             (old_trk),
-      .old_agent           (old_agent),
-      .old_txn             (old_txn),
-      .old_idx             (old_idx),
-      .old_data            (old_data),
-      .old_poison          (old_poison),
-      .done_valid          (dout.at_done_valid),
-      .done_trk            (dout.at_done_trk)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (dout.at_valid),
+      .job_trk        (dout.at_trk),
+      .job_op         (dout.at_op),
+      .job_size       (dout.at_size),
+      .job_offset     (dout.at_offset),
+      .go_valid       (dout.at_go_valid),
+      .go_trk         (dout.at_go_trk),
+      .query_trk_valid(dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA),
+      .query_trk      (dat_in_flit.htrk),
+      .query_armed    (atomic_armed),
+      .operand_push   (din_pop && din_head.atomic),
+      .operand_trk    (din_head.trk),
+      .operand_agent  (din_head.agent),
+      .operand_txn    (din_head.txn),
+      .operand_idx    (din_head.idx),
+      .operand_data   (din_data),
+      .operand_poison (din_poison),
+      .rd_req         (port_req[PORT_ATOMIC_RD]),
+      .rd_bank        (port_bank[PORT_ATOMIC_RD]),
+      .rd_row         (port_row[PORT_ATOMIC_RD]),
+      .rd_grant       (port_grant[PORT_ATOMIC_RD]),
+      .bank_rdata     (bank_rdata),
+      .take_valid     (dout.at_take_valid),
+      .take_trk       (dout.at_take_trk),
+      .wb_valid       (atomic_wb_valid),
+      .wb_grant       (port_grant[PORT_ATOMIC]),
+      .wb_trk         (atomic_wb_trk),
+      .wb_idx         (atomic_wb_idx),
+      .wb_row         (atomic_wb_row),
+      .old_valid      (old_valid),
+      .old_pop        (old_pop),
+      .old_trk        (old_trk),
+      .old_agent      (old_agent),
+      .old_txn        (old_txn),
+      .old_idx        (old_idx),
+      .old_data       (old_data),
+      .old_poison     (old_poison),
+      .done_valid     (dout.at_done_valid),
+      .done_trk       (dout.at_done_trk),
+      .err            (atomic_err)
   );
 
   assign port_req[PORT_ATOMIC]  = atomic_wb_valid;
@@ -456,17 +424,17 @@ module lhn_databuf
   logic [NUM_PORTS-1:0] bank_grant[NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic [NUM_PORTS-1:0] req;
-    logic [NUM_PORTS-1:0] rr_grant;
-    logic                 rr_valid;
+    logic [ NUM_PORTS-1:0] req;
+    logic [ NUM_PORTS-1:0] rr_grant;
+    logic                  rr_valid;
     // The one-hot grant is used instead.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [          2:0] rr_idx;
+    logic [PORT_IDX_W-1:0] rr_idx;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic                 priority_din;
-    logic                 write;
-    logic [ROW_IDX_W-1:0] addr;
-    logic [    RAM_W-1:0] wdata;
+    logic                  priority_din;
+    logic                  write;
+    logic [ ROW_IDX_W-1:0] addr;
+    logic [     RAM_W-1:0] wdata;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
       assign req[p] = port_req[p] && !port_hold[p] && port_bank[p] == BANK_IDX_W'(b);
@@ -486,8 +454,8 @@ module lhn_databuf
 
     assign priority_din = din_urgent && req[PORT_DAT_IN];
     assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
-    assign write = (bank_grant[b][PORT_DAT_IN] && !din_head.atomic) ||
-        bank_grant[b][PORT_MEM_RD] || bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
+    assign write = bank_grant[b][PORT_DAT_IN] || bank_grant[b][PORT_MEM_RD] ||
+        bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
     always_comb begin
       if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
@@ -523,21 +491,15 @@ module lhn_databuf
 
   // LINE AND ERROR EVENTS
   lhn_err_evt_t                   din_err;
-  lhn_err_evt_t                   atomic_err;
-  lhn_err_evt_t                   err_source [ERR_SOURCES];
+  lhn_err_evt_t                   err_source[ERR_SOURCES];
   logic         [ERR_SOURCES-1:0] err_busy;
 
   always_comb begin
-    din_err          = '0;
-    din_err.valid    = din_in_bad;
-    din_err.code     = ERR_BAD_OPCODE;
-    din_err.agent    = din_in_agent;
-    din_err.trk      = din_in_trk;
-    atomic_err       = '0;
-    atomic_err.valid = atomic_rd_valid && (atomic_ce || atomic_ue);
-    atomic_err.code  = atomic_ue ? ERR_BUF_UE : ERR_BUF_CE;
-    atomic_err.agent = atomic_rd_agent;
-    atomic_err.trk   = atomic_rd_trk;
+    din_err       = '0;
+    din_err.valid = din_in_bad;
+    din_err.code  = ERR_BAD_OPCODE;
+    din_err.agent = din_in_agent;
+    din_err.trk   = din_in_trk;
   end
 
   assign err_source[ERR_DAT_OUT]  = out_err;
@@ -549,12 +511,12 @@ module lhn_databuf
 
   // A bank reader waits while an error event of its own waits for the log.
   always_comb begin
-    port_hold                = '0;
-    port_hold[PORT_DAT_OUT]  = err_busy[ERR_DAT_OUT];
-    port_hold[PORT_MEM_WR]   = err_busy[ERR_MEM_WR];
-    port_hold[PORT_DAT_IN]   = din_head.atomic && err_busy[ERR_ATOMIC];
-    port_hold[PORT_MERGE_RD] = err_busy[ERR_MERGE_RD];
-    port_hold[PORT_DMA_READ] = err_busy[ERR_DMA_READ];
+    port_hold                 = '0;
+    port_hold[PORT_DAT_OUT]   = err_busy[ERR_DAT_OUT];
+    port_hold[PORT_MEM_WR]    = err_busy[ERR_MEM_WR];
+    port_hold[PORT_ATOMIC_RD] = err_busy[ERR_ATOMIC];
+    port_hold[PORT_MERGE_RD]  = err_busy[ERR_MERGE_RD];
+    port_hold[PORT_DMA_READ]  = err_busy[ERR_DMA_READ];
   end
 
   lhn_databuf_evt #(

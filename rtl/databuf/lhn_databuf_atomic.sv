@@ -1,37 +1,49 @@
-// Atomic path of the data buffer: operand table, ALU, write-back and old value.
+// Atomic path of the data buffer: operand queue, ALU, write-back and old value.
 module lhn_databuf_atomic
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_TRACKERS = 128,
-    parameter int unsigned RAM_W        = 292,
-    parameter int unsigned DEPTH        = 4
+    parameter  int unsigned NUM_TRACKERS = 128,
+    parameter  int unsigned RAM_W        = 292,
+    parameter  int unsigned DEPTH        = 4,
+    localparam int unsigned BANK_IDX_W   = 2,
+    localparam int unsigned ROW_IDX_W    = $clog2(NUM_TRACKERS) - 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // ARM FROM THE TRACKER
-    input logic                            arm_valid,
-    input logic           [     TRK_W-1:0] arm_trk,
-    input lhn_atomic_op_e                  arm_op,
-    input logic           [           2:0] arm_size,
-    input logic           [LINE_OFS_W-1:0] arm_offset,
+    // JOB AND GOWRITE FROM THE TRACKER
+    input logic                            job_valid,
+    input logic           [     TRK_W-1:0] job_trk,
+    input lhn_atomic_op_e                  job_op,
+    input logic           [           2:0] job_size,
+    input logic           [LINE_OFS_W-1:0] job_offset,
+    input logic                            go_valid,
+    input logic           [     TRK_W-1:0] go_trk,
 
     // DAT IN CLASSIFICATION
     input  logic             query_trk_valid,  // WriteData arriving
     input  logic [TRK_W-1:0] query_trk,
     output logic             query_armed,
 
-    // ISSUE FROM THE BANK READ
-    output logic                      space,                // room for one more operation
-    input  logic                      issue_start,          // bank read granted this cycle
-    input  logic                      issue_valid,          // target row decoded this cycle
-    input  logic [         TRK_W-1:0] issue_trk,
-    input  logic [       AGENT_W-1:0] issue_agent,
-    input  logic [         TXN_W-1:0] issue_txn,
-    input  logic [   FLIT_DATA_W-1:0] issue_target,
-    input  logic [WORDS_PER_FLIT-1:0] issue_target_poison,
-    input  logic [   FLIT_DATA_W-1:0] issue_operand,
-    input  logic [WORDS_PER_FLIT-1:0] issue_operand_poison,
+    // OPERAND FROM THE DAT-IN HEAD
+    input logic                      operand_push,
+    input logic [         TRK_W-1:0] operand_trk,
+    input logic [       AGENT_W-1:0] operand_agent,
+    input logic [         TXN_W-1:0] operand_txn,
+    input logic                      operand_idx,
+    input logic [   FLIT_DATA_W-1:0] operand_data,
+    input logic [WORDS_PER_FLIT-1:0] operand_poison,
+
+    // TARGET READ
+    output logic                  rd_req,
+    output logic [BANK_IDX_W-1:0] rd_bank,
+    output logic [ ROW_IDX_W-1:0] rd_row,
+    input  logic                  rd_grant,
+    input  logic [     RAM_W-1:0] bank_rdata[4],
+
+    // OPERAND TAKEN, CREDIT BACK TO THE TRACKER
+    output logic             take_valid,
+    output logic [TRK_W-1:0] take_trk,
 
     // WRITE-BACK TO THE BANKS
     output logic             wb_valid,
@@ -52,7 +64,9 @@ module lhn_databuf_atomic
 
     // DONE TO THE TRACKER
     output logic             done_valid,
-    output logic [TRK_W-1:0] done_trk
+    output logic [TRK_W-1:0] done_trk,
+
+    output lhn_err_evt_t err
 );
 
   localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
@@ -85,9 +99,19 @@ module lhn_databuf_atomic
     logic [WORDS_PER_FLIT-1:0] poison;
   } old_t;
 
+  typedef struct packed {
+    logic [TRK_W-1:0]          trk;
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          txn;
+    logic                      idx;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } operand_t;
+
   // OPERAND TABLE
-  // A tracker is armed by its Atomic decision and disarmed by its WriteData,
-  // which then goes to the ALU instead of the line.
+  // The decision writes the operation, and the GoWrite arms the tracker. Only
+  // an armed tracker, which holds an atomic credit, sends its WriteData to
+  // the operand queue, so the queue cannot hold more operands than credits.
   logic   [NUM_TRACKERS-1:0] armed;
   param_t                    param [NUM_TRACKERS];
 
@@ -98,14 +122,105 @@ module lhn_databuf_atomic
       armed <= '0;
     end else begin
       if (query_trk_valid && query_armed) armed[query_trk[TRK_IDX_W-1:0]] <= 1'b0;
-      if (arm_valid) armed[arm_trk[TRK_IDX_W-1:0]] <= 1'b1;
+      if (go_valid) armed[go_trk[TRK_IDX_W-1:0]] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arm_valid) begin
-      param[arm_trk[TRK_IDX_W-1:0]] <= '{op: arm_op, size: arm_size, offset: arm_offset};
+    if (job_valid) begin
+      param[job_trk[TRK_IDX_W-1:0]] <= '{op: job_op, size: job_size, offset: job_offset};
     end
+  end
+
+  // OPERAND QUEUE
+  // The operand leaves the DAT-in head in the cycle it gets there and waits
+  // here for room in the ALU.
+  operand_t                                operand_in;
+  operand_t                                operand_head;
+  logic                                    operand_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    operand_push_ready;  // read by the bound checker
+  logic     [$clog2(ATOMIC_CREDITS+1)-1:0] operand_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    space;
+
+  assign operand_in = '{
+          trk: operand_trk,
+          agent: operand_agent,
+          txn: operand_txn,
+          idx: operand_idx,
+          data: operand_data,
+          poison: operand_poison
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(operand_t)),
+      .DEPTH(ATOMIC_CREDITS)
+  ) u_operand_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(operand_push),
+      .push_ready(operand_push_ready),
+      .push_data (operand_in),
+      .pop_valid (operand_valid),
+      .pop_ready (rd_grant),
+      .pop_data  (operand_head),
+      .count     (operand_count)
+  );
+
+  // TARGET READ
+  // The target flit sits where the operand would have been written.
+  logic                      issue_start;
+  logic                      issue_valid;
+  logic [    BANK_IDX_W-1:0] issue_bank;
+  logic [         TRK_W-1:0] issue_trk;
+  logic [       AGENT_W-1:0] issue_agent;
+  logic [         TXN_W-1:0] issue_txn;
+  logic [   FLIT_DATA_W-1:0] issue_operand;
+  logic [WORDS_PER_FLIT-1:0] issue_operand_poison;
+  logic [   FLIT_DATA_W-1:0] issue_target;
+  logic [WORDS_PER_FLIT-1:0] issue_target_poison;
+  logic                      issue_ce;
+  logic                      issue_ue;
+
+  assign rd_req      = operand_valid && space;
+  assign rd_bank     = {operand_head.trk[0], operand_head.idx};
+  assign rd_row      = operand_head.trk[TRK_IDX_W-1:1];
+  assign issue_start = rd_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_valid <= 1'b0;
+    else issue_valid <= issue_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_start) begin
+      issue_bank           <= rd_bank;
+      issue_trk            <= operand_head.trk;
+      issue_agent          <= operand_head.agent;
+      issue_txn            <= operand_head.txn;
+      issue_operand        <= operand_head.data;
+      issue_operand_poison <= operand_head.poison;
+    end
+  end
+
+  lhn_databuf_dec u_target_dec (
+      .row   (bank_rdata[issue_bank]),
+      .data  (issue_target),
+      .poison(issue_target_poison),
+      .ce    (issue_ce),
+      .ue    (issue_ue)
+  );
+
+  assign take_valid = issue_valid;
+  assign take_trk   = issue_trk;
+
+  always_comb begin
+    err       = '0;
+    err.valid = issue_valid && (issue_ce || issue_ue);
+    err.code  = issue_ue ? ERR_BUF_UE : ERR_BUF_CE;
+    err.agent = issue_agent;
+    err.trk   = issue_trk;
   end
 
   // ISSUE REGISTER
@@ -258,7 +373,7 @@ module lhn_databuf_atomic
   assign old_poison = old_head.poison;
 
   // RESERVATION
-  // An operation takes room in both queues when its bank read is granted,
+  // An operation takes room in both queues when its target read is granted,
   // because the ALU cannot stall.
   logic [FLIGHT_W-1:0] flight;
 

@@ -7,9 +7,12 @@ module lhn_databuf_atomic_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    arm_valid,
-    input logic [       TRK_W-1:0] arm_trk,
+    input logic                    go_valid,
+    input logic [       TRK_W-1:0] go_trk,
     input logic [NUM_TRACKERS-1:0] armed,
+    input logic                    operand_push,
+    input logic                    operand_push_ready,
+    input logic                    rd_req,
     input logic                    space,
     input logic                    issue_start,
     input logic                    issue_valid,
@@ -25,15 +28,25 @@ module lhn_databuf_atomic_chk
 
   localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
 
-  // ARMING
-  a_arm_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(arm_valid));
-  a_arm_once :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !armed[arm_trk[TRK_IDX_W-1:0]]);
-  a_arm_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> 32'(arm_trk) < NUM_TRACKERS);
+  // ARMING AT GOWRITE
+  a_go_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(go_valid));
+  a_go_once :
+  assert property (@(posedge clk) disable iff (!rst_n) go_valid |-> !armed[go_trk[TRK_IDX_W-1:0]]);
+  a_go_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) go_valid |-> 32'(go_trk) < NUM_TRACKERS);
+
+  // OPERAND QUEUE
+  // The tracker arms at most ATOMIC_CREDITS trackers whose operand has not
+  // been taken, so the queue never refuses the DAT-in head.
+  a_operand_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) operand_push |-> operand_push_ready);
+  a_armed_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(armed) <= int'(ATOMIC_CREDITS));
 
   // ISSUE
+  a_read_with_space :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> space);
   a_start_with_space :
   assert property (@(posedge clk) disable iff (!rst_n) issue_start |-> space);
   a_issue_after_read :

@@ -1,7 +1,10 @@
 // Binds the data buffer assertions.
 bind lhn_databuf lhn_databuf_chk #(
     .NUM_TRACKERS(NUM_TRACKERS),
-    .NUM_PORTS   (NUM_PORTS)
+    .NUM_PORTS   (NUM_PORTS),
+    .DIN_DEPTH   (DIN_DEPTH),
+    .DIN_URGENT  (DIN_URGENT),
+    .EVT_URGENT  (EVT_DEPTH / 2)
 ) u_databuf_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -44,6 +47,14 @@ bind lhn_databuf lhn_databuf_chk #(
       err_source[0].valid
     }),
     .err_push_ready(u_evt.err_push_ready),
+    .din_head_valid(din_head_valid),
+    .din_head_atomic(din_head.atomic),
+    .din_head_idx(din_head.idx),
+    .din_divert(din_divert),
+    .din_pop(din_pop),
+    .din_urgent(din_urgent),
+    .din_count(din_count),
+    .din_evt_count(u_evt.din_count),
     .port_req(port_req),
     .port_grant(port_grant),
     .bank_grant(bank_grant),

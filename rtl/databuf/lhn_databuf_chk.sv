@@ -3,7 +3,10 @@ module lhn_databuf_chk
   import lhn_pkg::*;
 #(
     parameter int unsigned NUM_TRACKERS = 128,
-    parameter int unsigned NUM_PORTS    = 7
+    parameter int unsigned NUM_PORTS    = 9,
+    parameter int unsigned DIN_DEPTH    = 8,
+    parameter int unsigned DIN_URGENT   = 4,
+    parameter int unsigned EVT_URGENT   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +46,16 @@ module lhn_databuf_chk
     input logic wr_push_ready,
     input logic [5:0] err_push,
     input logic [5:0] err_push_ready,
+
+    // DAT-IN HEAD
+    input logic                             din_head_valid,
+    input logic                             din_head_atomic,
+    input logic                             din_head_idx,
+    input logic                             din_divert,
+    input logic                             din_pop,
+    input logic                             din_urgent,
+    input logic [$clog2(DIN_DEPTH + 1)-1:0] din_count,
+    input logic [                      2:0] din_evt_count,
 
     // BANKS AND LINK
     input logic [ NUM_PORTS-1:0] port_req,
@@ -130,6 +143,45 @@ module lhn_databuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_in_valid && dat_in_op != DAT_SNP_RESP_DATA && dat_in_op != DAT_WRITE_DATA |=>
       !din_push ##1 err_valid && err_code == ERR_BAD_OPCODE);
+
+  // DAT-IN HEAD WAITS
+  // Nothing that waits on a link credit or an AXI port can hold the head.
+  // Atomic operands and merge data leave at once, the line-event queue
+  // always has room, and the bank round-robin passes over the head at most
+  // NUM_PORTS - 1 times, or not at all at the urgent level. The FIFO then
+  // never fills past its urgent level.
+  localparam int unsigned DIN_WAIT_MAX = NUM_PORTS - 1;
+  localparam int unsigned WAIT_W = $clog2(DIN_WAIT_MAX + 2);
+
+  logic [WAIT_W-1:0] din_wait;  // cycles the head has waited so far
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !din_head_valid || din_pop) din_wait <= '0;
+    else if (din_wait != '1) din_wait <= din_wait + 1'b1;
+  end
+
+  a_din_atomic_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      din_head_valid && din_head_atomic |-> din_pop);
+
+  a_din_merge_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) din_head_valid && din_divert |-> din_pop);
+
+  a_din_evt_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      din_head_valid && din_head_idx |-> din_evt_push_ready);
+
+  a_din_evt_level :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(din_evt_count) <= int'(EVT_URGENT));
+
+  a_din_urgent_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) din_urgent && port_req[0] |-> port_grant[0]);
+
+  a_din_head_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(din_wait) <= int'(DIN_WAIT_MAX));
+
+  a_din_level :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(din_count) <= int'(DIN_URGENT));
 
   // BANK ARBITRATION
   for (genvar b = 0; b < 4; b++) begin : g_bank

@@ -70,6 +70,7 @@ module lhn_tracker
   logic            [ NUM_TRACKERS-1:0]                 mwr_go;
   logic            [ NUM_TRACKERS-1:0]                 cd_go;
   logic            [ NUM_TRACKERS-1:0]                 rsp_go;
+  logic            [ NUM_TRACKERS-1:0]                 atomic;
   logic            [ NUM_TRACKERS-1:0][   AGENT_W-1:0] agent;
   logic            [ NUM_TRACKERS-1:0][     TXN_W-1:0] txn;
   lhn_state_e      [ NUM_TRACKERS-1:0]                 cd_state;
@@ -101,6 +102,14 @@ module lhn_tracker
   logic [NUM_TRACKERS-1:0] merge_held;
   logic                    merge_ret_done;
   logic                    merge_ret_data;
+
+  // ATOMIC CREDITS
+  localparam int unsigned ATOMIC_W = $clog2(ATOMIC_CREDITS + 1);
+  logic [NUM_TRACKERS-1:0] rsp_offer;
+  logic                    atomic_go;
+  logic [    ATOMIC_W-1:0] atomic_count;
+  logic [NUM_TRACKERS-1:0] atomic_held;
+  logic                    atomic_ret;
 
   // JOB GRANTS
   logic                    mem_grant_valid;
@@ -380,6 +389,7 @@ module lhn_tracker
       .mwr_go           (mwr_go),
       .cd_go            (cd_go),
       .rsp_go           (rsp_go),
+      .atomic           (atomic),
       .agent            (agent),
       .txn              (txn),
       .cd_state         (cd_state),
@@ -466,13 +476,34 @@ module lhn_tracker
   assign dout.at_size      = act.atomic_req.size;
   assign dout.at_offset    = act.atomic_req.offset;
 
+  // ATOMIC CREDITS
+  lhn_tracker_atomic #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_atomic (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsp_go     (rsp_go),
+      .atomic     (atomic),
+      .rsp_offer  (rsp_offer),
+      .grant_valid(rsp_grant_valid),
+      .grant_trk  (rsp_grant_trk),
+      .go_valid   (atomic_go),
+      .arm_valid  (dout.at_go_valid),
+      .arm_trk    (dout.at_go_trk),
+      .take_valid (dout.at_take_valid),
+      .take_trk   (dout.at_take_trk),
+      .count      (atomic_count),
+      .held       (atomic_held),
+      .ret        (atomic_ret)
+  );
+
   // RSP OUT
   lhn_tracker_rsp #(
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rsp_go       (rsp_go),
+      .rsp_go       (rsp_offer),
       .agent        (agent),
       .txn          (txn),
       .rsp_op       (rsp_op),
@@ -491,7 +522,8 @@ module lhn_tracker
   // UNUSED INPUTS AND CHECKER TAPS
   logic unused_inputs;
   assign unused_inputs = ^{gen_free_any, lk_expected, w_snp, w_mwr, inst_ok, rsp_credits,
-                           merge_count, merge_held, merge_ret_done, merge_ret_data, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, dma.cand_bank,
+                           merge_count, merge_held, merge_ret_done, merge_ret_data,
+                           atomic_count, atomic_held, atomic_ret, atomic_go, snp.done_owner, snp.done_fwd_dirty, dout.evt_poison, dma.cand_bank,
                            new_static.opcode,
                            new_static.atomic};
 

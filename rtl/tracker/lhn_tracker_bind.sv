@@ -74,7 +74,7 @@ bind lhn_tracker lhn_tracker_chk #(
     .cd_valid        (dout.cd_valid),
     .cd_ready        (dout.cd_ready),
     .cd_trk          (dout.cd_trk),
-    .rsp_go_any      (|rsp_go),
+    .rsp_go_any      (|rsp_offer),
     .rsp_send        (rsp_grant_valid),
     .msg_valid       (p1.msg_valid),
     .msg_take        (p1.msg_take),

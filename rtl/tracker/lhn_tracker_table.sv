@@ -108,6 +108,7 @@ module lhn_tracker_table
     output logic        [NUM_TRACKERS-1:0]              mwr_go,
     output logic        [NUM_TRACKERS-1:0]              cd_go,
     output logic        [NUM_TRACKERS-1:0]              rsp_go,
+    output logic        [NUM_TRACKERS-1:0]              atomic,
     output logic        [NUM_TRACKERS-1:0][AGENT_W-1:0] agent,
     output logic        [NUM_TRACKERS-1:0][  TXN_W-1:0] txn,
     output lhn_state_e  [NUM_TRACKERS-1:0]              cd_state,
@@ -154,7 +155,6 @@ module lhn_tracker_table
   vec_t                                exp_owned;
   vec_t                                corr_todo;
   vec_t                                sdata_exp;
-  vec_t                                atomic;
 
   // DMA FLAGS
   vec_t                                dma_read;
