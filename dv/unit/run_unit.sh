@@ -22,7 +22,7 @@ tests=(
   "unit_filter|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv|+seed=1"
   "unit_filter_256|lhn_filter_tb|$common $(echo rtl/filter/*.sv) rtl/maint/lhn_walk_select.sv dv/unit/filter/lhn_filter_tb.sv -GFILTER_SETS=256|+seed=2"
   "unit_snoop|tb_snoop|$common $(echo rtl/snoop/*.sv) dv/unit/snoop/tb_snoop.sv|+seed=1"
-  "unit_databuf|tb_databuf|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf.sv|+seed=1"
+  "unit_databuf|tb_databuf|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/model/lhn_atomic_ref.c dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/model/lhn_maint.c dv/unit/databuf/tb_databuf.sv|+seed=1"
   "unit_mempath|tb_mempath|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv rtl/memport/*.sv) dv/unit/databuf/tb_mempath.sv|+seed=1"
   "unit_databuf_dma|tb_databuf_dma|$common $(echo rtl/atomic/lhn_atomic*.sv rtl/databuf/*.sv) dv/unit/databuf/tb_databuf_dma.sv|+seed=1"
   "unit_regs|tb_regs|$common $(echo rtl/regs/*.sv) dv/unit/regs/tb_regs.sv|+seed=1"

@@ -2,6 +2,22 @@
 module tb_databuf;
   import lhn_pkg::*;
 
+  // REFERENCE
+  import "DPI-C" function int lhn_atomic_ref_flit(
+    input bit [FLIT_DATA_W-1:0] target,
+    input int target_poison,
+    input bit [FLIT_DATA_W-1:0] operand,
+    input int operand_poison,
+    input int op,
+    input int size_log2,
+    input int offset,
+    output bit [FLIT_DATA_W-1:0] line,
+    output int line_poison,
+    output bit [FLIT_DATA_W-1:0] old,
+    output int old_poison,
+    output int applied
+  );
+
   localparam int unsigned NUM_TRACKERS = 128;
   localparam int unsigned NUM_MESSAGES = 6000;
   localparam int unsigned WATCHDOG = 200000;
@@ -56,7 +72,8 @@ module tb_databuf;
     T_DAT_IN,  // message flits being sent on DAT in
     T_MEM,  // memory beats being sent
     T_EVENT,  // waiting for the line event
-    T_READ  // reads outstanding
+    T_READ,  // reads outstanding
+    T_ATOMIC  // an Atomic between its job and its result
   } trk_state_e;
 
   typedef struct {
@@ -108,6 +125,8 @@ module tb_databuf;
   int unsigned credits_given;
   int unsigned din_rate;  // percent of cycles with a DAT-in flit
   logic directed_din;  // DAT in driven by a directed phase
+  logic reads_on;  // a stored line starts its reads
+  logic atomic_active;  // DAT out carries atomic old values only
   logic mem_taken;  // handshakes at the last clock edge
   logic cd_taken;
   logic wreq_taken;
@@ -269,11 +288,14 @@ module tb_databuf;
           end
           line_written[trk] = 1'b1;
         end
-        start_reads(trk);
+        if (reads_on) start_reads(trk);
+        else state[trk] = T_IDLE;
       end
     end
 
-    if (dat_out_valid) begin
+    if (dat_out_valid && atomic_active) begin
+      check_old_value();
+    end else if (dat_out_valid) begin
       flits_out++;
       credits_given--;
       if (out_expected.size() == 0) begin
@@ -587,6 +609,293 @@ module tb_databuf;
     if (urgent_cycles == 0) fail("DAT-in FIFO never reached its urgent level");
   endtask
 
+  // DIRECTED: ATOMIC OPERANDS WHILE DAT OUT IS HELD
+  // The bench plays the tracker: it sends the job of each Atomic, and its
+  // GoWrite only while it holds one of the ATOMIC_CREDITS credits, which the
+  // buffer returns when the ALU takes the operand. DAT out gets no credit for
+  // DAT_OUT_HOLD cycles, so four old values fill their queue, four operands
+  // wait in the operand queue, and WriteData and snoop data of other lines
+  // keep DAT in busy on three cycles in four. The DAT-in head may wait only for
+  // its bank, at most DIN_HEAD_BOUND cycles, and the FIFO stays at or below
+  // its urgent level.
+  localparam int unsigned ATOMIC_LINES = 16;
+  localparam int unsigned ATOMIC_FIRST = 64;  // trackers 64 to 79
+  localparam int unsigned BACKGROUND_LINES = 24;  // trackers 0 to 23
+  localparam int unsigned DAT_OUT_HOLD = 600;
+  localparam int unsigned DIN_HEAD_BOUND = 8;
+  localparam int unsigned DIN_LEVEL_BOUND = 4;
+
+  typedef enum int {
+    A_NONE,
+    A_JOB,  // job sent, GoWrite not yet
+    A_GO,  // GoWrite sent, operand due
+    A_SENT,  // operand on DAT in
+    A_TAKEN,  // ALU took the operand
+    A_DONE  // result in the line
+  } atomic_stage_e;
+
+  typedef struct {
+    atomic_stage_e             stage;
+    lhn_atomic_op_e            op;
+    int                        size;
+    int                        offset;
+    int unsigned               due;
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          txn;
+    logic [FLIT_DATA_W-1:0]    operand;
+    logic [WORDS_PER_FLIT-1:0] operand_poison;
+    logic [FLIT_DATA_W-1:0]    line;
+    logic [WORDS_PER_FLIT-1:0] line_poison;
+    logic [FLIT_DATA_W-1:0]    old;
+    logic [WORDS_PER_FLIT-1:0] old_poison;
+    logic                      old_seen;
+  } atomic_t;
+
+  atomic_t atomic_ops[NUM_TRACKERS];
+  int unsigned atomic_credits;
+  int unsigned old_values;
+
+  task automatic check_old_value();
+    int trk;
+    trk = int'(dat_out_flit.htrk);
+    flits_out++;
+    credits_given--;
+    if (atomic_ops[trk].stage != A_TAKEN && atomic_ops[trk].stage != A_DONE ||
+        atomic_ops[trk].old_seen) begin
+      fail($sformatf("old value for tracker %0d not expected", trk));
+    end else begin
+      atomic_ops[trk].old_seen = 1'b1;
+      old_values++;
+      if (dat_out_flit.opcode != DAT_COMP_DATA || dat_out_flit.agent != atomic_ops[trk].agent ||
+          dat_out_flit.txn != atomic_ops[trk].txn || dat_out_flit.state != ST_I ||
+          dat_out_flit.idx != atomic_ops[trk].offset[5] || dat_out_flit.dirty ||
+          dat_out_flit.fwded || dat_out_flit.cancel)
+        fail($sformatf("old value header of tracker %0d", trk));
+      if (dat_out_flit.data != atomic_ops[trk].old ||
+          dat_out_flit.poison != atomic_ops[trk].old_poison)
+        fail($sformatf("old value data of tracker %0d", trk));
+    end
+  endtask
+
+  task automatic send_operand(input int trk);
+    int idx;
+    int applied;
+    bit [FLIT_DATA_W-1:0] new_line;
+    bit [FLIT_DATA_W-1:0] old;
+    int new_poison;
+    int old_poison;
+    idx = atomic_ops[trk].offset / FLIT_BYTES;
+    if (lhn_atomic_ref_flit(
+            line_data[trk][idx],
+            int'(line_poison[trk][idx]),
+            atomic_ops[trk].operand,
+            int'(atomic_ops[trk].operand_poison),
+            int'(atomic_ops[trk].op),
+            atomic_ops[trk].size,
+            atomic_ops[trk].offset,
+            new_line,
+            new_poison,
+            old,
+            old_poison,
+            applied
+        ) == 0)
+      fail($sformatf("illegal atomic drawn for tracker %0d", trk));
+    atomic_ops[trk].line = new_line;
+    atomic_ops[trk].line_poison = WORDS_PER_FLIT'(new_poison);
+    atomic_ops[trk].old = old;
+    atomic_ops[trk].old_poison = WORDS_PER_FLIT'(old_poison);
+    dat_in_valid = 1'b1;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = DAT_WRITE_DATA;
+    dat_in_flit.agent = atomic_ops[trk].agent;
+    dat_in_flit.txn = atomic_ops[trk].txn;
+    dat_in_flit.htrk = TRK_W'(trk);
+    dat_in_flit.idx = idx[0];
+    dat_in_flit.data = atomic_ops[trk].operand;
+    dat_in_flit.poison = atomic_ops[trk].operand_poison;
+    atomic_ops[trk].stage = A_SENT;
+  endtask
+
+  // One job or GoWrite a cycle, one DAT-in flit a cycle.
+  task automatic drive_atomics(input logic hold_dat_out);
+    int go_trk;
+    int operand_trk;
+
+    dout.at_valid = 1'b0;
+    dout.at_go_valid = 1'b0;
+    go_trk = -1;
+    operand_trk = -1;
+    for (int t = ATOMIC_FIRST; t < ATOMIC_FIRST + ATOMIC_LINES; t++) begin
+      if (atomic_ops[t].stage == A_JOB && go_trk < 0) go_trk = t;
+      if (atomic_ops[t].stage == A_GO && cycle >= atomic_ops[t].due && operand_trk < 0)
+        operand_trk = t;
+    end
+    if (go_trk >= 0 && atomic_credits != 0 && $urandom_range(0, 1) == 1) begin
+      dout.at_go_valid = 1'b1;
+      dout.at_go_trk   = TRK_W'(go_trk);
+      atomic_credits--;
+      atomic_ops[go_trk].stage = A_GO;
+      atomic_ops[go_trk].due   = cycle + $urandom_range(2, 8);
+    end
+
+    // background messages on DAT in
+    for (int t = 0; t < BACKGROUND_LINES; t++) begin
+      if (atomics_busy() && state[t] == T_IDLE && $urandom_range(0, 3) == 0) begin
+        set_message(t, $urandom_range(0, 1) == 0 ? EVT_SNOOP_DATA : EVT_WRITE_DATA);
+      end
+    end
+    dat_in_valid = 1'b0;
+    if (operand_trk >= 0) begin
+      send_operand(operand_trk);
+    end else if ($urandom_range(0, 3) != 0) begin
+      int trk;
+      trk = pick_tracker(T_DAT_IN);
+      if (trk >= 0) send_dat_in(trk);
+    end
+    if (hold_dat_out && dat_out_lcrd) begin
+      dat_out_lcrd = 1'b0;
+      credits_given--;
+    end
+  endtask
+
+  task automatic atomic_events();
+    if (dout.at_take_valid) begin
+      int trk;
+      trk = int'(dout.at_take_trk);
+      if (atomic_ops[trk].stage != A_SENT)
+        fail($sformatf("operand of tracker %0d taken twice or early", trk));
+      atomic_ops[trk].stage = A_TAKEN;
+      atomic_credits++;
+    end
+    if (dout.at_done_valid) begin
+      int trk;
+      int idx;
+      trk = int'(dout.at_done_trk);
+      if (atomic_ops[trk].stage != A_TAKEN) begin
+        fail($sformatf("atomic done for tracker %0d without its operand", trk));
+      end else begin
+        read_t req;
+        idx = atomic_ops[trk].offset / FLIT_BYTES;
+        atomic_ops[trk].stage = A_DONE;
+        line_data[trk][idx] = atomic_ops[trk].line;
+        line_poison[trk][idx] = atomic_ops[trk].line_poison;
+        req.trk = TRK_W'(trk);
+        req.idx = idx[0];
+        wreq_queue.push_back(req);
+        reads_out[trk] = 1;
+        state[trk] = T_READ;
+      end
+    end
+  endtask
+
+  function automatic logic atomics_busy();
+    for (int t = ATOMIC_FIRST; t < ATOMIC_FIRST + ATOMIC_LINES; t++) begin
+      if (atomic_ops[t].stage != A_NONE && (atomic_ops[t].stage != A_DONE || !atomic_ops[t].old_seen))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic atomic_dat_in();
+    int unsigned head_wait;
+    int unsigned head_wait_max;
+    int unsigned level_max;
+    int unsigned alu_full_cycles;
+    int unsigned flits_while_full;
+    int unsigned hold_end;
+
+    reads_on = 1'b0;
+    atomic_credits = ATOMIC_CREDITS;
+    old_values = 0;
+
+    // target lines
+    for (int t = ATOMIC_FIRST; t < ATOMIC_FIRST + ATOMIC_LINES; t++) begin
+      set_message(t, EVT_SNOOP_DATA);
+      for (int idx = 0; idx < 2; idx++) begin
+        @(negedge clk);
+        cycle++;
+        check_outputs();
+        quiet_inputs();
+        send_dat_in(t);
+        take_handshakes();
+      end
+    end
+    repeat (10) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      quiet_inputs();
+      take_handshakes();
+    end
+
+    // jobs
+    for (int t = ATOMIC_FIRST; t < ATOMIC_FIRST + ATOMIC_LINES; t++) begin
+      atomic_ops[t].op = lhn_atomic_op_e'($urandom_range(0, 9));
+      atomic_ops[t].size = $urandom_range(0, atomic_ops[t].op == AOP_CAS ? 4 : 3);
+      atomic_ops[t].offset = ($urandom_range(0, 63) >> atomic_ops[t].size) << atomic_ops[t].size;
+      atomic_ops[t].agent = AGENT_W'($urandom());
+      atomic_ops[t].txn = TXN_W'($urandom());
+      atomic_ops[t].operand = random_data();
+      atomic_ops[t].operand_poison = random_poison();
+      atomic_ops[t].old_seen = 1'b0;
+      atomic_ops[t].stage = A_JOB;
+      state[t] = T_ATOMIC;
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      quiet_inputs();
+      dout.at_valid = 1'b1;
+      dout.at_trk = TRK_W'(t);
+      dout.at_op = atomic_ops[t].op;
+      dout.at_size = 3'(atomic_ops[t].size);
+      dout.at_offset = LINE_OFS_W'(atomic_ops[t].offset);
+      take_handshakes();
+    end
+
+    // DAT out held, then released
+    atomic_active = 1'b1;
+    directed_din = 1'b1;
+    head_wait = 0;
+    head_wait_max = 0;
+    level_max = 0;
+    alu_full_cycles = 0;
+    flits_while_full = 0;
+    hold_end = cycle + DAT_OUT_HOLD;
+    while ((atomics_busy() || busy()) && cycle < WATCHDOG) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      atomic_events();
+      drive_inputs(1'b0);
+      drive_atomics(cycle < hold_end);
+      take_handshakes();
+      if (u_dut.din_head_valid && !u_dut.din_pop) head_wait++;
+      else head_wait = 0;
+      if (head_wait > head_wait_max) head_wait_max = head_wait;
+      if (int'(u_dut.din_count) > int'(level_max)) level_max = u_dut.din_count;
+      if (u_dut.u_atomic.operand_valid && !u_dut.u_atomic.space) begin
+        alu_full_cycles++;
+        if (u_dut.din_in_valid) flits_while_full++;
+      end
+      if (cycle == hold_end && old_values != 0) fail("old value sent while DAT out was held");
+    end
+    atomic_active = 1'b0;
+    directed_din = 1'b0;
+    dout.at_valid = 1'b0;
+    dout.at_go_valid = 1'b0;
+    reads_on = 1'b1;
+
+    $display(
+        "atomic DAT in: %0d old values, head wait up to %0d cycles, FIFO up to %0d, ALU full with an operand queued for %0d cycles, %0d DAT-in flits meanwhile",
+        old_values, head_wait_max, level_max, alu_full_cycles, flits_while_full);
+    if (old_values != ATOMIC_LINES)
+      fail($sformatf("%0d old values of %0d", old_values, ATOMIC_LINES));
+    if (head_wait_max > DIN_HEAD_BOUND) fail("DAT-in head waited longer than its bound");
+    if (level_max > DIN_LEVEL_BOUND) fail("DAT-in FIFO above its urgent level");
+    if (alu_full_cycles == 0 || flits_while_full < 50)
+      fail("no operand waited for a full ALU while DAT in ran");
+  endtask
+
   function automatic logic busy();
     for (int t = 0; t < NUM_TRACKERS; t++) if (state[t] != T_IDLE) return 1'b1;
     return 1'b0;
@@ -602,6 +911,8 @@ module tb_databuf;
     credits_given = 0;
     din_rate = 60;
     directed_din = 1'b0;
+    reads_on = 1'b1;
+    atomic_active = 1'b0;
     mem_taken = 1'b0;
     cd_taken = 1'b0;
     wreq_taken = 1'b0;
@@ -630,12 +941,23 @@ module tb_databuf;
     dout.cd_agent = '0;
     dout.cd_txn = '0;
     dout.cd_state = ST_I;
+    dout.at_valid = 1'b0;
+    dout.at_trk = '0;
+    dout.at_op = AOP_ADD;
+    dout.at_size = '0;
+    dout.at_offset = '0;
+    dout.at_go_valid = 1'b0;
+    dout.at_go_trk = '0;
+    for (int t = 0; t < NUM_TRACKERS; t++) atomic_ops[t].stage = A_NONE;
     mem_wdata.req_valid = 1'b0;
-    mem_wdata.req_trk = '0;
-    mem_wdata.req_idx = 1'b0;
+    mem_wdata.req_trk   = '0;
+    mem_wdata.req_idx   = 1'b0;
     mem_wdata.rsp_ready = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // The DAT-out credit count is zero only after reset.
+    atomic_dat_in();
 
     // DAT in runs on 60% of cycles, then on every cycle.
     while ((messages < NUM_MESSAGES || busy()) && cycle < WATCHDOG) begin

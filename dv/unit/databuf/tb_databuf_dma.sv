@@ -93,6 +93,7 @@ module tb_databuf_dma;
     dat_out_lcrd = 1'b0;
     dout.cd_valid = 1'b0;
     dout.at_valid = 1'b0;
+    dout.at_go_valid = 1'b0;
     dout.al_valid = 1'b0;
     mem_rdata.valid = 1'b0;
     mem_wdata.req_valid = 1'b0;

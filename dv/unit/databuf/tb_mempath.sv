@@ -87,6 +87,8 @@ module tb_mempath;
   assign dma.br_req_valid     = 1'b0;
   assign dma.br_rsp_ready     = 1'b1;
   assign dout.al_valid        = 1'b0;
+  assign dout.at_valid        = 1'b0;
+  assign dout.at_go_valid     = 1'b0;
 
   lhn_memport #(
       .NUM_TRACKERS(NUM_TRACKERS)
