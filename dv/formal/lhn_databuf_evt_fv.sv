@@ -1,0 +1,103 @@
+// Proof harness for the line-event port of the data buffer: the DAT-in events never wait.
+module lhn_databuf_evt_fv
+  import lhn_pkg::*;
+#(
+    parameter int unsigned DEPTH       = 4,
+    parameter int unsigned ERR_SOURCES = 6,
+    parameter int unsigned DIN_SOURCE  = 3
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       din_push,
+    input logic         [  TRK_W-1:0] din_trk,
+    input lhn_buf_evt_e               din_kind,
+    input logic                       din_poison,
+    input logic                       din_cancel,
+    input logic         [AGENT_W-1:0] din_agent,
+    input logic                       mem_push,
+    input logic         [  TRK_W-1:0] mem_trk,
+    input logic                       mem_poison,
+    input logic                       dma_valid,
+    input logic         [  TRK_W-1:0] dma_trk,
+    input lhn_buf_evt_e               dma_kind,
+    input logic                       dma_poison,
+    input logic                       dma_full,
+    input lhn_err_evt_t               err_in    [ERR_SOURCES]
+);
+
+  localparam int unsigned URGENT = DEPTH / 2;
+
+  logic                           din_push_ready;
+  logic                           mem_push_ready;
+  logic                           dma_pop;
+  logic                           evt_valid;
+  logic         [      TRK_W-1:0] evt_trk;
+  lhn_buf_evt_e                   evt_kind;
+  logic                           evt_poison;
+  logic                           evt_cancel;
+  logic                           evt_full;
+  logic         [    AGENT_W-1:0] evt_agent;
+  logic         [ERR_SOURCES-1:0] err_busy;
+  lhn_err_evt_t                   err;
+
+  lhn_databuf_evt #(
+      .DEPTH      (DEPTH),
+      .ERR_SOURCES(ERR_SOURCES),
+      .DIN_SOURCE (DIN_SOURCE)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .din_push      (din_push),
+      .din_trk       (din_trk),
+      .din_kind      (din_kind),
+      .din_poison    (din_poison),
+      .din_cancel    (din_cancel),
+      .din_agent     (din_agent),
+      .din_push_ready(din_push_ready),
+      .mem_push      (mem_push),
+      .mem_trk       (mem_trk),
+      .mem_poison    (mem_poison),
+      .mem_push_ready(mem_push_ready),
+      .dma_valid     (dma_valid),
+      .dma_trk       (dma_trk),
+      .dma_kind      (dma_kind),
+      .dma_poison    (dma_poison),
+      .dma_full      (dma_full),
+      .dma_pop       (dma_pop),
+      .evt_valid     (evt_valid),
+      .evt_trk       (evt_trk),
+      .evt_kind      (evt_kind),
+      .evt_poison    (evt_poison),
+      .evt_cancel    (evt_cancel),
+      .evt_full      (evt_full),
+      .evt_agent     (evt_agent),
+      .err_in        (err_in),
+      .err_busy      (err_busy),
+      .err           (err)
+  );
+
+  // RESET IN THE FIRST CYCLE
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // PROPERTIES
+  // Whatever memory R and the merge pipeline offer, the DAT-in event FIFO
+  // never fills past its urgent level, so a DAT-in head with an event to
+  // push always finds room.
+  always_comb begin
+    if (started && rst_n) begin
+      a_din_level : assert (32'(dut.din_count) <= URGENT);
+      a_din_room : assert (din_push_ready);
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{mem_push_ready, dma_pop, evt_valid, evt_trk, evt_kind, evt_poison,
+                            evt_cancel, evt_full, evt_agent, err_busy, err};
+
+endmodule
