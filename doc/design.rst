@@ -93,7 +93,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - Snoop job during P6, always accepted. The last answer of a job with the answer summary.
    * - lhn_dataout_if
      - tracker, databuf
-     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel). Atomic jobs at P6 and their completion.
+     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel). Atomic jobs at P6, the GoWrite of each Atomic, the ALU's take of its operand and its completion.
    * - lhn_mem_if
      - tracker, memport
      - Read and write jobs, write completions with their error.
@@ -230,6 +230,8 @@ Tracker modules
      - Release arbiter, unlink of back-invalidations, free vector, and the rd_ready and wr_ready reports with their flags
    * - lhn_tracker_merge
      - DMA merge credits and the wake of parked writes
+   * - lhn_tracker_atomic
+     - Atomic credits and the GoWrite offers of Atomics to RSP out
    * - lhn_tracker_jobs, lhn_tracker_rsp
      - Memory and CompData jobs with the line register file, and RSP out
 
@@ -268,9 +270,25 @@ P1 allocates a tracker for every Atomic and inserts it in the hazard unit, so th
 
 * On a hit with holders, SnpUnique goes to every holder, the requester included, and the memory read waits for the answers as with mrd_if_nodata. Without holders, or on a miss, the memory read is issued at once.
 * A hit entry is written empty at P6 (Invalid, or a tombstone when evicting, which wakes the back-invalidation). A miss allocates nothing.
-* The data buffer is armed, and GoWrite, write_back and the WriteData wait are recorded in the tracker.
+* The data buffer gets the operation, and GoWrite, write_back and the WriteData wait are recorded in the tracker.
 
-GoWrite waits until the line is in the buffer, that is, until the answers and the data event are in and no memory read is pending. The atomic done from the buffer stands for the WriteData, and the memory write of the whole line follows it. The line is released after the B response, as for a WriteBack.
+GoWrite waits until the line is in the buffer, that is, until the answers and the data event are in and no memory read is pending, and until an atomic credit is free (below). The atomic done from the buffer stands for the WriteData, and the memory write of the whole line follows it. The line is released after the B response, as for a WriteBack.
+
+Atomic credits
+^^^^^^^^^^^^^^
+
+The ALU cannot stall, and its old values leave only with DAT-out link credits. An operand that found the ALU full would therefore wait on the mesh, and DAT in would wait with it. We reserve the room before the agent may send the operand, in the way the merge credits reserve the merge queue. lhn_tracker_atomic keeps ATOMIC_CREDITS (4) credits. An Atomic takes one when its GoWrite wins the RSP-out arbiter, and the credit returns when the ALU takes the operand from the buffer's operand queue (``at_take``). The buffer moves an operand off the DAT-in head into that queue in the cycle it reaches the head. The queue has one entry a credit, so it never refuses an operand, and the operand waits there for the ALU instead of at the head.
+
+While no credit is free, the GoWrite requests of Atomics are masked out of the RSP-out arbiter, and every other tracker response and the ingress messages are offered as before. A returned credit unmasks them, and the arbiter picks one of the waiting Atomics in its round-robin turn. Such an Atomic is parked without a flag of its own. Its decision is made and only its response waits, so it needs no pass and no wake. RSP out sends one flit a cycle, so at most one credit is taken a cycle, and the mask is a single AND on the request vector in front of the arbiter.
+
+We chose credits over the two alternatives:
+
+* A deeper operand queue without credits. Every general tracker can hold an Atomic with GoWrite sent, so only a queue of 124 operands would be safe.
+* Holding the GoWrite until the ALU has room. The room is taken when the operand arrives, a mesh round trip later, and other operands can take it first.
+
+A credit covers the GoWrite on RSP out, the agent's WriteData and the wait in the operand queue. Four credits let four Atomics be in that window at once. When DAT out is held, four old values fill their queue, four operands wait in the operand queue, and later GoWrites wait for a credit, while DAT in keeps flowing.
+
+The buffer arms a tracker for its operand at the GoWrite rather than at the decision (the decision still sends the operation, size and offset at P6), so only a tracker that holds a credit can send an operand to the queue. The arm is registered and reaches the buffer in the cycle in which the GoWrite is on the RSP-out port, a cycle before the agent can answer it, which keeps the RSP-out arbiter off the path into the buffer. lhn_tracker_atomic_chk asserts that free and held credits add up to four, that a GoWrite of an Atomic leaves only with a free credit and takes it once, that only a held credit returns, that a freed tracker holds none, and that the offer masks Atomics only, and only while no credit is free. The tracker_atomic proof of make formal holds the count, the GoWrite only with a credit, the arm a cycle later and the offers of other responses at eight trackers, with the RSP-out arbiter of lhn_tracker_rsp and a free operand take.
 
 Victims and back-invalidation
 -----------------------------
@@ -390,7 +408,45 @@ The merge event register shares the event port with DAT in and memory R. Its eve
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker arms it at P6 with the operation, size and addr[5:0] of its Atomic, and the next WriteData to that tracker is taken as the operand. The operand does not write the line. When it reaches the head of the DAT-in FIFO it reads the target flit instead, from the bank that its own write would have used. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target is read, because the unit cannot stall. The operand therefore waits at the DAT-in head while four operations are in flight or queued, which holds up DAT in until DAT out credits drain the old values.
+The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
+
+DAT in and RSP in
+-----------------
+
+Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of eight flits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 46 24
+
+   * - Condition
+     - Bound
+     - Reason
+     - Checked by
+   * - ALU room for an atomic operand
+     - 0 cycles
+     - The operand leaves at once for the operand queue. Every operand in that queue or on its way belongs to a tracker that holds one of the four atomic credits, and the queue has four entries.
+     - a_din_atomic_leaves, a_operand_no_overflow, a_armed_within_credits, the tracker_atomic proof of the credit count
+   * - Merge queue
+     - 0 cycles
+     - Snoop data of a DMA write line leaves at once for the merge queue, which the merge credits keep from overflowing (see `Merge credits`_).
+     - a_din_merge_leaves, the merge checker's queue assertion
+   * - Line-event queue to the tracker
+     - 0 cycles
+     - The tracker takes an event every cycle. The DAT-in event FIFO of four entries goes first once it holds two events, ahead of memory and merge events, and the head adds at most one event a cycle, so the FIFO never holds more than two.
+     - a_din_evt_room, a_din_evt_level, the databuf_evt proof
+   * - Bank grant
+     - 8 cycles, 0 at the urgent level
+     - Each bank has a round-robin arbiter over the nine bank ports, and every grant lasts one cycle, so a waiting port is passed over at most eight times. From four flits in the FIFO on (the urgent level), the head wins its bank outright.
+     - a_din_head_wait, a_din_urgent_grant, and the round-robin proof of make formal (at four and five ports)
+   * - Error log
+     - 0 cycles
+     - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
+     - a_dat_bad_opcode
+
+Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
+
+unit_databuf holds DAT out without credits for 600 cycles while it sends 16 Atomics under the credit rule, with WriteData and snoop data of other lines on three cycles in four. It checks that the head waits at most eight cycles, that the FIFO stays at or below four flits, that an operand waited for a full ALU while DAT in ran, and every old value and result line against the C reference of the operations.
 
 Memory port
 ===========
@@ -834,7 +890,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Access
    * - lhn_databuf
      - 22,057
-     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), atomic operand queue 4 x 281 (1,124, added after this count), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
      - 12,317

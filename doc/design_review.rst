@@ -169,3 +169,23 @@ The admission order at ingress (a fresh request waits behind every older fresh r
      - starvation
      - No head waits without bound. A head refused only because the queue or a grant goes first counts in its turn, one such head a cycle round-robin, and a head held by an older one on its set counts while the low class is short. Counting every such cycle for every head locked the slice into Retry under streaming load, which the turns avoid.
      - ao5_high_oldest, adm_high_behind_low, adm_age_reset, bandwidth_retry, sr3_retry_bandwidth, fairness, fairness_headroom, dr7_fairness_classes
+
+DAT-in intake
+=============
+
+The data buffer was found to hold the head of the DAT-in FIFO behind DAT-out link credits, which the interface specification rules out for a channel without backpressure. The case and its fix:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DI1
+     - The mesh withholds DAT-out credits for a long time. Four Atomics get GoWrite, send their operands and compute, and their old values wait for DAT out. A fifth Atomic's operand reaches the DAT-in head and waits there for room in the ALU. WriteData of WriteBacks that already had GoWrite and snoop data pile up behind it in the eight-flit FIFO, and the ninth flit overflows it.
+     - data corruption
+     - The tracker holds an atomic credit for each Atomic from its GoWrite until the ALU takes its operand, and offers the GoWrite of an Atomic to RSP out only while one of the four credits is free. The operand leaves the DAT-in head at once for an operand queue with one entry a credit. Every other wait of the head is bounded without link credits or AXI ports (design description, DAT in and RSP in), and each bound is asserted.
+     - atomic_dat_out_starved, atomic_rsp_out_starved, atomic_both_out_starved, atomic_random_dat_hold_1, atomic_random_dat_hold_2, unit_databuf (atomic operands with DAT out held), make formal (tracker, databuf_evt)
