@@ -172,3 +172,225 @@ always @(posedge clk) begin
   if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
     grant_flits_of[rsp_out_flit.prio]++;
 end
+
+// REQUESTS IN THE SLICE UNDER STREAMING LOAD
+// A request holds a tracker from its admission until the CompAck of its CompData, or
+// until its Comp for an Evict. The watcher keeps the requests in the slice from their
+// REQ flits, Retry flits and releases, their waits, and the retry path. At every read of
+// STATUS it compares trk_busy with the requests that have been in the slice for longer
+// than their pipeline turn, using the port state of the cycle before the access.
+localparam int PIPELINE_TURN = 8;  // snoop latency target, REQ flit to snoop on an idle slice
+localparam int LOW_SHARE = int'(NUM_TRACKERS) - 4 - 8 + 1;  // general trackers less the headroom, plus one
+
+bit load_watch_on;
+bit load_share_on;
+longint load_in_slice[int];  // agent * 256 + txn: cycle of its fresh REQ flit or resend
+longint load_first_req[int];  // first fresh REQ flit, kept across retries
+longint load_req_at[int];  // latest REQ flit
+longint load_ar_at[int];
+longint load_data_at[int];
+bit load_retried[int];  // retried and not yet served
+int load_line_key[line_t];
+line_t load_key_line[int];
+bit load_line_acked[line_t];  // lines whose CompData has left and whose CompAck has not come
+int load_ack_key[int];  // agent * 256 + htrk: the request whose CompAck releases it
+int load_promised;  // CreditGrant flits whose resend has not arrived
+longint load_retries;
+longint load_grants;
+longint load_resends;
+longint load_retried_served;
+logic [MAX_AGENTS-1:0] load_retried_agents;
+longint load_wait_max;
+longint load_served;
+longint load_reads;
+longint load_req_to_ar;
+longint load_ar_to_data;
+longint load_data_to_ack;
+longint load_evicts;
+longint load_evict_time;  // REQ flit to Comp, summed
+longint load_evicts_behind;  // Evicts sent while the CompAck of their line was still due
+longint load_releases;
+longint load_share_samples;
+longint load_waiting_samples;
+longint load_busy_sum;
+longint load_share_full;  // waiting, and the low share allocated or promised
+longint load_share_one_less;  // waiting, one tracker of the share not yet taken
+int load_share_min;
+int load_faults;
+
+function automatic void load_watch_clear();
+  load_in_slice.delete();
+  load_first_req.delete();
+  load_req_at.delete();
+  load_ar_at.delete();
+  load_data_at.delete();
+  load_retried.delete();
+  load_line_key.delete();
+  load_key_line.delete();
+  load_line_acked.delete();
+  load_ack_key.delete();
+  load_promised = 0;
+  load_retries = 0;
+  load_grants = 0;
+  load_resends = 0;
+  load_retried_served = 0;
+  load_retried_agents = '0;
+  load_wait_max = 0;
+  load_served = 0;
+  load_window_clear();
+  load_faults = 0;
+endfunction
+
+// Figures of a measuring window
+function automatic void load_window_clear();
+  load_reads = 0;
+  load_req_to_ar = 0;
+  load_ar_to_data = 0;
+  load_data_to_ack = 0;
+  load_evicts = 0;
+  load_evict_time = 0;
+  load_evicts_behind = 0;
+  load_releases = 0;
+  load_share_samples = 0;
+  load_waiting_samples = 0;
+  load_busy_sum = 0;
+  load_share_full = 0;
+  load_share_one_less = 0;
+  load_share_min = LOW_SHARE;
+endfunction
+
+function automatic void load_fault(string text);
+  if (load_faults == 0) tb_error($sformatf("load watcher: %s", text));
+  load_faults++;
+endfunction
+
+// The request's last home message has left, so the agent sees it served
+function automatic void load_served_now(int key);
+  if (!load_first_req.exists(key)) return;
+  if (cycle - load_first_req[key] > load_wait_max) load_wait_max = cycle - load_first_req[key];
+  load_served++;
+  load_first_req.delete(key);
+  if (load_retried.exists(key)) begin
+    load_retried_served++;
+    load_retried.delete(key);
+  end
+endfunction
+
+function automatic void load_released(int key);
+  if (!load_in_slice.exists(key))
+    load_fault($sformatf("release of request %0d not in the slice", key));
+  load_in_slice.delete(key);
+  load_releases++;
+endfunction
+
+function automatic int load_retried_agent_count();
+  int count = 0;
+  for (int a = 0; a < MAX_AGENTS; a++) count += int'(load_retried_agents[a]);
+  return count;
+endfunction
+
+// STATUS read: requests past their pipeline turn against the trackers allocated
+function automatic void load_share_sample();
+  int busy = int'(prdata[15:8]);
+  int settled = 0;
+  int share = busy + load_promised;
+  foreach (load_in_slice[key]) if (cycle - load_in_slice[key] >= PIPELINE_TURN) settled++;
+  load_share_samples++;
+  load_busy_sum += busy;
+  if (settled <= busy) return;
+  load_waiting_samples++;
+  if (share >= LOW_SHARE) load_share_full++;
+  else if (share == LOW_SHARE - 1) load_share_one_less++;
+  if (share < load_share_min) load_share_min = share;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && load_watch_on) begin
+    int key;
+    if (load_share_on && psel && penable && pready && !pwrite && paddr == REG_STATUS)
+      load_share_sample();
+
+    if (req_valid) begin
+      key = int'(req_flit.src) * 256 + int'(req_flit.txn);
+      if (req_flit.opcode != REQ_READ_SHARED && req_flit.opcode != REQ_EVICT)
+        load_fault($sformatf("opcode %0d, only ReadShared and Evict are modelled", req_flit.opcode
+                   ));
+      if (req_flit.resend) begin
+        load_resends++;
+        load_promised--;
+      end else begin
+        load_first_req[key] = cycle;
+      end
+      load_in_slice[key] = cycle;
+      load_req_at[key]   = cycle;
+      load_key_line[key] = addr_to_line(req_flit.addr);
+      if (req_flit.opcode == REQ_READ_SHARED) load_line_key[addr_to_line(req_flit.addr)] = key;
+      else if (load_line_acked.exists(addr_to_line(req_flit.addr))) load_evicts_behind++;
+    end
+
+    if (rsp_out_valid) begin
+      key = int'(rsp_out_flit.tgt) * 256 + int'(rsp_out_flit.txn);
+      case (rsp_out_flit.opcode)
+        RSP_RETRY: begin
+          load_released(key);
+          load_retries++;
+          load_retried[key] = 1'b1;
+          load_retried_agents[rsp_out_flit.tgt] = 1'b1;
+        end
+        RSP_CREDIT_GRANT: begin
+          load_grants++;
+          load_promised++;
+        end
+        RSP_COMP: begin
+          if (load_req_at.exists(key)) begin
+            load_evicts++;
+            load_evict_time += cycle - load_req_at[key];
+            load_req_at.delete(key);
+          end
+          load_released(key);
+          load_served_now(key);
+        end
+        default: load_fault($sformatf("RSP out opcode %0d", rsp_out_flit.opcode));
+      endcase
+    end
+
+    if (m_axi_arvalid && m_axi_arready && load_line_key.exists(addr_to_line(m_axi_araddr))) begin
+      load_ar_at[load_line_key[addr_to_line(m_axi_araddr)]] = cycle;
+      load_line_key.delete(addr_to_line(m_axi_araddr));
+    end
+
+    if (dat_out_valid && dat_out_flit.opcode == DAT_COMP_DATA && dat_out_flit.idx) begin
+      key = int'(dat_out_flit.agent) * 256 + int'(dat_out_flit.txn);
+      load_data_at[key] = cycle;
+      if (load_key_line.exists(key)) load_line_acked[load_key_line[key]] = 1'b1;
+      load_ack_key[int'(dat_out_flit.agent)*256+int'(dat_out_flit.htrk)] = key;
+      load_served_now(key);
+    end
+
+    if (rsp_in_valid && rsp_in_flit.opcode == RSPI_COMP_ACK) begin
+      int ack;
+      ack = int'(rsp_in_flit.src) * 256 + int'(rsp_in_flit.htrk);
+      if (!load_ack_key.exists(ack)) begin
+        load_fault($sformatf(
+                   "CompAck from agent %0d to tracker %0d without CompData",
+                   rsp_in_flit.src,
+                   rsp_in_flit.htrk
+                   ));
+      end else begin
+        key = load_ack_key[ack];
+        load_ack_key.delete(ack);
+        load_released(key);
+        if (load_key_line.exists(key)) load_line_acked.delete(load_key_line[key]);
+        if (load_ar_at.exists(key) && load_data_at.exists(key)) begin
+          load_reads++;
+          load_req_to_ar += load_ar_at[key] - load_req_at[key];
+          load_ar_to_data += load_data_at[key] - load_ar_at[key];
+          load_data_to_ack += cycle - load_data_at[key];
+        end
+        load_req_at.delete(key);
+        load_ar_at.delete(key);
+        load_data_at.delete(key);
+      end
+    end
+  end
+end

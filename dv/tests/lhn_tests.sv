@@ -856,6 +856,7 @@ task automatic run_test(string name);
     "ao4_resend_order": t_ao4_resend_order();
     "ao5_high_oldest": t_ao5_high_oldest();
     "bandwidth_retry": t_bandwidth_retry();
+    "retry_recovery": t_retry_recovery();
     "adm_stress": t_adm_stress();
     "adm_two_resends": t_adm_two_resends();
     "adm_grant_sweep": t_adm_grant_sweep();

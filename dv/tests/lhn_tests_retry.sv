@@ -123,10 +123,11 @@ function automatic void expect_error_log(logic [31:0] info, logic [31:0] line_lo
         "%s: error line %h, the flit named %h", what, {line_hi[9:0], line_lo}, line));
 endfunction
 
-// TARGET: READ BANDWIDTH WITH RETRIES
+// TARGET: READ BANDWIDTH WITH THE LOW CLASS AT ITS SHARE
 // Streaming as in the bandwidth test, all in the low class so that the headroom
 // binds as soon as more than 116 general trackers are taken. Agents send CompAck
 // late, which keeps each tracker longer without adding outstanding requests.
+// No head counts 64 cycles of shortage at this load, so Retry is counted, not required.
 task automatic t_retry_bandwidth();
   int ack_delay;
   longint beats0;
@@ -136,13 +137,18 @@ task automatic t_retry_bandwidth();
   longint resends0;
   int warmup = 3000;
   int window = 8000;
+  int lifetime_min;
   real fill;
+  real bound;
+  real held;
   real per_thousand;
   u_mesh.in_delay_max  = 1;
   u_mesh.out_delay_max = 1;
   u_mesh.lcrd_hold_pct = 0;
   u_mem.read_latency   = 120;
   if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 100;
+  load_watch_clear();
+  load_watch_on = 1;
   for (int a = 0; a < NUM_AGENTS; a++) begin
     agents[a].capacity = 8;
     agents[a].force_prio = 0;
@@ -157,19 +163,214 @@ task automatic t_retry_bandwidth();
   fresh0   = total_fresh;
   retries0 = total_retries;
   resends0 = total_resends;
+  load_window_clear();
+  load_share_on = 1;
   sample_trackers(window);
+  load_share_on = 0;
+  fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
+  per_thousand = 1000.0 * real'(total_retries - retries0) / real'(total_fresh - fresh0);
+
+  // Bound of the pool
+  // A miss holds its tracker from a cycle before its AR, through the memory latency
+  // and both beats, a cycle for CompData after the last beat, the agent's CompAck
+  // delay and a cycle to RSP in, to the cycle in which the slice sees it free.
+  lifetime_min = 1 + u_mem.read_latency + 1 + 1 + 1 + ack_delay + 1 + 1;
+  bound = 2.0 * real'(LOW_SHARE) / real'(lifetime_min);
+  if (bound > 1.0) bound = 1.0;
+  held = load_waiting_samples == 0 ? 0.0 :
+      real'(load_share_full + load_share_one_less) / real'(load_waiting_samples);
+  $display(
+      "read bandwidth: R channel fill %0.1f%% over %0d cycles, %0.3f lines a cycle, bound %0.1f%% from %0d low-class trackers held at least %0d cycles each (target: within 2%% of the bound)",
+      fill * 100.0, cycle - cycle0, fill / 2.0, bound * 100.0, LOW_SHARE, lifetime_min);
+  $display(
+      "read bandwidth: a low-class request waited past its pipeline turn in %0d of %0d STATUS reads, with %0d general trackers allocated or promised in %0d of them, %0d in %0d, fewest %0d (target: %0d or more in 99%%), %0.1f%% held",
+      load_waiting_samples, load_share_samples, LOW_SHARE, load_share_full, LOW_SHARE - 1,
+      load_share_one_less, load_share_min, LOW_SHARE - 1, held * 100.0);
+  $display(
+      "read bandwidth: %0d misses released, mean cycles from REQ flit to AR %0.1f, AR to the last CompData flit %0.1f, last CompData flit to CompAck %0.1f, %0d Evicts with %0.1f cycles from REQ flit to Comp, %0d of them sent before the CompAck of their line, trackers allocated at most %0d, mean %0.1f, %0.3f released a cycle",
+      load_reads, real'(load_req_to_ar) / real'(load_reads),
+      real'(load_ar_to_data) / real'(load_reads), real'(load_data_to_ack) / real'(load_reads),
+      load_evicts, real'(load_evict_time) / real'(load_evicts), load_evicts_behind, busy_max,
+      busy_mean, real'(load_releases) / real'(cycle - cycle0));
+  $display(
+      "retries: %0d in %0d requests, %0.1f per 1,000 requests, %0d resends, longest wait from REQ flit to a first home message or memory read %0d cycles",
+      total_retries - retries0, total_fresh - fresh0, per_thousand, total_resends - resends0,
+      u_mon.admission_wait_max());
+  check(load_waiting_samples > 0, "no STATUS read found a low-class request waiting");
+  check(held >= 0.99, $sformatf(
+        "the low class held its share in %0.1f%% of the reads with a request waiting", held * 100.0
+        ));
+  check(fill >= bound - 0.02, $sformatf(
+        "read bandwidth %0.1f%% more than 2%% below the bound of the pool, %0.1f%%",
+        fill * 100.0,
+        bound * 100.0
+        ));
+  load_watch_on = 0;
+endtask
+
+// TARGET: READ BANDWIDTH WITH EVERY AGENT AT ITS OUTSTANDING LIMIT
+// No evictions, so every agent keeps four ReadShared misses outstanding: 128 requests
+// against the 117 trackers that the low class may take. A head waits for the next freed
+// tracker and is admitted long before it counts 64 cycles, so Retry is counted, not required.
+task automatic t_bandwidth_retry();
+  longint beats0;
+  longint cycle0;
+  longint fresh0;
+  longint retries0;
+  longint resends0;
+  int port_retries0;
+  longint outstanding_sum = 0;
+  int full_agents_min = NUM_AGENTS;
+  int warmup = 3000;
+  int window = 8000;
+  real fill;
+  real per_thousand;
+  u_mon.check_admission_order(1);
+  u_mesh.in_delay_max  = 1;
+  u_mesh.out_delay_max = 1;
+  u_mesh.lcrd_hold_pct = 0;
+  u_mem.read_latency   = 120;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].capacity = 1_000_000;
+    agents[a].force_prio = 0;
+    agents[a].ack_delay = 0;
+    agents[a].stream_next = line_t'(42'h0_0180_0000 + a);
+    agents[a].stream_stride = NUM_AGENTS;
+    agents[a].stream_on = 1;
+  end
+  wait_cycles(warmup);
+  beats0 = u_mem.r_beats;
+  cycle0 = cycle;
+  fresh0 = total_fresh;
+  retries0 = total_retries;
+  resends0 = total_resends;
+  port_retries0 = u_mon.retry_count();
+  fork
+    sample_trackers(window);
+    repeat (window) begin
+      int full = 0;
+      @(posedge clk);
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        outstanding_sum += agents[a].outstanding();
+        if (agents[a].outstanding() == MAX_OUTSTANDING) full++;
+      end
+      if (full < full_agents_min) full_agents_min = full;
+    end
+  join
   fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
   per_thousand = 1000.0 * real'(total_retries - retries0) / real'(total_fresh - fresh0);
   $display(
-      "read bandwidth: R channel fill %0.1f%% over %0d cycles with retries, %0.3f lines a cycle (target >= 90%%)",
+      "read bandwidth: R channel fill %0.1f%% over %0d cycles with every agent at its outstanding limit, %0.3f lines a cycle (target >= 90%%)",
       fill * 100.0, cycle - cycle0, fill / 2.0);
   $display(
-      "retries: %0d in %0d requests, %0.1f per 1,000 requests, %0d resends, trackers allocated at most %0d, mean %0.1f, longest wait from REQ flit to a first home message or memory read %0d cycles",
-      total_retries - retries0, total_fresh - fresh0, per_thousand, total_resends - resends0,
-      busy_max, busy_mean, u_mon.admission_wait_max());
-  check(total_retries - retries0 > 0, "no Retry while streaming with the tracker pool short");
-  check(fill >= 0.90, $sformatf("read bandwidth target missed with retries: %0.1f%%", fill * 100.0
-        ));
+      "retries: %0d in %0d requests (%0d at the ports), %0.1f per 1,000 requests, %0d resends, %0.2f requests outstanding per agent on average, at least %0d agents at the limit in every cycle, trackers allocated at most %0d, mean %0.1f, longest wait from REQ flit to a first home message or memory read %0d cycles",
+      total_retries - retries0, total_fresh - fresh0, u_mon.retry_count() - port_retries0,
+      per_thousand, total_resends - resends0,
+      real'(outstanding_sum) / real'(window) / real'(NUM_AGENTS), full_agents_min, busy_max,
+      busy_mean, u_mon.admission_wait_max());
+  check(fill >= 0.90, $sformatf("read bandwidth target missed: %0.1f%%", fill * 100.0));
+endtask
+
+// TARGET: RECOVERY FROM RETRY UNDER STREAMING LOAD
+// The stream of bandwidth_retry, with the memory's AR and then its R channel held in turn
+// until Retry has reached RECOVERY_AGENTS agents. With every agent at its limit, only the
+// requests beyond the low share wait at the heads during a hold, so one hold retries at
+// most 128 - 117 of them. Every retried request must be granted, resend and complete,
+// no request may wait past the bound, and the stream must come back to full speed.
+localparam int RECOVERY_HOLD = 600;
+localparam int RECOVERY_GAP = 1000;
+localparam int RECOVERY_AGENTS = 16;
+localparam int RECOVERY_HOLDS_MAX = 8;
+localparam int RECOVERY_WINDOW = 8000;
+
+// Worst wait from the first REQ flit to the last CompData flit, in cycles past the hold.
+// Before the hold ends a request waits its head time (64 counted cycles, up to 31 Retry
+// turns). After the release the first trackers free a memory latency later (121 with
+// both beats), the retry queue of at most 32 pairs is granted at one line a freed tracker
+// and two R beats a line, twice for a second request of an agent whose pair was queued,
+// which then waits its head time again, and its own read waits behind at most 63 others
+// at the memory port. 32 cycles cover the mesh, the pipeline and the resend round trip.
+function automatic int recovery_wait_bound();
+  int head = 64 + 31;
+  int latency = u_mem.read_latency + 1;
+  int grants = 2 * 2 * NUM_AGENTS;
+  int memory = 2 * 64;
+  return head + RECOVERY_HOLD + latency + grants + head + latency + memory + 32;
+endfunction
+
+task automatic t_retry_recovery();
+  longint beats0;
+  longint cycle0;
+  longint release_at;
+  int holds = 0;
+  int retries_of[RECOVERY_HOLDS_MAX];
+  string per_hold = "";
+  string channel;
+  real fill;
+  u_mon.check_admission_order(1);
+  u_mesh.in_delay_max  = 1;
+  u_mesh.out_delay_max = 1;
+  u_mesh.lcrd_hold_pct = 0;
+  u_mem.read_latency   = 120;
+  load_watch_clear();
+  load_watch_on = 1;
+  for (int a = 0; a < NUM_AGENTS; a++) begin
+    agents[a].capacity = 1_000_000;
+    agents[a].force_prio = 0;
+    agents[a].ack_delay = 0;
+    agents[a].stream_next = line_t'(42'h0_01C0_0000 + a);
+    agents[a].stream_stride = NUM_AGENTS;
+    agents[a].stream_on = 1;
+  end
+  wait_cycles(3000);
+  check(load_retries == 0, $sformatf("%0d Retry before the first hold", load_retries));
+
+  // Holds
+  while (holds < RECOVERY_HOLDS_MAX && load_retried_agent_count() < RECOVERY_AGENTS) begin
+    longint retries0 = load_retries;
+    if (holds % 2 == 0) u_mem.stall_ar = 1;
+    else u_mem.stall_r = 1;
+    wait_cycles(RECOVERY_HOLD);
+    u_mem.stall_ar = 0;
+    u_mem.stall_r = 0;
+    release_at = cycle;
+    wait_cycles(RECOVERY_GAP);
+    retries_of[holds] = int'(load_retries - retries0);
+    if (holds % 2 == 0) channel = "AR";
+    else channel = "R";
+    if (holds != 0) per_hold = {per_hold, ", "};
+    per_hold = {per_hold, $sformatf("%0d (%s)", retries_of[holds], channel)};
+    holds++;
+  end
+
+  // Window after the last release
+  beats0 = u_mem.r_beats;
+  cycle0 = cycle;
+  wait_cycles(RECOVERY_WINDOW);
+  fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].stream_on = 0;
+  wait_idle();
+
+  $display(
+      "retries: %0d Retry to %0d agents over %0d holds of %0d cycles (per hold and the cycles after it: %s), %0d CreditGrant, %0d resends, %0d retried requests served, %0d Retry at the ports",
+      load_retries, load_retried_agent_count(), holds, RECOVERY_HOLD, per_hold, load_grants,
+      load_resends, load_retried_served, u_mon.retry_count());
+  $display(
+      "retries: worst wait from first REQ flit to last CompData flit %0d cycles over %0d requests (bound %0d)",
+      load_wait_max, load_served, recovery_wait_bound());
+  $display(
+      "read bandwidth: R channel fill %0.1f%% over %0d cycles from %0d cycles after the last release, %0.3f lines a cycle (target >= 90%%)",
+      fill * 100.0, RECOVERY_WINDOW, cycle0 - release_at, fill / 2.0);
+  check(load_retried_agent_count() >= RECOVERY_AGENTS, $sformatf(
+        "Retry reached %0d agents in %0d holds", load_retried_agent_count(), holds));
+  check(load_grants == load_retries && load_resends == load_retries, $sformatf(
+        "%0d Retry, %0d CreditGrant and %0d resends", load_retries, load_grants, load_resends));
+  check(load_retried.num() == 0 && load_retried_served == load_retries, $sformatf(
+        "%0d retried requests not served", load_retried.num()));
+  check(load_wait_max <= recovery_wait_bound(), $sformatf(
+        "a request waited %0d cycles, bound %0d", load_wait_max, recovery_wait_bound()));
+  check(fill >= 0.90, $sformatf("R channel %0.1f%% full after the release", fill * 100.0));
+  load_watch_on = 0;
 endtask
 
 // TARGET: FAIRNESS WITH RETRIES
