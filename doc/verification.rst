@@ -235,9 +235,11 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - ao5_high_oldest
      - agents 8 to 31 stream low-class ReadShared misses with CompAck 400 cycles late, so that retries wait for grants all the time (checked). A high-class ReadUnique of a line held dirty elsewhere, followed by two requests of its set, must leave its buffer within 64 + 31 + 64 R cycles, where R is the mean number of cycles between freed trackers over the 1,000 cycles before it: its 64 cycles at the head, 31 Retries ahead of it one a cycle, and 64 queued pairs with one retry each granted one per freed tracker. The younger requests must not pass it
    * - bandwidth_retry
-     - 32 agents streaming low-class ReadShared misses to distinct lines without evictions, each at its limit of four outstanding requests, with a 120-cycle memory. At least one Retry and an R-channel fill of at least 90%, with retries per 1,000 requests and the mean outstanding count reported
+     - 32 agents streaming low-class ReadShared misses to distinct lines without evictions, each at its limit of four outstanding requests, with a 120-cycle memory. An R-channel fill of at least 90%, with the Retry count, retries per 1,000 requests and the mean outstanding count reported (see `Retry under streaming load`_ for why Retry is not required)
+   * - retry_recovery
+     - the stream of bandwidth_retry with the memory's AR and R channels held in turn, 600 cycles a hold, until Retry has reached 16 agents. Every Retry is followed by one CreditGrant and one resend, every retried request is served, no request waits longer than the bound of `Retry under streaming load`_ from its first REQ flit to its last CompData flit, and the R channel is at least 90% full over 8,000 cycles from 1,000 cycles after the last release
    * - sr3_retry_bandwidth
-     - 32 agents streaming ReadShared misses in the low class with evictions, CompAck sent 100 cycles after the data so that more than 116 trackers are taken. R-channel fill target 90%, at least one Retry, and retries per 1,000 requests reported
+     - 32 agents streaming ReadShared misses in the low class with evictions, CompAck sent 100 cycles after the data so that the low class fills its share of the pool. While a request waits for a tracker, the low class holds its share in at least 99% of the STATUS reads, and the R-channel fill is within 2% of the bound of the pool. Retries per 1,000 requests are reported
    * - dr7_grant_in_flight
      - every general tracker held, A retried and its CreditGrant delayed in the mesh while a second tracker frees and B sends a fresh request for the same line. A must own the line before B
    * - retry_headroom
@@ -431,7 +433,7 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 
 Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound holds only if a request that waits at its ingress head is not passed there, and the checks below test that order. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
 
-The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests, bandwidth_retry and the random_adm_stress tests. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
+The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests, bandwidth_retry, retry_recovery and the random_adm_stress tests. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
 
 * a Retry of the older request after the younger one got Retry, because Retry flits leave in the order in which they are decided;
 * a Retry of the older request more than 16 cycles after the younger one showed admission. The port does not show when a Retry is decided, and the 16 cycles are an assumed limit on its way to the RSP port;
@@ -439,6 +441,50 @@ The interface specification admits the fresh requests of one filter set in the o
 * on one line, a resend showing admission after the resend of a later grant. The monitor gives each grant to the oldest retried request of its pair.
 
 A younger request admitted while an older one on another line of its set waits is seen only when the older one is retried later, because a first home message can come long after admission. The directed tests therefore compare the port cycles themselves. The monitor keeps, for every fresh request, the cycles of its first REQ flit, its first sign of admission (of the request or its resend) and its first Retry, and a test reports a younger request that shows admission before the older one of its set left its buffer, with 4 cycles allowed for the way of the Retry. Any test switches it on with ``+admission_order``. The random tests in the list other than random_adm_stress_* do not, and two runs of the random test on the 4,096-set filter with the tracker pool short and the check on both passed, with 78 and 32 Retries.
+
+
+Retry under streaming load
+--------------------------
+
+A head gets Retry only after it has counted 64 cycles of shortage. A low-class request is admitted while at least eight general trackers are free, so the low class can hold 117 of the 124 general trackers, its share. Under a steady stream of low-class ReadShared misses with at most four requests outstanding per agent, the 32 agents keep 128 requests against that share. The 11 requests beyond it wait at their heads, a tracker frees about every second cycle, and a head waits about 22 cycles, far from 64. Retry at this load would break the head rule, so bandwidth_retry and sr3_retry_bandwidth print their Retry counts and do not require a Retry. That Retry works under load and then lets go is tested by retry_recovery.
+
+A port watcher in ``lhn_probes.sv`` follows the requests of these tests. A request is in the slice from its REQ flit or resend until its Retry or its release, which is its CompAck for a read and its Comp for an Evict. The watcher also keeps each request's first REQ flit across retries, its memory read and its last CompData flit, and it fails on an opcode other than ReadShared and Evict, which it does not model.
+
+retry_recovery holds the memory's AR channel, and in the next hold its R channel, for 600 cycles, with 1,000 cycles after each release, until Retry has reached 16 agents (at most eight holds). In a hold the pool stays full, so every waiting head counts each cycle. Only the requests beyond the share wait, and an agent with a retry queued is not retried again, so one hold retries at most 11 agents and the test needs more than one. It then measures the R-channel fill over 8,000 cycles from 1,000 cycles after the last release, and stops the stream.
+
+The wait of a request runs from its first REQ flit to its last CompData flit. Its bound adds the steps that the interface specification leaves a request that meets a hold, with the figures of the test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Step
+     - Cycles
+   * - head wait before the hold ends: 64 counted cycles and up to 31 Retry flits ahead, one a cycle
+     - 95
+   * - the hold
+     - 600
+   * - the first trackers free after the release: memory latency to the second beat
+     - 121
+   * - grants to a retry queue of at most 32 pairs, one per freed tracker, at one line per two R beats
+     - 128
+   * - a second request of an agent whose pair was queued: its own head wait
+     - 95
+   * - its own read: memory latency to the second beat
+     - 121
+   * - behind at most 63 other reads at the memory port, two beats each
+     - 128
+   * - mesh, pipeline and resend round trip
+     - 32
+   * - bound
+     - 1,320
+
+sr3_retry_bandwidth keeps its stimulus: every agent streams low-class ReadShared misses with eight lines in its cache, so each fill brings an Evict, and sends its CompAck 100 cycles after the data, with a 120-cycle memory. Its earlier 90% target came from an earlier request, not from the requirements. It now has two checks over an 8,000-cycle window in which the test reads STATUS without pause:
+
+* Share. At each STATUS read the watcher counts the requests that have been in the slice for at least 8 cycles, the snoop latency target from a REQ flit on an idle slice, which covers their turn in the pipeline. When they outnumber STATUS.trk_busy, a request waits for a tracker. The read then counts as held when trk_busy and the grants that await their resends make at least 116: the share of 117, less the tracker freed in the cycle before, which the slice sees a cycle late. At least 99% of these reads must be held. The watcher compares trk_busy with the port state of the cycle before the access.
+* Fill. A miss holds its tracker at least 226 cycles: a cycle to its AR, 121 to its first beat, one to the second, one for its last CompData flit, the 100-cycle CompAck delay, one to RSP in, and one before the slice sees the tracker free. The share of 117 trackers then carries 2 x 117 / 226 = 1.04 beats a cycle, more than the R channel's one beat. The pool therefore does not limit this stimulus below the R channel, the bound is 100%, and the fill must be at least 98%. Evicts also take trackers of the share, for at least their pass, and the bound leaves them out, so it is an upper bound.
+
+The port view cannot tell a request that waits for its turn in the pipeline, which the interface specification allows, from one that waits for a tracker, so the share check also counts the first kind. The test prints what the ports show of the tracker lifetime (REQ flit to AR, AR to the last CompData flit, that flit to the CompAck, REQ flit to Comp for an Evict, and the Evicts sent before the CompAck of their line) so that a shortfall can be placed. Both checks fail on the current slice and the test is a known issue.
 
 Formal proofs
 =============
