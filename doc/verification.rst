@@ -446,7 +446,7 @@ A younger request admitted while an older one on another line of its set waits i
 Retry under streaming load
 --------------------------
 
-A head gets Retry only after it has counted 64 cycles of shortage. A low-class request is admitted while at least eight general trackers are free, so the low class can hold 117 of the 124 general trackers, its share. Under a steady stream of low-class ReadShared misses with at most four requests outstanding per agent, the 32 agents keep 128 requests against that share. The 11 requests beyond it wait at their heads, a tracker frees about every second cycle, and a head waits about 22 cycles, far from 64. Retry at this load would break the head rule, so bandwidth_retry and sr3_retry_bandwidth print their Retry counts and do not require a Retry. That Retry works under load and then lets go is tested by retry_recovery.
+A head gets Retry only after it has counted 64 cycles of shortage. A low-class request is admitted while at least eight general trackers are free, so the low class can hold 117 of the 124 general trackers, its share. Under a steady stream of low-class ReadShared misses with at most four requests outstanding per agent, the 32 agents keep 128 requests against that share. The 11 requests beyond it wait at their heads, and with a tracker freed about every second cycle each waits about 22 cycles on average, far from 64. Retry at this load would break the head rule, so bandwidth_retry and sr3_retry_bandwidth print their Retry counts and do not require a Retry. That Retry works under load and then lets go is tested by retry_recovery.
 
 A port watcher in ``lhn_probes.sv`` follows the requests of these tests. A request is in the slice from its REQ flit or resend until its Retry or its release, which is its CompAck for a read and its Comp for an Evict. The watcher also keeps each request's first REQ flit across retries, its memory read and its last CompData flit, and it fails on an opcode other than ReadShared and Evict, which it does not model.
 
@@ -464,13 +464,13 @@ The wait of a request runs from its first REQ flit to its last CompData flit. It
      - 95
    * - the hold
      - 600
-   * - the first trackers free after the release: memory latency to the second beat
+   * - the first trackers free after the release: memory latency to the first beat
      - 121
-   * - grants to a retry queue of at most 32 pairs, one per freed tracker, at one line per two R beats
+   * - grants to a retry queue of at most 32 pairs, one per freed tracker at two R beats a line, twice over for a second request of an agent whose pair was queued
      - 128
    * - a second request of an agent whose pair was queued: its own head wait
      - 95
-   * - its own read: memory latency to the second beat
+   * - its own read: memory latency to the first beat
      - 121
    * - behind at most 63 other reads at the memory port, two beats each
      - 128

@@ -283,13 +283,13 @@ localparam int RECOVERY_AGENTS = 16;
 localparam int RECOVERY_HOLDS_MAX = 8;
 localparam int RECOVERY_WINDOW = 8000;
 
-// Worst wait from the first REQ flit to the last CompData flit, in cycles past the hold.
-// Before the hold ends a request waits its head time (64 counted cycles, up to 31 Retry
-// turns). After the release the first trackers free a memory latency later (121 with
-// both beats), the retry queue of at most 32 pairs is granted at one line a freed tracker
-// and two R beats a line, twice for a second request of an agent whose pair was queued,
-// which then waits its head time again, and its own read waits behind at most 63 others
-// at the memory port. 32 cycles cover the mesh, the pipeline and the resend round trip.
+// Worst wait from the first REQ flit to the last CompData flit, hold included. A head
+// waits 64 counted cycles and up to 31 Retry turns. After the release the first trackers
+// free a memory latency later, and the retry queue of at most 32 pairs is granted one pair
+// per freed tracker at two R beats a line, twice over for the second request of an agent
+// whose pair was queued, which then waits its head time again. Its own read waits behind
+// at most 63 others at the memory port. 32 cycles cover the mesh, the pipeline and the
+// resend round trip.
 function automatic int recovery_wait_bound();
   int head = 64 + 31;
   int latency = u_mem.read_latency + 1;
