@@ -20,6 +20,7 @@
 #define WAYS 16
 #define FLUSH_SLACK 10000 /* a flush ends within 16 cycles a set and this many more */
 #define VICTIM_LAG 4000    /* cycles a back-invalidation's snoop may trail the release of its read */
+#define VICTIM_SETTLE 400  /* quiet cycles before a read after which an entry is taken as the one in the filter */
 #define OPEN_LINES 256
 
 /* TYPES */
@@ -48,6 +49,7 @@ typedef struct {
   long long wanted_since; /* REQ flit of that read */
   long long wanted_done;  /* release of that read with its entry, or 0 */
   int walk_mark;          /* the evicting flag was learned while a walk may have been running */
+  long long touched;      /* last start, release or entry change */
 } home_line_t;
 
 typedef struct {
@@ -291,11 +293,14 @@ typedef struct {
   long long filter_skips;
   long long views_ahead; /* differing views taken after the next transaction's pass */
   long long victims_checked;
+  long long policy_checks; /* victims checked against a settled single sharer */
   long long entries_at_data; /* CompData flits checked against the filter view */
   int draining;
   int prev_moesi;
   int prev_direct;
   long long mode_cycle;
+  int policy;             /* victim_policy of MODE */
+  long long policy_cycle; /* access cycle of the last write that changed it */
   long long flush_cycle; /* last flush start, or -1 */
   int installed;         /* filter view at the CompData about to be reported: 1 holds the requester, 0 not, -1 unknown */
   int installed_agent;
@@ -446,6 +451,7 @@ static int occupied(const entry_t *e) { return e->fstate != LHN_FS_INVALID || e-
 
 static void store_entry(home_line_t *record, entry_t e) {
   if (occupied(&record->entry) && !occupied(&e)) record->freed = home.cycle;
+  record->touched = home.cycle;
   if (record->victim_wanted && holders_of(&e) && !record->wanted_done) record->wanted_done = home.cycle;
   record->entry = e;
 }
@@ -993,6 +999,65 @@ static void take_view(trk_t *t, home_line_t *record) {
 }
 
 /* VICTIM CHECKS */
+static int open_request_on(uint64_t line, long long *earliest) {
+  int open = 0;
+  for (int a = 0; a < AGENTS; a++)
+    for (int x = 0; x < TXNS; x++)
+      if (home.req[a][x].open && home.req[a][x].line == line) {
+        if (earliest && (!open || home.req[a][x].req_cycle < *earliest)) *earliest = home.req[a][x].req_cycle;
+        open = 1;
+      }
+  return open;
+}
+
+/* Idle, with nothing waiting, since well before cycle since, so the model's entry is the filter's. A victim
+ * is already marked active by its back-invalidation. */
+static int settled_since(const home_line_t *r, long long since, int victim) {
+  if ((r->active >= 0 && !victim) || r->touched >= since - VICTIM_SETTLE || r->recheck || r->walk_mark) return 0;
+  if (r->dma_pending[0] || r->dma_pending[1] || r->dma_pending[2]) return 0;
+  if (maint_state_error(r->line)) return 0;
+  return !open_request_on(r->line, NULL);
+}
+
+/* A single sharer under every reading of the policy: Shared with one agent. */
+static int single_sharer(const entry_t *e) {
+  return e->fstate == LHN_FS_SHARED && !e->evicting && __builtin_popcount(e->presence) == 1;
+}
+
+/* Several sharers under every reading: Shared with two agents or more, or Owned with two sharers besides the
+ * owner. Unique and an Owned entry with one sharer may or may not count as a single sharer. */
+static int several_sharers(const entry_t *e) {
+  int count = __builtin_popcount(e->presence);
+  return (e->fstate == LHN_FS_SHARED && count >= 2) || (e->fstate == LHN_FS_OWNED && count >= 3);
+}
+
+/* Victim policy 0 (2 and 3 act as 0) prefers an entry with a single sharer. The ports do not show when the
+ * read chose, so the check is made only where nothing could have changed in between: the policy was written
+ * before the read's REQ flit, the victim and a single-sharer line of the set stayed settled, and no other
+ * read of the set could have taken a way first. A read that has its own entry has had its victim. */
+static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read, long long since) {
+  int set = maint_set_of(t->line);
+  const home_line_t *single = NULL;
+  if (home.policy == 1 || home.policy_cycle >= since) return;
+  if (maint_removing() || maint_quarantined_ways(set)) return;
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (r == victim || r == read || maint_set_of(r->line) != set) continue;
+    if (r->victim_wanted && !r->wanted_done) return;
+    if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
+    if (!single && single_sharer(&r->entry) && settled_since(r, since, 0)) single = r;
+  }
+  if (!single || !settled_since(victim, since, 1)) return;
+  home.policy_checks++;
+  if (!several_sharers(&t->start)) return;
+  char text[64];
+  entry_text(&t->start, text, sizeof(text));
+  fail(t, "victim policy %d took line 0x%011llx (%s) for the read of line 0x%011llx, while line 0x%011llx had a "
+       "single sharer (agent %d) from before the read's REQ flit at cycle %lld",
+       home.policy, (unsigned long long)victim->line, text, (unsigned long long)read->line,
+       (unsigned long long)single->line, __builtin_ctz(single->entry.presence), since);
+}
+
 /* Outside a flush and a removal walk, a back-invalidation serves one read that found no entry in a full
  * set, and its victim is a held way. The ports do not show when the read chose it, so the set counts as
  * full when every way may have been in use at some point since the read's REQ flit. */
@@ -1027,6 +1092,12 @@ static void check_victim(trk_t *t, home_line_t *victim) {
   }
   read->victim_wanted = 0;
   home.victims_checked++;
+  {
+    long long since = read->wanted_since;
+    open_request_on(read->line, &since);
+    if (since > read->wanted_since) since = read->wanted_since;
+    check_victim_policy(t, victim, read, since);
+  }
 
   /* Ways that may have been in use since the read's REQ flit */
   for (int a = 0; a < AGENTS; a++)
@@ -1123,6 +1194,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     record->entry = gone;
     check_ahead(t);
   }
+  record->touched = home.cycle;
   return t;
 }
 
@@ -1404,6 +1476,8 @@ void lhn_home_reset(void) {
   home.prev_moesi = 0;
   home.prev_direct = 0;
   home.mode_cycle = 0;
+  home.policy = 0;
+  home.policy_cycle = -1;
   home.flush_cycle = -1;
   home.installed = -1;
   /* Queued checks point at the line records just freed. */
@@ -1432,6 +1506,12 @@ void lhn_home_mode(int moesi, int direct_transfer) {
   }
   home.moesi = moesi != 0;
   home.direct = direct_transfer != 0;
+}
+
+void lhn_home_policy(int policy) {
+  policy &= 3;
+  if ((policy == 1) != (home.policy == 1)) home.policy_cycle = home.cycle;
+  home.policy = policy;
 }
 
 void lhn_home_flush(void) {
@@ -2032,9 +2112,10 @@ int lhn_home_final_check(void) {
         fail(NULL, "agent %d txn %d %s line 0x%011llx never served", a, x, op_name[home.req[a][x].op & 7],
              (unsigned long long)home.req[a][x].line);
   printf("LHN-HOME final check: %lld filter entries compared, %lld checks skipped on active lines, %lld differing "
-         "views matched the next transaction's first pass, %lld victims checked, %lld CompData checked against the "
-         "filter, %d errors\n",
-         home.filter_checks, home.filter_skips, home.views_ahead, home.victims_checked, home.entries_at_data,
+         "views matched the next transaction's first pass, %lld victims checked, %lld of them against a single "
+         "sharer, %lld CompData checked against the filter, %d errors\n",
+         home.filter_checks, home.filter_skips, home.views_ahead, home.victims_checked, home.policy_checks,
+         home.entries_at_data,
          home.errors - start);
   fflush(stdout);
   return home.errors - start;

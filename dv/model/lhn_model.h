@@ -101,6 +101,7 @@ void lhn_home_trackers(int num_trackers);
 void lhn_home_reset(void);
 void lhn_home_cycle(long long cycle);
 void lhn_home_mode(int moesi, int direct_transfer);
+void lhn_home_policy(int policy);
 void lhn_home_request(int agent, int txn, int op, long long line);
 void lhn_home_atomic(int agent, int txn, int atomic_op, int size_log2, int offset);
 void lhn_home_snoop(int htrk, int tgt, int op, long long line, int keep_dirty, int fwd_agent, int fwd_txn);

@@ -1119,6 +1119,60 @@ static void home_victim_early_data(void) {
   expect("home: CompData before the read's entry is in the filter", 1);
 }
 
+/* VICTIM POLICY */
+/* Line 5 is shared by agents 1 and 2 and line 3 by agent 3 alone. The set has been quiet for longer than a
+ * back-invalidation may trail its read when agent 1 reads line 17 under the policy given. */
+static void policy_start(int policy) {
+  victim_start(16);
+  lhn_home_policy(policy);
+  port();
+  lhn_home_request(2, 60, LHN_REQ_READ_SHARED, set0_line(5));
+  port();
+  lhn_home_snoop(41, 1, LHN_SNP_SHARED, set0_line(5), 0, 0, 0);
+  port();
+  lhn_home_answer(1, 41, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(41, set0_line(5));
+  comp_data(2, 60, 41, LHN_ST_S);
+  port();
+  lhn_home_request(0, 61, LHN_REQ_READ_SHARED, set0_line(3));
+  port();
+  lhn_home_snoop(42, 3, LHN_SNP_SHARED, set0_line(3), 0, 0, 0);
+  port();
+  lhn_home_answer(3, 42, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(42, set0_line(3));
+  comp_data(0, 61, 42, LHN_ST_S);
+  port();
+  lhn_home_request(0, 62, LHN_REQ_EVICT, set0_line(3));
+  port();
+  lhn_home_response(0, 62, 0, LHN_RSP_COMP, LHN_ST_I);
+  for (int i = 0; i < 4100; i++) port();
+}
+
+/* The back-invalidation snoops every holder of the victim line. */
+static void policy_read(int victim, uint32_t holders) {
+  port();
+  lhn_home_request(1, 40, LHN_REQ_READ_SHARED, set0_line(17));
+  port();
+  lhn_home_mem_read(read_trk, set0_line(17));
+  port();
+  for (int a = 0; a < 4; a++)
+    if (holders >> a & 1) lhn_home_snoop(victim_trk, a, LHN_SNP_UNIQUE, set0_line(victim), 0, 0, 0);
+  port();
+  for (int a = 0; a < 4; a++)
+    if (holders >> a & 1) lhn_home_answer(a, victim_trk, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_installed(1, 40, 1);
+  comp_data(1, 40, read_trk, LHN_ST_E);
+}
+
+static void home_victim_policy(int policy, int victim, uint32_t holders, const char *name, int errors) {
+  policy_start(policy);
+  policy_read(victim, holders);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
 static void dma_same_id(int predecessor_done) {
   long long first = 0x9100;
   long long second = 0x9101;
@@ -1762,6 +1816,11 @@ int main(void) {
   home_victim_trackers(28, "home: victim by tracker 28 of 32", 0);
   home_victim_trackers(124, "home: tracker 124 with 32 trackers", 3);
   home_victim_trackers(27, "home: victim by general tracker 27 of 32", 1);
+  home_victim_policy(0, 3, 0x8, "home: policy 0 takes the single sharer", 0);
+  home_victim_policy(0, 5, 0x6, "home: policy 0 takes two sharers over one", 1);
+  home_victim_policy(2, 5, 0x6, "home: policy 2 takes two sharers over one", 1);
+  home_victim_policy(1, 5, 0x6, "home: policy 1 takes two sharers over one", 0);
+  home_victim_policy(0, 7, 0x8, "home: policy 0 takes a Unique line", 0);
 
   dma_same_id(1);
   dma_same_id(0);

@@ -1558,8 +1558,10 @@ module lhn_port_monitor
   // MODE WRITES
   // A mode change applies to transactions that reach P5 after the write.
   function automatic void watch_mode();
-    if (psel && penable && pready && pwrite && paddr == REG_MODE && !pslverr)
+    if (psel && penable && pready && pwrite && paddr == REG_MODE && !pslverr) begin
       lhn_home_mode(int'(pwdata[0]), int'(pwdata[1]));
+      lhn_home_policy(int'(pwdata[3:2]));
+    end
     if (psel && penable && pready && pwrite && paddr == REG_AGENT_EN && !pslverr)
       lhn_home_agent_enable(longint'(pwdata));
     if (psel && penable && pready && pwrite && paddr == REG_FLUSH_CTRL && !pslverr && pwdata[0])

@@ -90,6 +90,7 @@ package lhn_ref_pkg;
     int moesi,
     int direct_transfer
   );
+  import "DPI-C" function void lhn_home_policy(int policy);
   import "DPI-C" function void lhn_home_request(
     int agent,
     int txn,
