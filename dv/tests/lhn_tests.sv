@@ -793,6 +793,7 @@ endtask
 `include "lhn_tests_reduced.sv"
 `include "lhn_tests_errors.sv"
 `include "lhn_tests_walker.sv"
+`include "lhn_tests_victim.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -834,6 +835,8 @@ task automatic run_test(string name);
     "evict_stale": t_evict_stale();
     "victim_wait": t_victim_wait();
     "victim_handover": t_victim_handover();
+    "victim_policy": t_victim_policy();
+    "victim_policy_switch": t_victim_policy_switch();
     "snoop_latency": t_snoop_latency();
     "bandwidth": t_bandwidth();
     "fairness": t_fairness();

@@ -1,0 +1,456 @@
+// VICTIM POLICY
+// One filter set is filled with lines whose holders the test chooses, and a read of a new
+// line of the set then takes a victim. The back-invalidation's SnpUnique flits name it.
+
+typedef enum int {
+  VP_SINGLE,  // two readers, then one evicts: Shared with one sharer
+  VP_TWO,     // Shared by two agents
+  VP_THREE,   // Shared by three agents, Owned by one of them with two sharers in MOESI
+  VP_UNIQUE   // one holder in M
+} vp_kind_e;
+
+localparam int VP_HOLDERS = 24;  // agents 0 to 23 hold the resident lines
+localparam int VP_FIRST_GROUP = 50;
+localparam int VP_GROUPS = 40;  // sets used by one test, VP_FIRST_GROUP on
+localparam int VP_SETTLE = 200;
+localparam int VP_QUIET = 4100;
+
+int vp_group = VP_FIRST_GROUP;
+bit vp_background;  // agents 28 to 31 run random traffic on other sets
+
+// The entry of every resident line, as the decision tables give it when the new line's read
+// arrives. A line with a transaction in flight has the entry of that transaction's first pass.
+line_t vp_lines[16];
+logic [31:0] vp_presence[16];
+bit vp_shared[16];  // fstate Shared, as opposed to Unique or Owned
+bit vp_dirty[16];
+
+function automatic int vp_holder(int k, int wave);
+  return (k + 5 * wave) % VP_HOLDERS;
+endfunction
+
+function automatic string vp_entry_text(int k);
+  if (k < 0) return "not resident";
+  if (vp_shared[k]) return $sformatf("Shared(0x%08h)", vp_presence[k]);
+  return $sformatf("Unique or Owned(0x%08h)", vp_presence[k]);
+endfunction
+
+function automatic int vp_index(line_t line);
+  foreach (vp_lines[k]) if (vp_lines[k] == line) return k;
+  return -1;
+endfunction
+
+// Agents 0 to 27 have nothing in flight. With background traffic the mesh is never idle.
+task automatic vp_settle();
+  int quiet = 0;
+  if (!vp_background) begin
+    wait_idle();
+    return;
+  end
+  while (quiet < VP_SETTLE) begin
+    bit busy = 0;
+    @(posedge clk);
+    for (int a = 0; a < 28; a++) if (agents[a].busy()) busy = 1;
+    quiet = busy ? 0 : quiet + 1;
+  end
+endtask
+
+// FILL
+task automatic vp_fill(int group, vp_kind_e kinds[16]);
+  for (int k = 0; k < 16; k++) begin
+    vp_lines[k] = set_line(group, k);
+    vp_presence[k] = '0;
+    vp_shared[k] = 1;
+    vp_dirty[k] = 0;
+  end
+
+  // first holders, which own the line when it is to be dirty
+  for (int k = 0; k < 16; k++) begin
+    bit owner = kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi);
+    agents[vp_holder(k, 0)].request(owner ? REQ_READ_UNIQUE : REQ_READ_SHARED, vp_lines[k]);
+    vp_presence[k][vp_holder(k, 0)] = 1'b1;
+  end
+  vp_settle();
+  for (int k = 0; k < 16; k++) begin
+    if (kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi)) begin
+      agents[vp_holder(k, 0)].do_store(vp_lines[k]);
+      vp_dirty[k] = 1;
+    end
+    if (kinds[k] == VP_UNIQUE) vp_shared[k] = 0;
+  end
+
+  // second and third holders
+  for (int k = 0; k < 16; k++) begin
+    if (kinds[k] == VP_UNIQUE) continue;
+    agents[vp_holder(k, 1)].request(REQ_READ_SHARED, vp_lines[k]);
+    vp_presence[k][vp_holder(k, 1)] = 1'b1;
+  end
+  vp_settle();
+  for (int k = 0; k < 16; k++) begin
+    if (kinds[k] == VP_THREE) begin
+      agents[vp_holder(k, 2)].request(REQ_READ_SHARED, vp_lines[k]);
+      vp_presence[k][vp_holder(k, 2)] = 1'b1;
+      if (cfg_moesi) vp_shared[k] = 0;
+      else vp_dirty[k] = 0;
+    end
+    if (kinds[k] == VP_SINGLE) begin
+      agents[vp_holder(k, 1)].evict(vp_lines[k]);
+      vp_presence[k][vp_holder(k, 1)] = 1'b0;
+    end
+  end
+  vp_settle();
+
+  // the agents hold what the entries say
+  for (int k = 0; k < 16; k++)
+    for (int a = 0; a < VP_HOLDERS; a++)
+      if ((agents[a].state(vp_lines[k]) != ST_I) != vp_presence[k][a])
+        tb_error($sformatf(
+                 "fill of set %0d: agent %0d holds line %h in %s, entry %s",
+                 group,
+                 a,
+                 vp_lines[k],
+                 state_name(
+                     agents[a].state(vp_lines[k])
+                 ),
+                 vp_entry_text(
+                     k
+                 )
+                 ));
+endtask
+
+// EXPECTED VICTIMS
+// Policy 0 prefers an entry with a single sharer, and 2 and 3 act as 0. Shared with one agent
+// is a single sharer under any reading. Whether Unique, or Owned with the owner alone, counts
+// as one is not stated, so such a line is allowed beside the single sharers and, when there
+// is none, the choice is left open. Policy 1 may take any way that is not evicting.
+function automatic void vp_allowed(int policy, bit evicting[16], ref line_t allowed[$]);
+  line_t singles[$];
+  line_t alone[$];
+  line_t any[$];
+  for (int k = 0; k < 16; k++) begin
+    int count = $countones(vp_presence[k]);
+    if (evicting[k] || count == 0) continue;
+    any.push_back(vp_lines[k]);
+    if (count == 1 && vp_shared[k]) singles.push_back(vp_lines[k]);
+    else if (count == 1) alone.push_back(vp_lines[k]);
+  end
+  allowed.delete();
+  if (policy == 1 || singles.size() == 0) begin
+    allowed = any;
+  end else begin
+    allowed = singles;
+    foreach (alone[i]) allowed.push_back(alone[i]);
+  end
+endfunction
+
+function automatic bit vp_member(line_t line, ref line_t lines[$]);
+  foreach (lines[i]) if (lines[i] == line) return 1;
+  return 0;
+endfunction
+
+// Lines of the set back-invalidated since snoop index mark, in order, with the agents snooped
+function automatic void vp_victims(int mark, int group, ref line_t lines[$],
+                                   ref logic [31:0] targets[$]);
+  lines.delete();
+  targets.delete();
+  for (int i = mark; i < walk_snoops.size(); i++) begin
+    int slot = -1;
+    if (walk_snoops[i].opcode != SNP_UNIQUE) continue;
+    if (dma_set_of(walk_snoops[i].line) != dma_set_of(set_line(group, 0))) continue;
+    foreach (lines[j]) if (lines[j] == walk_snoops[i].line) slot = j;
+    if (slot < 0) begin
+      lines.push_back(walk_snoops[i].line);
+      targets.push_back('0);
+      slot = lines.size() - 1;
+    end
+    targets[slot][walk_snoops[i].target] = 1'b1;
+  end
+endfunction
+
+// The victim's holders were snooped once each and hold nothing, and memory has its data
+function automatic void vp_check_victim(line_t victim, logic [31:0] targets, string what);
+  int k = vp_index(victim);
+  if (k < 0) begin
+    tb_error($sformatf("%s: line %h back-invalidated, which is not a resident line", what, victim));
+    return;
+  end
+  check(targets == vp_presence[k], $sformatf(
+        "%s: back-invalidation of line %h snooped 0x%08h, entry %s",
+        what,
+        victim,
+        targets,
+        vp_entry_text(
+            k
+        )
+        ));
+  for (int a = 0; a < VP_HOLDERS; a++) if (vp_presence[k][a]) expect_state(a, victim, ST_I, what);
+  expect_memory(victim, what);
+endfunction
+
+// The new line was filled and its entry is found by a later read, which snoops the
+// requester and takes no victim
+task automatic vp_check_new_line(int requester, int later, line_t line, string what);
+  int mark;
+  expect_state(requester, line, ST_E, $sformatf("%s, new line", what));
+  mark = walk_snoops.size();
+  agents[later].request(REQ_READ_SHARED, line);
+  vp_settle();
+  expect_state(later, line, ST_S, $sformatf("%s, read after the fill", what));
+  expect_state(requester, line, ST_S, $sformatf("%s, requester after the later read", what));
+  check(walk_snoops.size() == mark, $sformatf(
+        "%s: the read of the filled line %h caused a back-invalidation", what, line));
+endtask
+
+// ONE MISS IN A FULL SET
+task automatic vp_trial(int policy, vp_kind_e kinds[16], string what, output line_t victim);
+  int group = vp_group++;
+  int requester = 24;
+  int later = 25;
+  line_t incoming = set_line(group, 16);
+  line_t allowed[$];
+  line_t seen[$];
+  logic [31:0] targets[$];
+  bit evicting[16] = '{default: 0};
+  int mark;
+  vp_fill(group, kinds);
+
+  // The home model checks the policy only when no read of the fill may still be the one
+  // that took the victim, which it allows for 4,000 cycles after each read.
+  wait_cycles(VP_QUIET);
+  vp_allowed(policy, evicting, allowed);
+  mark = walk_snoops.size();
+  agents[requester].request(REQ_READ_SHARED, incoming);
+  vp_settle();
+  vp_victims(mark, group, seen, targets);
+  victim = '0;
+  if (seen.size() != 1) begin
+    tb_error($sformatf("%s: %0d lines back-invalidated, one due", what, seen.size()));
+    return;
+  end
+  victim = seen[0];
+  $display("victim policy %0d, %s: victim %0d (%s) of %0d allowed", policy, what, vp_index(victim),
+           vp_entry_text(vp_index(victim)), allowed.size());
+  check(vp_member(victim, allowed), $sformatf(
+        "%s: policy %0d took line %0d (%s), which the policy does not allow",
+        what,
+        policy,
+        vp_index(
+            victim
+        ),
+        vp_entry_text(
+            vp_index(victim)
+        )
+        ));
+  vp_check_victim(victim, targets[0], what);
+  vp_check_new_line(requester, later, incoming, what);
+endtask
+
+// Multi-sharer lines of both sizes, with the special lines at random places
+function automatic void vp_layout(ref vp_kind_e kinds[16], input int singles, input int uniques);
+  int place[$];
+  for (int k = 0; k < 16; k++) begin
+    kinds[k] = ($urandom_range(1) == 0) ? VP_TWO : VP_THREE;
+    place.push_back(k);
+  end
+  place.shuffle();
+  for (int i = 0; i < singles; i++) kinds[place[i]] = VP_SINGLE;
+  for (int i = 0; i < uniques; i++) kinds[place[singles+i]] = VP_UNIQUE;
+endfunction
+
+// Policy 1 may pick the single sharer by chance, but not in every one of several trials
+task automatic vp_single_trials(int policy, int trials, string what);
+  int other = 0;
+  for (int t = 0; t < trials; t++) begin
+    vp_kind_e kinds[16];
+    line_t victim;
+    vp_layout(kinds, 1, 0);
+    vp_trial(policy, kinds, $sformatf("%s, trial %0d", what, t), victim);
+    if (vp_index(victim) >= 0 && kinds[vp_index(victim)] != VP_SINGLE) other++;
+  end
+  if (policy == 1)
+    check(other != 0, $sformatf(
+          "%s: policy 1 took the single sharer in all %0d trials", what, trials));
+  else check(other == 0, $sformatf("%s: %0d victims were not the single sharer", what, other));
+endtask
+
+// LINES IN FLIGHT
+// Every resident line has a transaction in flight when the new lines arrive. Four single
+// sharers have a DMA read held by memory R, which leaves their entries as they are. Four
+// lines that had one sharer and eight with two get a ReadShared whose CompAck is held, so
+// their first-pass entries have two and three sharers. Four reads of new lines then come one
+// after another, each once the one before has issued its memory read, which it does when it
+// has taken its victim. No back-invalidation can finish before the holds are released, so
+// every victim is still evicting when the next read chooses.
+task automatic vp_in_flight(int policy);
+  int group = vp_group++;
+  vp_kind_e kinds[16];
+  lhn_dma_burst reads[4];
+  line_t incoming[4];
+  line_t seen[$];
+  logic [31:0] targets[$];
+  int mark;
+  string what = "lines in flight";
+  for (int k = 0; k < 16; k++) kinds[k] = (k < 8) ? VP_SINGLE : VP_TWO;
+  vp_fill(group, kinds);
+
+  // ReadShared with the CompAck held, three lines for each of agents 24 to 27
+  for (int r = 24; r < 28; r++) agents[r].hold_acks = 1;
+  for (int k = 4; k < 16; k++) begin
+    agents[24+(k-4)%4].request(REQ_READ_SHARED, vp_lines[k]);
+    vp_presence[k][24+(k-4)%4] = 1'b1;
+  end
+  for (int k = 4; k < 16; k++) begin
+    int waited = 0;
+    while (agents[24+(k-4)%4].state(vp_lines[k]) == ST_I && waited++ < 5000) @(posedge clk);
+    check(agents[24+(k-4)%4].state(vp_lines[k]) == ST_S, $sformatf(
+          "%s: ReadShared of line %0d not filled in S", what, k));
+  end
+
+  // DMA reads of the single sharers, held by memory R
+  begin
+    longint reads0 = u_mem.ar_count;
+    int waited = 0;
+    u_mem.stall_r = 1;
+    for (int k = 0; k < 4; k++) reads[k] = u_dma.read_line(0, 8'(k + 1), vp_lines[k]);
+    while (u_mem.ar_count - reads0 < 4 && waited++ < 2000) @(posedge clk);
+    check(u_mem.ar_count - reads0 == 4, $sformatf(
+          "%s: %0d memory reads for four DMA reads", what, u_mem.ar_count - reads0));
+  end
+
+  mark = walk_snoops.size();
+  for (int i = 0; i < 4; i++) begin
+    longint reads0 = u_mem.ar_count;
+    int waited = 0;
+    incoming[i] = set_line(group, 16 + i);
+    agents[28+i].request(REQ_READ_SHARED, incoming[i]);
+    while (u_mem.ar_count == reads0 && waited++ < 2000) @(posedge clk);
+    check(u_mem.ar_count != reads0, $sformatf(
+          "%s: the read of new line %0d issued no memory read, so it took no victim", what, i));
+  end
+  wait_cycles(100);
+  check(
+      walk_snoops.size() == mark, $sformatf(
+      "%s: a back-invalidation snooped while every resident line had a transaction in flight", what
+      ));
+
+  // release
+  u_mem.stall_r = 0;
+  for (int r = 24; r < 28; r++) begin
+    agents[r].hold_acks = 0;
+    agents[r].release_acks(agents[r].held_acks.size());
+  end
+  vp_settle();
+  for (int k = 0; k < 4; k++) begin
+    check(reads[k].done_cycle >= 0, $sformatf("%s: DMA read of line %0d not answered", what, k));
+    expect_dma_data(reads[k], expected_value(vp_lines[k]), what);
+  end
+
+  vp_victims(mark, group, seen, targets);
+  $display("victim policy %0d, %s: %0d lines back-invalidated", policy, what, seen.size());
+  foreach (seen[i])
+    $display(
+        "victim policy %0d, %s: victim %0d (%s)",
+        policy,
+        what,
+        vp_index(
+            seen[i]
+        ),
+        vp_entry_text(
+            vp_index(seen[i])
+        )
+    );
+  if (seen.size() != 4) begin
+    tb_error($sformatf("%s: %0d lines back-invalidated, four due", what, seen.size()));
+  end else if (policy == 1) begin
+    // four distinct resident lines, because a victim is never an evicting way
+    foreach (seen[i])
+    check(vp_index(seen[i]) >= 0, $sformatf("%s: victim %h is not resident", what, seen[i]));
+  end else begin
+    // the four single sharers, whatever their order
+    foreach (seen[i])
+    check(vp_index(seen[i]) >= 0 && vp_index(seen[i]) < 4, $sformatf(
+          "%s: policy %0d took line %0d (%s) while a single sharer was not yet taken",
+          what,
+          policy,
+          vp_index(
+              seen[i]
+          ),
+          vp_entry_text(
+              vp_index(seen[i])
+          )
+          ));
+  end
+  foreach (seen[i]) vp_check_victim(seen[i], targets[i], what);
+  for (int i = 0; i < 4; i++) vp_check_new_line(28 + i, 24 + i, incoming[i], what);
+endtask
+
+// ONE TEST PER POLICY VALUE
+task automatic t_victim_policy();
+  int policy = cfg_policy;
+  line_t victim;
+  vp_kind_e kinds[16];
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("victim_policy needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+  vp_background = 0;
+  vp_single_trials(policy, policy == 1 ? 8 : 3, "one single sharer");
+
+  vp_layout(kinds, 2, 0);
+  vp_trial(policy, kinds, "two single sharers", victim);
+
+  // Unique beside a single sharer, and Unique alone among several sharers
+  vp_layout(kinds, 1, 1);
+  vp_trial(policy, kinds, "a single sharer and a Unique holder", victim);
+  vp_layout(kinds, 0, 1);
+  vp_trial(policy, kinds, "a Unique holder among several sharers", victim);
+
+  vp_in_flight(policy);
+endtask
+
+// POLICY CHANGES UNDER TRAFFIC
+// Agents 28 to 31 keep random traffic on lines of other sets while MODE is written between
+// the trials. Each trial checks the policy written before it.
+task automatic t_victim_policy_switch();
+  int order[5] = '{1, 0, 3, 1, 2};
+  line_t pool[$];
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("victim_policy_switch needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+  for (int n = 0; pool.size() < 48; n++) begin
+    line_t line = plain_line(400 + n);
+    int set = dma_set_of(line);
+    if (set < 3 * VP_FIRST_GROUP || set > 3 * (VP_FIRST_GROUP + VP_GROUPS) + 1)
+      pool.push_back(line);
+  end
+  for (int a = 28; a < 32; a++) begin
+    agents[a].pool = pool;
+    agents[a].activity = 30;
+    agents[a].capacity = 6;
+    agents[a].pct_read_unique = 40;
+    agents[a].pct_upgrade = 20;
+    agents[a].pct_store = 40;
+    agents[a].pct_evict = 15;
+    agents[a].snoop_delay_max = 10;
+    agents[a].random_on = 1;
+  end
+  vp_background = 1;
+  wait_cycles(500);
+
+  foreach (order[i]) begin
+    int open = 0;
+    for (int waited = 0; open == 0 && waited < 2000; waited++) begin
+      @(posedge clk);
+      for (int a = 28; a < 32; a++) open += agents[a].outstanding();
+    end
+    check(open != 0, "no background request outstanding at the MODE write");
+    set_mode(cfg_moesi, cfg_dct, order[i]);
+    $display("victim policy switch: MODE written with policy %0d at cycle %0d", order[i], cycle);
+    vp_single_trials(order[i], order[i] == 1 ? 6 : 2, $sformatf("after the change to %0d", order[i]
+                     ));
+  end
+  for (int a = 28; a < 32; a++) agents[a].random_on = 0;
+  vp_background = 0;
+  wait_idle();
+endtask
