@@ -1047,9 +1047,9 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
     if (!single && single_sharer(&r->entry) && settled_since(r, since, 0)) single = r;
   }
-  if (!single || !settled_since(victim, since, 1)) return;
+  if (!settled_since(victim, since, 1) || (!single && !single_sharer(&t->start))) return;
   home.policy_checks++;
-  if (!several_sharers(&t->start)) return;
+  if (!single || !several_sharers(&t->start)) return;
   char text[64];
   entry_text(&t->start, text, sizeof(text));
   fail(t, "victim policy %d took line 0x%011llx (%s) for the read of line 0x%011llx, while line 0x%011llx had a "
