@@ -653,6 +653,25 @@ Not proved
 * The ingress checker carries the credit, grant and admission properties as concurrent SVA at full size, but not the reference lists and ranks of the order proof. The retry hold is there as a_retry_msg_once, a_grant_msg_retried and a_pair_one_retry, and the resend order as a_resend_order.
 * The head bound of ingress is proved only with free trackers, where no head is retried.
 
+Elaboration check
+=================
+
+``make elab`` reads the RTL with the synthesis front end and the synthesis flow's options (read_slang with the hierarchy kept, SYNTHESIS defined and the RAMs as macros) at 4,096 sets, at 256 sets, and at 256 sets with 8 agents and 32 trackers. On the hierarchy it rejects latches, undriven nets and nets with more than one driver. It then flattens the design and rejects combinational loops, which may pass through several modules.
+
+The driver check must see the hierarchy. An output of an interface modport that its module never drives is still an output port of that module, so the net outside has a second driver when another port or an assignment also drives it. Flattening merges the undriven port into the net and hides the fault, and the flat read that make elab used before (read_slang's default) showed nothing either. Verilator and slang lint do not report it. The synthesis flow keeps the hierarchy too, and its final check stopped on the fault when the split of ingress had made one.
+
+We checked that make elab fails on such a net. In a copy of the repository outside the worktree, the ingress admission module was given the P1 interface again (modport ingress) beside its plain P1 ports, connected to the P1 interface of ingress, which is how the split of ingress had once left it. This is a deliberate test bug and is not committed. Verilator -Wall lint, slang and the earlier make elab script passed that copy. make elab stopped at 4,096 sets with 117 problems, one for each bit of the P1 candidate, its valid, the message and its valid and the DMA admit signal. The first lines were:
+
+.. code-block:: text
+
+   Warning: multiple conflicting drivers for lhn_ingress$lhn_top.u_ingress.\p1.cand_valid:
+       port p1_cand_valid[0] of cell u_admit (lhn_ingress_admit$lhn_top.u_ingress.u_admit)
+       port p1_if.cand_valid[0] of cell u_admit (lhn_ingress_admit$lhn_top.u_ingress.u_admit)
+   ...
+   ERROR: Found 117 problems in 'check -assert'.
+
+On the RTL itself make elab passes at all three sizes. Run side by side with the earlier script on the shared host under a load average of about 25, it took 857 s of wall time and 133 s of user time, against 698 s and 118 s, and the peak memory at 4,096 sets fell from 1.7 GB to 0.75 GB. The hierarchy costs about 13% more processor time. On that host the check at 4,096 sets took 66 s of user time (64 s before), at 256 sets 42 s (33 s) and in the reduced configuration 23 s (19 s).
+
 Coverage
 ========
 
