@@ -660,7 +660,7 @@ Elaboration check
 
 The driver check must see the hierarchy. An output of an interface modport that its module never drives is still an output port of that module, so the net outside has a second driver when another port or an assignment also drives it. Flattening merges the undriven port into the net and hides the fault, and the flat read that make elab used before (read_slang's default) showed nothing either. Verilator and slang lint do not report it. The synthesis flow keeps the hierarchy too, and its final check stopped on the fault when the split of ingress had made one.
 
-We checked that make elab fails on such a net. In a copy of the repository outside the worktree, the ingress admission module was given the P1 interface again (modport ingress) beside its plain P1 ports, connected to the P1 interface of ingress, which is how the split of ingress had once left it. This is a deliberate test bug and is not committed. Verilator -Wall lint, slang and the earlier make elab script passed that copy. make elab stopped at 4,096 sets with 117 problems, one for each bit of the P1 candidate, its valid, the message and its valid and the DMA admit signal. The first lines were:
+We checked that make elab fails on such a net. In a copy of the repository outside the worktree, the ingress admission module was given the P1 interface again (modport ingress) beside its plain P1 ports, connected to the P1 interface of ingress, which is how the split of ingress had once left it. This is a deliberate test bug and is not committed. Verilator -Wall lint and slang passed that copy, and so did the earlier make elab script, run at 256 sets with 8 agents and 32 trackers only. make elab stopped at 4,096 sets with 117 problems, one for each bit of the P1 candidate, its valid, the message and its valid and the DMA admit signal. The first lines were:
 
 .. code-block:: text
 
