@@ -1072,6 +1072,12 @@ A removal back-invalidation clears the bits of the agents it snoops and leaves t
 
 The walker visits one set a pass and has at least one pass in sixteen while it has work. The order in which it visits the sets is free. A filter flush back-invalidates every valid entry, and lines allocated behind the walker stay. A scrub reads each set at a programmed interval, writes back corrected rows, and handles uncorrectable words as in `Errors`_. Scrub and a removal or flush walk take turns, so at most one scrub pass goes between two passes of the walk at any SCRUB_INTERVAL. Read-window passes go ahead of both.
 
+A walk round for removal starts when the walker has no round under way and some agent in removal has drained, and it walks the agents drained by then. An agent that drains while a round runs, a flush round included, waits for the next round. A flush round that starts when an agent has drained also serves as that agent's walk. A flush while agents wait in AGENT_FLUSH_WAIT visits every set as any flush does, but it is not their walk. They stay in AGENT_FLUSH_WAIT until AGENT_FLUSH_DONE, and MAINT_STATUS.removal_busy stays clear (see `Register map`_).
+
+Scrub passes are requested by a count of clock cycles. With A the access cycle of the write that sets SCRUB_CTRL.enable and N the value of SCRUB_INTERVAL (zero acts as one), the count starts in cycle A+1 and the first pass is requested in cycle A+N+1. The first pass therefore comes one whole interval after the write, not at the write. The count stops while a request waits and starts again in the cycle after the pass enters P1, so each later request comes N cycles after that. Scrub thus never runs faster than one pass per interval, also when software switches it off and on again. Clearing the enable stops the count and drops a request that is still waiting, so no scrub pass enters P1 after the access cycle of the clearing write. Setting the enable again starts a new count from zero.
+
+A pass enters P1 no earlier than the cycle of its request. When the walker has no other work and the slice is idle, it enters P1 at most 16 cycles after the request. An error that a pass finds is counted in ERR_COUNT and in the ERR_CNT register of its code by the sixth cycle after the cycle in which the pass entered P1, so a read whose setup cycle is that cycle or later shows it.
+
 Reset
 =====
 

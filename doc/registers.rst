@@ -314,7 +314,7 @@ An agent that is enabled again is owed two request credits from cycle A+3, where
      - Meaning
    * - SCRUB_CTRL.enable
      - 0
-     - 1 runs scrub passes, visiting the sets in increasing order and starting again at set 0 after the last set
+     - 1 runs scrub passes, visiting the sets in increasing order and starting again at set 0 after the last set. The first pass is requested SCRUB_INTERVAL cycles after the write that sets the bit (in cycle A+N+1 for access cycle A and interval N), not at once. Writing 0 drops a pass that is requested but has not started
    * - SCRUB_INTERVAL.cycles
      - 23:0
      - Cycles between scrub pass requests while scrub is enabled. Zero acts as one. The count stops while a requested pass waits for the pipeline. A new value applies to the count in progress, so a pass is requested at once when the count has already reached it. Clearing SCRUB_CTRL.enable restarts the count.
@@ -331,7 +331,7 @@ An agent that is enabled again is owed two request credits from cycle A+3, where
      - Same as FLUSH_CTRL.busy
    * - 1
      - removal_busy
-     - The walker is visiting the sets for one or more agents in removal
+     - A walk round for agents in removal is under way. The bit is set from the start of the round and clears in the cycle in which its agents enter AGENT_FLUSH_WAIT or, with no way quarantined, before AGENT_OUT shows them. It reads 0 while agents only wait in AGENT_FLUSH_WAIT, a filter flush included, and while a drained agent waits for a round under way to end. A flush round that also walks an agent that had drained when it started shows here as well
    * - 2
      - quarantine
      - Some way of the filter is quarantined (cleared only by reset)

@@ -86,7 +86,7 @@ module lhn_walker
   // the pass latency keeps a scrub pass due whenever the walker is free.
   always_comb begin
     cand_window = win_pending_q;
-    cand_scrub  = !cand_window && scrub_pending_q && !(round_q && walk_turn_q);
+    cand_scrub  = !cand_window && scrub_pending_q && maint.scrub_en && !(round_q && walk_turn_q);
     cand_walk   = !cand_window && !cand_scrub && round_q;
   end
 
@@ -273,6 +273,8 @@ module lhn_walker
   // SCRUB
   // The timer runs while scrub is enabled and restarts when a pass is
   // requested. A request waits while an earlier one is pending.
+  // Clearing the enable drops a request that is still waiting. Otherwise the
+  // pass would run after the clear, or at once after a quick enable again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scrub_timer_q   <= '0;
@@ -282,7 +284,8 @@ module lhn_walker
       walk_turn_q     <= 1'b0;
     end else begin
       if (!maint.scrub_en) begin
-        scrub_timer_q <= '0;
+        scrub_timer_q   <= '0;
+        scrub_pending_q <= 1'b0;
       end else if (!scrub_pending_q && scrub_timer_q + 24'd1 >= maint.scrub_interval) begin
         scrub_timer_q   <= '0;
         scrub_pending_q <= 1'b1;

@@ -9,6 +9,8 @@ bind lhn_walker lhn_walker_chk #(
     .cand_urgent (walk.cand_urgent),
     .cand_mask   (walk.cand_mask),
     .cand_window (walk.cand_window),
+    .scrub_take  (walk.cand_take && cand_scrub),
+    .scrub_en    (maint.scrub_en),
     .res_valid   (walk.res_valid),
     .inflight_q  (inflight_q),
     .removing_q  (removing_q),

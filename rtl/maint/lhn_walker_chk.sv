@@ -11,6 +11,8 @@ module lhn_walker_chk
     input logic                  cand_urgent,
     input logic [MAX_AGENTS-1:0] cand_mask,
     input logic                  cand_window,
+    input logic                  scrub_take,
+    input logic                  scrub_en,
     input logic                  res_valid,
     input logic                  inflight_q,
     input logic [MAX_AGENTS-1:0] removing_q,
@@ -43,6 +45,10 @@ module lhn_walker_chk
 
   a_window_no_mask :
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid && cand_window |-> cand_mask == '0);
+
+  // Scrub passes start only while scrub is enabled
+  a_scrub_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_en);
 
   // AGENT STATES
   a_agents_only :
