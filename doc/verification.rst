@@ -24,7 +24,7 @@ The testbench takes the filter size, the agent count and the tracker count from 
 
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
 
-The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, with the same exceptions as the comparison with the model (a set whose row a test corrupted, and a line of unknown presence), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
+The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, unless the home model holds the line under unknown presence (a set with a quarantined way, or a state word broken by the test and not yet rewritten), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
 
 Home model
 ==========
@@ -57,7 +57,7 @@ The removal and unknown-presence part of the home model is in ``dv/model/lhn_mai
 
 A back-invalidation that snoops only agents in removal, and not every holder, is taken as a walk for the removal. It ends when its answers and any memory write are in and the line is needed by another transaction, or after 400 quiet cycles, and it leaves the entry with the snooped agents' bits cleared (an Owned entry whose owner left becomes Shared). Any other back-invalidation, including those of a flush, must snoop every holder and leave no entry.
 
-Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal when the transaction starts, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. The slice takes U when it decides, which can be many cycles before the first snoop leaves, and the testbench sees AGENT_OUT some cycles after the slice sets it. An agent that went out or was enabled again within 64 cycles of the start may therefore be snooped or left out. The first message that must wait for the answers (a memory read, CompData, GoWrite or a DMA memory write) settles which, and a transaction without such a message is released when the other targets have answered. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. Elsewhere inclusion and precision are checked as before.
+Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal when the transaction starts, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. The slice takes U when it decides, which can be many cycles before the first snoop leaves, and the testbench sees AGENT_OUT some cycles after the slice sets it. An agent that went out or was enabled again within 64 cycles of the start may therefore be snooped or left out. The first message that must wait for the answers (a memory read, CompData, GoWrite or a DMA memory write) settles which, and a transaction without such a message is released when the other targets have answered. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. It learns both from the tests that break the words, and it asks the home model whether a held line is under unknown presence. The other ways of such a set are checked for inclusion and precision like those of any set, and no set is left out as a whole.
 
 We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
 

@@ -20,7 +20,6 @@ module lhn_inclusion_chk
 
   int miss_count;
   int entry_count;
-  bit unknown_sets[int];
   bit [WAYS-1:0] quarantined_ways[int];  // by set, until reset
   lhn_fword_t bad_state_words[int];  // by set * WAYS + way, as injected
 
@@ -159,7 +158,7 @@ module lhn_inclusion_chk
     bit found;
     lhn_fword_t word;
     set = int'(set_index(line, SET_W));
-    if (unknown_sets.exists(set) || quarantined_ways.exists(set)) return -1;
+    if (quarantined_ways.exists(set)) return -1;
     for (int way = 0; way < WAYS; way++) if (bad_state_words.exists(set * WAYS + way)) return -1;
     lookup(line, found, word);
     return int'(found && word.presence[agent]);
@@ -174,7 +173,6 @@ module lhn_inclusion_chk
     ) != 0) begin
       bit found;
       lhn_fword_t word;
-      if (unknown_sets.exists(int'(set_index(LINE_W'(line), SET_W)))) continue;
       lookup(LINE_W'(line), found, word);
       lhn_home_filter(line, int'(found), int'(word.evicting), int'(word.fstate), int'(word.owner),
                       longint'(word.presence));
@@ -190,17 +188,6 @@ module lhn_inclusion_chk
     end
   end
 
-  // A test that corrupts a row marks its set, whose lines then count as held by every agent.
-  function automatic void mark_unknown_set(int set);
-    unknown_sets[set] = 1'b1;
-  endfunction
-
-  function automatic void clear_unknown_sets();
-    unknown_sets.delete();
-    quarantined_ways.delete();
-    bad_state_words.delete();
-  endfunction
-
   function automatic void mark_quarantined_way(int set, int way);
     if (!quarantined_ways.exists(set)) quarantined_ways[set] = '0;
     quarantined_ways[set][way] = 1'b1;
@@ -210,9 +197,8 @@ module lhn_inclusion_chk
     bad_state_words[set*WAYS+way] = word;
   endfunction
 
-  // A held line may go without an entry only in a corrupted set or under unknown presence
+  // A held line may go without an entry only under unknown presence, as the home model knows it
   function automatic bit exempt_line(logic [LINE_W-1:0] line);
-    if (unknown_sets.exists(int'(set_index(line, SET_W)))) return 1'b1;
     return lhn_home_presence_unknown(longint'(line)) != 0;
   endfunction
 
@@ -235,7 +221,6 @@ module lhn_inclusion_chk
         logic [ROW_W-1:0] row_word;
         logic [SET_W_MAX-1:0] set;
         set = SET_W_MAX'(row * BANKS + bank);
-        if (unknown_sets.exists(int'(set))) continue;
         row_word = peek(bank, row);
         if ($isunknown(row_word)) begin
           miss($sformatf("X in bank %0d row %0d", bank, row));
