@@ -172,3 +172,11 @@ always @(posedge clk) begin
   if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
     grant_flits_of[rsp_out_flit.prio]++;
 end
+
+// APB CYCLES: access cycle of the last write, setup cycle of the last read
+longint write_access_at;
+longint read_setup_at;
+always @(posedge clk) begin
+  if (rst_n && psel && penable && pwrite) write_access_at = cycle;
+  if (rst_n && psel && !penable && !pwrite) read_setup_at = cycle;
+end

@@ -1688,6 +1688,268 @@ task automatic t_walk_flush_in_wait();
   end_errors_expected = 1;
 endtask
 
+// DIRECTED: THE FIRST SCRUB PASS AFTER THE ENABLE
+// Every set holds a line with a flipped check bit, so every scrub pass counts one
+// ERR_FLT_CE. The register description requests the first pass in cycle A+N+1, where
+// A is the access cycle of the write that sets SCRUB_CTRL.enable and N the interval
+// (zero acting as one). The pass reads its set in P1 no earlier than its request, so
+// no read whose setup cycle is at or before the request may show it. On an idle slice
+// it enters P1 at most 16 cycles after the request and is counted from the cycle after
+// its P6, so every read from the request plus FIRST_PASS_COUNTED on must show it.
+localparam int FIRST_PASS_COUNTED = 16 + 6;
+
+// Flips the check bit again in every row that a pass has rewritten
+task automatic reflip_rows(ref line_t lines[$], ref filter_row_t clean[$], input int skip_set = -1);
+  foreach (lines[i])
+    if (set_of(lines[i]) != skip_set && row_peek(set_of(lines[i])) == clean[i])
+      flip_tag(set_of(lines[i]), way_of(lines[i]), FILTER_TAG_W + 4);
+endtask
+
+// Corrections read until the first pass after a request must have been counted. A
+// later pass is requested at least N cycles after the first one, so below that the
+// count may rise by one only.
+task automatic watch_first_pass(int base, longint request, int interval, string what);
+  int count;
+  longint before_at = -1;
+  longint after_at = -1;
+  forever begin
+    read_count(ERR_FLT_CE, count);
+    if (read_setup_at <= request)
+      check(count == base, $sformatf(
+            "%s: ERR_CNT_FLT_CE %0d in a read %0d cycles before the first scrub request",
+            what,
+            count,
+            request - read_setup_at
+            ));
+    if (read_setup_at <= request + interval)
+      check(count <= base + 1, $sformatf(
+            "%s: %0d scrub passes counted %0d cycles after the first request, interval %0d",
+            what,
+            count - base,
+            read_setup_at - request,
+            interval
+            ));
+    if (count == base) before_at = read_setup_at;
+    else if (after_at < 0) after_at = read_setup_at;
+    if (read_setup_at >= request + FIRST_PASS_COUNTED) break;
+  end
+  check(count > base, $sformatf(
+        "%s: no scrub pass counted %0d cycles after its request", what, read_setup_at - request));
+  $display("walker: %s, first scrub pass counted between reads at request %0d and %0d", what,
+           before_at - request, after_at - request);
+endtask
+
+// Enables scrub and checks its first pass
+task automatic first_pass_after(ref line_t lines[$], ref filter_row_t clean[$], input int interval,
+                                input string what);
+  int base;
+  longint request;
+  reflip_rows(lines, clean);
+  read_count(ERR_FLT_CE, base);
+  apb_write(REG_SCRUB_INTERVAL, 32'(interval));
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  request = write_access_at + (interval == 0 ? 1 : interval) + 1;
+  watch_first_pass(base, request, interval == 0 ? 1 : interval, what);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_cycles(40);
+endtask
+
+task automatic t_walk_scrub_first_pass();
+  line_t lines[$];
+  filter_row_t clean[$];
+  int window_set = 5;
+  int base;
+  longint cleared_at;
+  longint enabled_at;
+  longint request;
+  logic [31:0] status;
+  for (int s = 0; s < FILTER_SETS; s++) begin
+    lines.push_back(walk_line(s, 14));
+    do_request(1 + s % 8, REQ_READ_SHARED, lines[s]);
+  end
+  wait_idle();
+  clear_error_log();
+  foreach (lines[i]) clean.push_back(row_peek(set_of(lines[i])));
+
+  // from reset, then at the smallest intervals
+  first_pass_after(lines, clean, 100, "interval 100 from reset");
+  first_pass_after(lines, clean, 1, "interval 1");
+  first_pass_after(lines, clean, 0, "interval 0");
+  first_pass_after(lines, clean, 2000, "interval 2000");
+
+  // the enable cleared halfway through the first interval restarts the count
+  reflip_rows(lines, clean);
+  read_count(ERR_FLT_CE, base);
+  apb_write(REG_SCRUB_INTERVAL, 32'd300);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  wait_cycles(150);
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_cycles(50);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  watch_first_pass(base, write_access_at + 300 + 1, 300, "enable cleared and set again");
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  wait_cycles(40);
+
+  // The enable cleared while read-window passes, which go first, may hold a requested
+  // scrub pass back. No scrub pass may start after the clearing write, so reads from
+  // six cycles after its access cycle up to the next request keep one count.
+  reflip_rows(lines, clean, window_set);
+  apb_write(REG_FLT_WIN_SEL, 32'(window_set));
+  poll_bit(REG_FLT_WIN_STATUS, 0, 1'b0, 200, "window read before the chain");
+  apb_write(REG_SCRUB_INTERVAL, 32'd1);
+  for (int i = 0; i < 8; i++) apb_write(REG_FLT_WIN_SEL, 32'(window_set) | (32'(i) << 16));
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  for (int i = 0; i < 8; i++) apb_write(REG_FLT_WIN_SEL, 32'(window_set) | (32'(i) << 16));
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  cleared_at = write_access_at;
+  for (int i = 0; i < 8; i++) apb_write(REG_FLT_WIN_SEL, 32'(window_set) | (32'(i) << 16));
+  apb_write(REG_SCRUB_INTERVAL, 32'd200);
+  apb_write(REG_SCRUB_CTRL, 32'h1);
+  enabled_at = write_access_at;
+  for (int i = 0; i < 8; i++) apb_write(REG_FLT_WIN_SEL, 32'(window_set) | (32'(i) << 16));
+  poll_bit(REG_FLT_WIN_STATUS, 0, 1'b0, 200, "window reads after the chain");
+  read_count(ERR_FLT_CE, base);
+  check(read_setup_at >= cleared_at + 6, "count read too soon after the clearing write");
+  reflip_rows(lines, clean);
+  request = enabled_at + 200 + 1;
+  $display("walker: enable cleared at cycle %0d and set at %0d, count %0d read at %0d", cleared_at,
+           enabled_at, base, read_setup_at);
+  watch_first_pass(base, request, 200, "enable cleared behind window reads");
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  apb_read(REG_FLT_WIN_STATUS, status);
+  check(status[1], "window read not valid after the chain");
+  do_request(12, REQ_READ_UNIQUE, lines[3]);
+  end_errors_expected = 1;
+endtask
+
+// DIRECTED: MAINT_STATUS.REMOVAL_BUSY THROUGH A REMOVAL AND A FLUSH
+// The register description shows removal_busy while a walk round for agents in
+// removal runs, clears it in the cycle in which those agents enter AGENT_FLUSH_WAIT,
+// and keeps it clear while agents only wait there, a filter flush included. An agent
+// that drains during the flush is walked by a round of its own after the flush.
+task automatic removal_busy_edge(int agent, int limit, string what);
+  logic [31:0] maint;
+  logic [31:0] waiting;
+  longint busy_last = -1;
+  longint wait_clear_last = -1;
+  longint busy_clear_first = -1;
+  longint wait_first = -1;
+  longint since = cycle;
+  while (wait_first < 0 || busy_clear_first < 0) begin
+    apb_read(REG_MAINT_STATUS, maint);
+    if (maint[1]) busy_last = read_setup_at;
+    else if (busy_clear_first < 0) busy_clear_first = read_setup_at;
+    apb_read(REG_AGENT_FLUSH_WAIT, waiting);
+    if (!waiting[agent]) wait_clear_last = read_setup_at;
+    else if (wait_first < 0) wait_first = read_setup_at;
+    if (cycle - since > limit) begin
+      tb_error($sformatf("%s: AGENT_FLUSH_WAIT not set within %0d cycles", what, limit));
+      return;
+    end
+  end
+  $display(
+      "walker: %s, removal_busy last read 1 at %0d and first 0 at %0d, AGENT_FLUSH_WAIT last 0 at %0d and first 1 at %0d",
+      what, busy_last, busy_clear_first, wait_clear_last, wait_first);
+  check(busy_last >= 0, $sformatf("%s: removal_busy never read 1 during the walk", what));
+  check(busy_last < wait_first && wait_clear_last < busy_clear_first, $sformatf(
+        "%s: removal_busy and AGENT_FLUSH_WAIT do not change in one cycle", what));
+endtask
+
+task automatic t_walk_removal_busy();
+  int victim = 5;
+  int holder = 13;
+  int late = 20;
+  line_t lost = set_line(2, 0);
+  line_t own = walk_line(7, 13);
+  line_t lines[$];
+  bit dirty[$];
+  walk_pairs_t pairs;
+  int first;
+  longint since;
+  logic [31:0] maint;
+  make_dirty(victim, lost);
+  quarantine_line(lost);
+  flush_wait_holdings(0, lines, dirty);
+  make_dirty(victim, own);
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "before the removal");
+
+  // the walk, held on the agent's answer
+  agents[victim].hold_snoops = 1;
+  first = walk_snoops.size();
+  remove_now(32'h1 << victim, "removal_busy");
+  wait_walk_snoop(first, victim, "removal_busy");
+  since = cycle;
+  while (cycle - since < 300) begin
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h6, "walk held on the agent's answer");
+    expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h0, "walk held on the agent's answer");
+  end
+  agents[victim].hold_snoops = 0;
+  removal_busy_edge(victim, 20 * FILTER_SETS + 20000, "walk of the removed agent");
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "agent in AGENT_FLUSH_WAIT");
+
+  // a flush while the agent waits, held on another agent's answer
+  foreach (lines[i]) add_pairs(pairs, lines[i], 32'hFFFF_FFFF);
+  first = walk_snoops.size();
+  agents[holder].hold_snoops = 1;
+  apb_write(REG_FLUSH_CTRL, 32'h1);
+  wait_walk_snoop(first, holder, "flush beside a waiting agent");
+  since = cycle;
+  while (cycle - since < 200) begin
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h5, "flush beside a waiting agent");
+    expect_reg(REG_AGENT_FLUSH_WAIT, 32'hFFFF_FFFF, 32'h1 << victim,
+               "flush beside a waiting agent");
+  end
+
+  // another agent removed during the flush drains and waits for the next round
+  agents[late].stop_requests();
+  remove_agents(32'h1 << late);
+  since = cycle;
+  while (cycle - since < 300) begin
+    expect_reg(REG_MAINT_STATUS, 32'h7, 32'h5, "agent drained during the flush");
+    expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, (32'h1 << victim) | (32'h1 << late),
+               "agent drained during the flush");
+  end
+
+  // the software flush of the waiting agent and its AGENT_FLUSH_DONE, during the flush
+  agents[victim].evict(lost);
+  since = cycle;
+  while (agents[victim].resident() != 0 && cycle - since < 2000) @(posedge clk);
+  check(agents[victim].resident() == 0, "the waiting agent holds lines after its flush");
+  wait_cycles(100);
+  apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+  wait_agent_out(victim, 2000);
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << late,
+             "waiting agent out during the flush");
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h5, "waiting agent out during the flush");
+
+  // the flush ends, then the late agent's own round
+  agents[holder].hold_snoops = 0;
+  since = cycle;
+  forever begin
+    apb_read(REG_MAINT_STATUS, maint);
+    if (!maint[0]) break;
+    check(!maint[1], "removal_busy set while the flush still runs");
+    if (cycle - since > 16 * FILTER_SETS + 10000) begin
+      tb_error("flush not finished");
+      break;
+    end
+  end
+  removal_busy_edge(late, 20 * FILTER_SETS + 20000, "round of the agent removed during the flush");
+  expect_walk_snoops(first, pairs, "flush beside a waiting agent");
+  wait_idle();
+  apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << late);
+  wait_agent_out(late, 2000);
+  expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h0, "both agents out");
+  expect_reg(REG_MAINT_STATUS, 32'h7, 32'h4, "both agents out");
+  expect_memory(lost, "line of the quarantined way");
+  expect_memory(own, "M line walked before the wait");
+  foreach (lines[i]) if (dirty[i]) expect_memory(lines[i], "dirty line after the flush");
+  apb_write(REG_IRQ_STATUS, 32'h6);
+  enable_again((32'h1 << victim) | (32'h1 << late));
+  do_request(victim, REQ_READ_SHARED, lost);
+  end_errors_expected = 1;
+endtask
+
 // DISPATCH
 function automatic bit is_walker_test(string name);
   return name.substr(0, 4) == "walk_";
@@ -1709,6 +1971,8 @@ task automatic run_walker_test(string name);
     "walk_scrub_top": t_walk_scrub_top();
     "walk_scrub_retime": t_walk_scrub_retime();
     "walk_flush_in_wait": t_walk_flush_in_wait();
+    "walk_scrub_first_pass": t_walk_scrub_first_pass();
+    "walk_removal_busy": t_walk_removal_busy();
     default: report(0, $sformatf("unknown test '%s'", name));
   endcase
 endtask
