@@ -24,7 +24,7 @@ The testbench takes the filter size, the agent count and the tracker count from 
 
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
 
-The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, with the same exceptions as the comparison with the model (a set whose row a test corrupted, and a line of unknown presence), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
+The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, unless the home model holds the line under unknown presence (a set with a quarantined way, or a state word broken by the test and not yet rewritten), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
 
 Home model
 ==========
@@ -59,7 +59,7 @@ The removal and unknown-presence part of the home model is in ``dv/model/lhn_mai
 
 A back-invalidation that snoops only agents in removal, and not every holder, is taken as a walk for the removal. It ends when its answers and any memory write are in and the line is needed by another transaction, or after 400 quiet cycles, and it leaves the entry with the snooped agents' bits cleared (an Owned entry whose owner left becomes Shared). Any other back-invalidation, including those of a flush, must snoop every holder and leave no entry.
 
-Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal when the transaction starts, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. The slice takes U when it decides, which can be many cycles before the first snoop leaves, and the testbench sees AGENT_OUT some cycles after the slice sets it. An agent that went out or was enabled again within 64 cycles of the start may therefore be snooped or left out. The first message that must wait for the answers (a memory read, CompData, GoWrite or a DMA memory write) settles which, and a transaction without such a message is released when the other targets have answered. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. Elsewhere inclusion and precision are checked as before.
+Error injection flips bits of the filter RAM model through the verification view, one bit for a correctable error and two for an uncorrectable one. A test that breaks a tag word tells the model the set and the line the way held, and the model forgets that entry. A test that breaks a state word tells the model the line. A transaction that starts on such a line, or that misses in a set with a quarantined way, is predicted from the unknown-presence table: SnpUnique to every agent that is enabled or in removal when the transaction starts, the requester included, a memory read only after the last answer and only when no data came, and the grant, memory write and final entry of the table. The slice takes U when it decides, which can be many cycles before the first snoop leaves, and the testbench sees AGENT_OUT some cycles after the slice sets it. An agent that went out or was enabled again within 64 cycles of the start may therefore be snooped or left out. The first message that must wait for the answers (a memory read, CompData, GoWrite or a DMA memory write) settles which, and a transaction without such a message is released when the other targets have answered. In a quarantined set the model writes Unique(Q) only when its own count of used ways leaves a free way. A transaction whose line loses its tag word while it runs leaves no entry, and a read that is in flight when its set gets a quarantined way may end without one, because its new pass for a way follows unknown presence. The inclusion checker leaves out quarantined ways, and state words while they still hold the injected bits, and it accepts a line held without an entry only in a set with a quarantined way or while its state word is bad. It learns both from the tests that break the words, and it asks the home model whether a held line is under unknown presence. The other ways of such a set are checked for inclusion and precision like those of any set, and no set is left out as a whole.
 
 We checked that the comparison can fail by planting three faults in copies of the tracker's decision logic: a ReadShared on a Shared line granted E (rs_shared_mesi), a ReadUnique on a Shared line that leaves the lowest sharer out of its snoop (ru_shared_mesi), and a MOESI ReadShared that writes Shared where Owned is due (rs_unique_dirty_moesi). Each run stopped at a home model error that names the transaction. These checks are not rows of the planted-fault table, whose lines are drawn at random.
 
@@ -180,6 +180,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - the walker alone (8 agents, 64 sets) with its bound checker, against a pipeline model that takes a walker pass in none, 20% or 30% of the cycles and always when the pass is urgent, answers 5 cycles later, and holds the reserved trackers for random times, and against a presence model of every way. Every pass is checked: one in the pipeline at a time, scrub passes in set order, walk passes in set order from the way after the one taken (or the same way when no reserved tracker was free), and window passes on the selected way with the pass result shown. For removal it checks AGENT_REMOVING after the AGENT_EN write, no walk while ingress or a tracker holds the agent, no entry of the agent left, out only after the back-invalidations of the round, AGENT_FLUSH_WAIT with a quarantined way and out only after AGENT_FLUSH_DONE, the agent in the unknown-presence set until its walk ends and out only after its owed snoop flits, an enable during removal that takes effect at out, and three agents removed at once. A flush leaves no entry and ignores a second start. When the pipeline takes the walker only when it is urgent, no gap between passes is longer than 16 cycles. A scrub round is counted only after every set was read and is never shorter than its intervals, and beside scrub at intervals 1 and 5 a flush finishes with at most one scrub pass between two of its passes. A reset during a removal clears its state. The bench fails when no back-invalidation, no pass without a free reserved tracker or no window pass occurs
    * - unit_regs
      - the register block alone, with the six error ports and the walker status driven by the bench, against a model written from the register description: reset values of every register, also after a second reset, field widths and read-back of the RW registers, writes with PSTRB[0] low, PSLVERR and zero read data for unmapped and misaligned offsets and for writes to RO registers, zero PRDATA in write cycles, the walker status fields in AGENT_OUT, AGENT_REMOVING, AGENT_FLUSH_WAIT, FLUSH_CTRL, MAINT_STATUS and the window registers, the RW1C interrupt bits and ``irq``, the per-code counters and ERR_CLEAR, every combination of the six error ports firing in one cycle with the logging order and overflow, a new event in the cycle of a write that clears valid or overflow, ERR_COUNT held at 0xFFFF, and the pulses to the walker in the access cycle. A random phase of 13,333 steps, each a transfer or an idle cycle, then drives random events and walker status. Throughout, ``irq``, the mode outputs and the walker controls are compared with the model every cycle. The bench fails when a case (capture with clear, a loss with clear, saturation, loss while full, loss in a cycle with several events, PSLVERR, counter clear, flush start, an interrupt from the walker status) is never reached
+   * - unit_ioport
+     - the I/O port alone (4,096 sets, 8-bit AXI IDs) with its bound checker. The bench drives 3,000 write and 3,000 read bursts on 4 IDs, INCR and WRAP of every size, narrow and unaligned, with random and stray strobes and 15% illegal bursts (FIXED, the reserved type, a size above 32 bytes, a line crossing, an illegal WRAP), W beats offered before their AW, random VALID gaps and random BREADY and RREADY. It stands in for the tracker and the data buffer: P1 takes candidates at random under a random interlock, the ready events and memory write errors come late, and buffer reads are answered from the bench's own line bytes and poison. Against a burst model written from the AXI4 address equations it checks no ready during the filter sweep, no candidate against the interlock, each candidate's line, set and bank, the flit, strobes, data and last flag of every W beat into the buffer, same-ID writes released in issue order and only once ready, B and R in issue order per ID with SLVERR for illegal bursts, poisoned beats and memory write errors, R data and RLAST, no interleaved R bursts, no W beat before its AW, at most 32 trackers and 32 bursts held, and every burst completed. It fails when an illegal kind, a WRAP, a narrow burst, a same-ID chain, a poisoned beat or a memory write error never occurs. Seed 1 passed under ``dv/unit/run_unit.sh``: 6,000 bursts, 17,144 W beats and 18,984 R beats in 37,834 cycles, with 32 trackers and 32 bursts held at the most
    * - unit_snoop
      - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
    * - unit_databuf, unit_mempath
@@ -396,6 +398,10 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - SCRUB_INTERVAL written while an interval is counted, with one row of every set holding a flipped check bit, so that every scrub pass counts one ERR_FLT_CE. 2,000 cut to 1 halfway through an interval: every row corrected within the rest of the old interval and 16 passes at the new one. 1 made 2,000: no pass from 100 cycles after the write until one new interval has passed, then one pass an interval. 2,000 made 1,500 halfway: the next pass between 468 and 1,564 cycles after the write. It came 498 cycles after the write, as the register description's rule for a new value gives (the count in progress runs on to the new value). The bounds were written before that rule was stated, so they also hold where the old interval ends first or the count restarts
    * - walker_flush_in_wait
      - an agent removed while a way is quarantined waits in AGENT_FLUSH_WAIT, and a flush starts. Every holder of every other line gets exactly one SnpUnique from a reserved tracker and the waiting agent none, the flush ends within 16 x FILTER_SETS + 10,000 cycles with flush_done, no entry is left and dirty data is in memory, and the agent keeps waiting (AGENT_FLUSH_WAIT, AGENT_REMOVING, IRQ_STATUS.flush_wait, MAINT_STATUS showing only the quarantine) until its own WriteBack and AGENT_FLUSH_DONE. Then the same with AGENT_FLUSH_DONE written while the flush waits for a held answer: the agent is out while FLUSH_CTRL still reads 1, and the flush ends as before
+   * - walker_scrub_first_pass
+     - the first scrub pass after SCRUB_CTRL.enable is set, with a flipped check bit in one row of every set so that every pass counts one ERR_FLT_CE. For access cycle A of the enabling write and interval N, no read of ERR_CNT_FLT_CE with its setup cycle at or before A+N+1 shows the pass, the first read from A+N+23 on does, and no read up to A+2N+1 shows a second pass. This runs at N 100 from reset, 1, 0 (acting as 1) and 2,000, and with the enable cleared halfway through a 300-cycle interval and set again, where the count starts from the second write. Last, the enable is set at interval 1, cleared and set again at interval 200 while back-to-back FLT_WIN_SEL writes keep window passes ahead of scrub: from six cycles after the clearing write the count holds until the request at 201 cycles after the second enabling write, and the pass then comes as above
+   * - walker_removal_busy_flush_wait
+     - MAINT_STATUS through a removal that ends in AGENT_FLUSH_WAIT and a flush while the agent waits. While the walk is held on the removed agent's answer it reads 0x6 (removal_busy and the quarantine). removal_busy must be read 1 during the walk, and it and AGENT_FLUSH_WAIT change in one cycle, judged from the setup cycles of alternating reads. During a flush held on another agent's answer it reads 0x5 while the agent waits, while a second agent, removed during the flush, has drained and waits for its round, and after the first agent's software flush and AGENT_FLUSH_DONE have made it out. After the flush the second agent's own round shows removal_busy in the same way, every holder of the flushed lines gets exactly one SnpUnique, and dirty data is in memory
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable
@@ -710,6 +716,25 @@ Not proved
 * The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
 * The ingress checker carries the credit, grant and admission properties as concurrent SVA at full size, but not the reference lists and ranks of the order proof. The retry hold is there as a_retry_msg_once, a_grant_msg_retried and a_pair_one_retry, and the resend order as a_resend_order.
 * The head bound of ingress is proved only with free trackers, where no head is retried.
+
+Elaboration check
+=================
+
+``make elab`` reads the RTL with the synthesis front end and the synthesis flow's options (read_slang with the hierarchy kept, SYNTHESIS defined and the RAMs as macros) at 4,096 sets, at 256 sets, and at 256 sets with 8 agents and 32 trackers. On the hierarchy it rejects latches, undriven nets and nets with more than one driver. It then flattens the design and rejects combinational loops, which may pass through several modules.
+
+The driver check must see the hierarchy. An output of an interface modport that its module never drives is still an output port of that module, so the net outside has a second driver when another port or an assignment also drives it. Flattening merges the undriven port into the net and hides the fault, and the flat read that make elab used before (read_slang's default) showed nothing either. Verilator and slang lint do not report it. The synthesis flow keeps the hierarchy too, and its final check stopped on the fault when the split of ingress had made one.
+
+We checked that make elab fails on such a net. In a copy of the repository outside the worktree, the ingress admission module was given the P1 interface again (modport ingress) beside its plain P1 ports, connected to the P1 interface of ingress, which is how the split of ingress had once left it. This is a deliberate test bug and is not committed. Verilator -Wall lint and slang passed that copy, and so did the earlier make elab script, run at 256 sets with 8 agents and 32 trackers only. make elab stopped at 4,096 sets with 117 problems, one for each bit of the P1 candidate, its valid, the message and its valid and the DMA admit signal. The first lines were:
+
+.. code-block:: text
+
+   Warning: multiple conflicting drivers for lhn_ingress$lhn_top.u_ingress.\p1.cand_valid:
+       port p1_cand_valid[0] of cell u_admit (lhn_ingress_admit$lhn_top.u_ingress.u_admit)
+       port p1_if.cand_valid[0] of cell u_admit (lhn_ingress_admit$lhn_top.u_ingress.u_admit)
+   ...
+   ERROR: Found 117 problems in 'check -assert'.
+
+On the RTL itself make elab passes at all three sizes. Run side by side with the earlier script on the shared host under a load average of about 25, it took 857 s of wall time and 133 s of user time, against 698 s and 118 s, and the peak memory at 4,096 sets fell from 1.7 GB to 0.75 GB. The hierarchy costs about 13% more processor time. On that host the check at 4,096 sets took 66 s of user time (64 s before), at 256 sets 42 s (33 s) and in the reduced configuration 23 s (19 s).
 
 Coverage
 ========

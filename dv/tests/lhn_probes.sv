@@ -412,3 +412,11 @@ always @(posedge clk) begin
     end
   end
 end
+
+// APB CYCLES: access cycle of the last write, setup cycle of the last read
+longint write_access_at;
+longint read_setup_at;
+always @(posedge clk) begin
+  if (rst_n && psel && penable && pwrite) write_access_at = cycle;
+  if (rst_n && psel && !penable && !pwrite) read_setup_at = cycle;
+end
