@@ -383,7 +383,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - walker_flush_in_wait
      - an agent removed while a way is quarantined waits in AGENT_FLUSH_WAIT, and a flush starts. Every holder of every other line gets exactly one SnpUnique from a reserved tracker and the waiting agent none, the flush ends within 16 x FILTER_SETS + 10,000 cycles with flush_done, no entry is left and dirty data is in memory, and the agent keeps waiting (AGENT_FLUSH_WAIT, AGENT_REMOVING, IRQ_STATUS.flush_wait, MAINT_STATUS showing only the quarantine) until its own WriteBack and AGENT_FLUSH_DONE. Then the same with AGENT_FLUSH_DONE written while the flush waits for a held answer: the agent is out while FLUSH_CTRL still reads 1, and the flush ends as before
    * - walker_scrub_first_pass
-     - the first scrub pass after SCRUB_CTRL.enable is set, with a flipped check bit in one row of every set so that every pass counts one ERR_FLT_CE. For access cycle A of the enabling write and interval N, no read of ERR_CNT_FLT_CE with its setup cycle at or before A+N+1 shows the pass, the first read from A+N+23 on does, and no read up to A+2N+1 shows a second pass. This runs at N 100 from reset, 1, 0 (acting as 1) and 2,000, and with the enable cleared halfway through a 300-cycle interval and set again, where the count starts from the second write. Last, the enable is set at interval 1, cleared and set again at interval 200 while back-to-back FLT_WIN_SEL writes keep window passes ahead of scrub: from six cycles after the clearing write the count holds until the request at 201 cycles after the second enabling write, and the pass then comes as above
+     - the first scrub pass after SCRUB_CTRL.enable is set, with a flipped check bit in one row of every set so that every pass counts one ERR_FLT_CE. For access cycle A of the enabling write and interval N, no read of ERR_CNT_FLT_CE with its setup cycle at or before A+N+1 shows the pass, the first read from A+N+23 on does, and no read up to A+2N+1 shows a second pass. This runs at N 100 from reset, 1, 0 (acting as 1) and 2,000, and with the enable cleared halfway through a 300-cycle interval and set again, where the count starts from the second write. Last, the enable is set at interval 1, cleared and set again at interval 200 while back-to-back FLT_WIN_SEL writes keep window passes ahead of scrub: from six cycles after the clearing write the count holds until the request at 201 cycles after the second enabling write, and the pass then comes as above. On a copy with the earlier walker, in which a waiting request outlived the clearing write, this last case failed: no pass was counted 24 cycles after the request
    * - walker_removal_busy_flush_wait
      - MAINT_STATUS through a removal that ends in AGENT_FLUSH_WAIT and a flush while the agent waits. While the walk is held on the removed agent's answer it reads 0x6 (removal_busy and the quarantine). removal_busy must be read 1 during the walk, and it and AGENT_FLUSH_WAIT change in one cycle, judged from the setup cycles of alternating reads. During a flush held on another agent's answer it reads 0x5 while the agent waits, while a second agent, removed during the flush, has drained and waits for its round, and after the first agent's software flush and AGENT_FLUSH_DONE have made it out. After the flush the second agent's own round shows removal_busy in the same way, every holder of the flushed lines gets exactly one SnpUnique, and dirty data is in memory
    * - random_mode_change_*
