@@ -1034,7 +1034,8 @@ static int several_sharers(const entry_t *e) {
 /* Victim policy 0 (2 and 3 act as 0) prefers an entry with a single sharer. The ports do not show when the
  * read chose, so the check is made only where nothing could have changed in between: the policy was written
  * before the read's REQ flit, the victim and a single-sharer line of the set stayed settled, and no other
- * read of the set could have taken a way first. A read that has its own entry has had its victim. */
+ * read of the set could have taken a way first. A read that has its own entry may still have the snoops of
+ * its back-invalidation queued, so it counts as well. */
 static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read, long long since) {
   int set = maint_set_of(t->line);
   const home_line_t *single = NULL;
@@ -1043,7 +1044,7 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
   for (int i = 0; i < home.line_count; i++) {
     const home_line_t *r = home.lines[i];
     if (r == victim || r == read || maint_set_of(r->line) != set) continue;
-    if (r->victim_wanted && !r->wanted_done) return;
+    if (r->victim_wanted) return;
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
     if (!single && single_sharer(&r->entry) && settled_since(r, since, 0)) single = r;
   }
