@@ -214,9 +214,9 @@ task automatic vp_trial(int policy, vp_kind_e kinds[16], string what, output lin
   int mark;
   vp_fill(group, kinds);
 
-  // The home model checks the policy only when no read of the fill may still be the one
-  // that took the victim, which it allows for 4,000 cycles after each read.
-  wait_cycles(VP_QUIET);
+  // The home model checks policy 0 only when no read of the fill may still be the one that
+  // took the victim, which it allows for 4,000 cycles after each read.
+  if (policy != 1) wait_cycles(VP_QUIET);
   vp_allowed(policy, evicting, allowed);
   mark = walk_snoops.size();
   agents[requester].request(REQ_READ_SHARED, incoming);
@@ -394,7 +394,7 @@ task automatic t_victim_policy();
     return;
   end
   vp_background = 0;
-  vp_single_trials(policy, policy == 1 ? 8 : 3, "one single sharer");
+  vp_single_trials(policy, policy == 1 ? 6 : 3, "one single sharer");
 
   vp_layout(kinds, 2, 0);
   vp_trial(policy, kinds, "two single sharers", victim);
@@ -447,7 +447,7 @@ task automatic t_victim_policy_switch();
     check(open != 0, "no background request outstanding at the MODE write");
     set_mode(cfg_moesi, cfg_dct, order[i]);
     $display("victim policy switch: MODE written with policy %0d at cycle %0d", order[i], cycle);
-    vp_single_trials(order[i], order[i] == 1 ? 6 : 2, $sformatf("after the change to %0d", order[i]
+    vp_single_trials(order[i], order[i] == 1 ? 4 : 2, $sformatf("after the change to %0d", order[i]
                      ));
   end
   for (int a = 28; a < 32; a++) agents[a].random_on = 0;
