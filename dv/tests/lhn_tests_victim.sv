@@ -23,7 +23,6 @@ bit vp_background;  // agents 28 to 31 run random traffic on other sets
 line_t vp_lines[16];
 logic [31:0] vp_presence[16];
 bit vp_shared[16];  // fstate Shared, as opposed to Unique or Owned
-bit vp_dirty[16];
 
 function automatic int vp_holder(int k, int wave);
   return (k + 5 * wave) % VP_HOLDERS;
@@ -61,7 +60,6 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
     vp_lines[k] = set_line(group, k);
     vp_presence[k] = '0;
     vp_shared[k] = 1;
-    vp_dirty[k] = 0;
   end
 
   // first holders, which own the line when it is to be dirty
@@ -72,10 +70,8 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
   end
   vp_settle();
   for (int k = 0; k < 16; k++) begin
-    if (kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi)) begin
+    if (kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi))
       agents[vp_holder(k, 0)].do_store(vp_lines[k]);
-      vp_dirty[k] = 1;
-    end
     if (kinds[k] == VP_UNIQUE) vp_shared[k] = 0;
   end
 
@@ -91,7 +87,6 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
       agents[vp_holder(k, 2)].request(REQ_READ_SHARED, vp_lines[k]);
       vp_presence[k][vp_holder(k, 2)] = 1'b1;
       if (cfg_moesi) vp_shared[k] = 0;
-      else vp_dirty[k] = 0;
     end
     if (kinds[k] == VP_SINGLE) begin
       agents[vp_holder(k, 1)].evict(vp_lines[k]);
