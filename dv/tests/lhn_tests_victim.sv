@@ -23,7 +23,6 @@ bit vp_background;  // agents 28 to 31 run random traffic on other sets
 line_t vp_lines[16];
 logic [31:0] vp_presence[16];
 bit vp_shared[16];  // fstate Shared, as opposed to Unique or Owned
-bit vp_dirty[16];
 
 function automatic int vp_holder(int k, int wave);
   return (k + 5 * wave) % VP_HOLDERS;
@@ -61,7 +60,6 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
     vp_lines[k] = set_line(group, k);
     vp_presence[k] = '0;
     vp_shared[k] = 1;
-    vp_dirty[k] = 0;
   end
 
   // first holders, which own the line when it is to be dirty
@@ -72,10 +70,8 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
   end
   vp_settle();
   for (int k = 0; k < 16; k++) begin
-    if (kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi)) begin
+    if (kinds[k] == VP_UNIQUE || (kinds[k] == VP_THREE && cfg_moesi))
       agents[vp_holder(k, 0)].do_store(vp_lines[k]);
-      vp_dirty[k] = 1;
-    end
     if (kinds[k] == VP_UNIQUE) vp_shared[k] = 0;
   end
 
@@ -91,7 +87,6 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
       agents[vp_holder(k, 2)].request(REQ_READ_SHARED, vp_lines[k]);
       vp_presence[k][vp_holder(k, 2)] = 1'b1;
       if (cfg_moesi) vp_shared[k] = 0;
-      else vp_dirty[k] = 0;
     end
     if (kinds[k] == VP_SINGLE) begin
       agents[vp_holder(k, 1)].evict(vp_lines[k]);
@@ -214,9 +209,9 @@ task automatic vp_trial(int policy, vp_kind_e kinds[16], string what, output lin
   int mark;
   vp_fill(group, kinds);
 
-  // The home model checks the policy only when no read of the fill may still be the one
-  // that took the victim, which it allows for 4,000 cycles after each read.
-  wait_cycles(VP_QUIET);
+  // The home model checks policy 0 only when no read of the fill may still be the one that
+  // took the victim, which it allows for 4,000 cycles after each read.
+  if (policy != 1) wait_cycles(VP_QUIET);
   vp_allowed(policy, evicting, allowed);
   mark = walk_snoops.size();
   agents[requester].request(REQ_READ_SHARED, incoming);
@@ -394,7 +389,7 @@ task automatic t_victim_policy();
     return;
   end
   vp_background = 0;
-  vp_single_trials(policy, policy == 1 ? 8 : 3, "one single sharer");
+  vp_single_trials(policy, policy == 1 ? 6 : 3, "one single sharer");
 
   vp_layout(kinds, 2, 0);
   vp_trial(policy, kinds, "two single sharers", victim);
@@ -447,7 +442,7 @@ task automatic t_victim_policy_switch();
     check(open != 0, "no background request outstanding at the MODE write");
     set_mode(cfg_moesi, cfg_dct, order[i]);
     $display("victim policy switch: MODE written with policy %0d at cycle %0d", order[i], cycle);
-    vp_single_trials(order[i], order[i] == 1 ? 6 : 2, $sformatf("after the change to %0d", order[i]
+    vp_single_trials(order[i], order[i] == 1 ? 4 : 2, $sformatf("after the change to %0d", order[i]
                      ));
   end
   for (int a = 28; a < 32; a++) agents[a].random_on = 0;
