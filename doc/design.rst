@@ -433,7 +433,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - a_din_merge_leaves, the merge checker's queue assertion
    * - Line-event queue to the tracker
      - 0 cycles
-     - The tracker takes an event every cycle. The DAT-in event FIFO of four entries goes first once it holds two events, ahead of memory and merge events, and the head adds at most one event a cycle, so the FIFO never holds more than two.
+     - The tracker takes an event every cycle. The DAT-in event FIFO of four entries goes first once it holds two events, ahead of memory and merge events, and the head adds at most one event a cycle, so the FIFO never holds more than two. The head therefore has no stall for event room, and a_din_evt_room checks that it never needs one.
      - a_din_evt_room, a_din_evt_level, the databuf_evt proof
    * - Bank grant
      - 8 cycles, 0 at the urgent level

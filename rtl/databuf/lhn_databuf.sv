@@ -142,9 +142,11 @@ module lhn_databuf
   logic                           din_pop;
   logic [$clog2(DIN_DEPTH+1)-1:0] din_count;
   logic                           din_urgent;
-  logic                           din_evt_ok;
   logic                           din_evt_push;
+  // Read by the checker only, which asserts the room.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           din_evt_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
   logic                           din_divert;  // snoop data for a DMA write line
   logic [        FLIT_DATA_W-1:0] din_data;
@@ -184,17 +186,18 @@ module lhn_databuf
   );
 
   assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
-  assign din_evt_ok = !din_head.idx || din_head.atomic || din_evt_push_ready;
-  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && din_evt_ok &&
-      !din_head.atomic && !din_divert;
+  // The line-event FIFO never holds more than two of its four events, because the
+  // merge event yields to it from two on, so a flit never waits for event room.
+  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && !din_head.atomic &&
+      !din_divert;
   assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
   // A cancelled WriteData flit writes nothing and only needs room for its event.
   // Snoop data for a DMA write line goes to the merge queue, whose line event
   // follows the merged write.
-  assign din_pop = din_head_valid && (din_divert || din_head.atomic ||
-      (din_evt_ok && (din_head.cancel || port_grant[PORT_DAT_IN])));
+  assign din_pop = din_head_valid && (din_divert || din_head.atomic || din_head.cancel ||
+      port_grant[PORT_DAT_IN]);
   assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
 
   // Snoop data for the merge is sliced from its freshly encoded row, which has
