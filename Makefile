@@ -46,17 +46,19 @@ lint-format:
 	done; exit $$status
 
 # TEST
+# The tests run once, on builds instrumented for coverage, and make coverage
+# merges the data that they leave. make test coverage runs every test once.
 test: test-unit test-top
 
 test-unit:
-	LHN_JOBS=$(JOBS) bash dv/unit/run_unit.sh $(BUILD)/unit
+	LHN_COVERAGE=1 LHN_JOBS=$(JOBS) bash dv/unit/run_unit.sh $(BUILD)/unit
 
 test-top:
-	LHN_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
+	LHN_COVERAGE=1 LHN_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
 
-# COVERAGE (instrumented copies of the unit benches and the testbench)
-coverage:
-	LHN_JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
+# COVERAGE (figures of the instrumented test run)
+coverage: test-unit test-top
+	bash dv/coverage.sh $(BUILD)/coverage $(BUILD)/unit $(BUILD)/test
 
 # SYNTHESIS AND TIMING (outside CI)
 FILTER_SETS ?= 4096
@@ -99,8 +101,10 @@ model:
 	bash dv/protocol/run_models.sh $(BUILD)/model $(MODELS)
 
 # PLANTED FAULTS (deliberate test bugs, applied to copies)
+# A named test that passed in the make test run of the same sources counts as
+# its baseline, and the copies find that run's objects in the compiler cache.
 mutants:
-	bash dv/mutants/run.sh -j $(JOBS) $(BUILD)/mutants
+	bash dv/mutants/run.sh -j $(JOBS) -b $(BUILD) $(BUILD)/mutants
 
 # FORMAL PROOFS
 formal:

@@ -152,7 +152,7 @@ A DMA read is released once its data is in: the last R beat of its memory read, 
 Tests
 =====
 
-``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
+``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. The unit benches and the testbench are built with the coverage points of `Coverage`_, so that one run gives both the results and the coverage data. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
 
 A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``, which make test and CI do not run. It is run by hand with the same script:
 
@@ -654,14 +654,14 @@ Not proved
 Coverage
 ========
 
-``make coverage`` (``dv/coverage.sh``) builds its own copies of the unit benches and of the testbench with Verilator's line and branch points (``--coverage-line``) and cover statements (``--coverage-user``), runs the unit tests and the whole top-level list on them, and merges the data files of the tests that pass with ``verilator_coverage``. The regular builds of ``make test`` stay uninstrumented, so the planted-fault copies still find their objects in the compiler cache. Verilator places a line point on each block of statements that runs together, and two or more branch points on each if, case and conditional operator, one for every arm. The points are merged per source line over every instance and every bench, so a point counts as reached when any instance of its module reached it in any test.
+``make coverage`` runs ``make test`` first and then merges, in ``dv/coverage.sh``, the data files of the tests that pass with ``verilator_coverage``. The unit benches and the testbench of make test carry Verilator's line and branch points (``--coverage-line``) and cover statements (``--coverage-user``), and every test writes its own data file. Each runner also writes a results file with the outcome of every test and a digest of the files under rtl and dv, and the merge refuses results that are incomplete, uninstrumented or from other sources. The planted-fault copies are built with the same points, so they find their objects in the compiler cache. Verilator places a line point on each block of statements that runs together, and two or more branch points on each if, case and conditional operator, one for every arm. The points are merged per source line over every instance and every bench, so a point counts as reached when any instance of its module reached it in any test.
 
 The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's own library carry no line or branch points. That is set in ``dv/coverage.vlt``, which is also the one list of RTL regions left out, each with its reason. The script drops the same line ranges again when it merges. The RTL regions left out are:
 
 * the mask functions of the SECDED encoder and decoder, which only build localparams and are evaluated by Verilator during elaboration, so their points can never count;
 * peek and poke of the RAM wrappers, which are the testbench's access to the arrays for error injection and the inclusion checker and not part of the hardware.
 
-The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90%, when a test fails that is not a known issue, or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points.
+The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90% or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points. A test that fails and is not a known issue stops make test, and make coverage then gives no figures.
 
 The figures below are from the coverage stage of one .ci/run on a clean clone (commit 5f0c44a), over the 17 unit benches and the 258 top-level tests, with the two known failures (`Tests`_) left out. The stage took 1,322 s beside the other stages.
 

@@ -1,30 +1,49 @@
 #!/usr/bin/env bash
 set -uo pipefail
 cd "$(dirname "$0")/.."
-[[ $# -ge 1 ]] || { echo "usage: coverage.sh BUILD_DIR"; exit 2; }
+[[ $# -eq 3 ]] || { echo "usage: coverage.sh BUILD_DIR UNIT_DIR TEST_DIR"; exit 2; }
 build=$(realpath -m "$1")
+unit_dir=$(realpath -m "$2")
+test_dir=$(realpath -m "$3")
 mkdir -p "$build"
 bound=${LHN_COVERAGE_BOUND:-90}
 units=(atomic common databuf filter hazard ingress ioport maint memport regs snoop top tracker)
 status=0
 start=$SECONDS
 
-# BUILD AND RUN
-# Both scripts build their own instrumented copies (dv/coverage.vlt) and run
-# side by side, so the unit benches build while the testbench compiles.
-LHN_COVERAGE=1 bash dv/unit/run_unit.sh "$build/unit" >"$build/unit.log" 2>&1 &
-unit_pid=$!
-LHN_COVERAGE=1 bash dv/run_tests.sh "$build/test" >"$build/test.log" 2>&1 &
-test_pid=$!
-wait "$unit_pid"
-unit_status=$?
-wait "$test_pid"
-test_status=$?
-echo "unit and top-level tests with coverage: $((SECONDS - start)) s"
-grep -E '^(TEST |unit tests:)' "$build/unit.log"
-grep -E '^(FAIL |KNOWN |build with|test run|[0-9]+ passed)' "$build/test.log"
-if ((unit_status != 0 || test_status != 0)); then
-  echo "coverage: a test failed, see $build/unit.log and $build/test.log"
+# RESULTS OF THE TEST RUN
+# make test leaves the instrumented unit and top-level runs in UNIT_DIR and
+# TEST_DIR. Their results must be complete, instrumented and taken on the
+# sources in front of us, or the figures would describe something else.
+digest=$(bash dv/source_digest.sh .)
+for results in "$unit_dir/results.txt" "$test_dir/results.txt"; do
+  if [[ ! -s $results ]]; then
+    echo "coverage: $results is missing, run make test first"
+    exit 1
+  fi
+  if ! grep -qx "sources $digest" "$results" || ! grep -qx "coverage 1" "$results"; then
+    echo "coverage: $results is not from an instrumented run of these sources"
+    exit 1
+  fi
+done
+if ! grep -qx "selection all" "$unit_dir/results.txt"; then
+  echo "coverage: $unit_dir/results.txt does not cover every unit bench"
+  exit 1
+fi
+list_names=$(grep -v '^\s*#' dv/tests/cases/testlist | awk 'NF { print $1 }' | sort)
+if [[ $(awk '$1 ~ /^(PASS|KNOWN|FAIL)$/ { print $2 }' "$test_dir/results.txt" | sort) != "$list_names" ]]; then
+  echo "coverage: $test_dir/results.txt does not cover the whole top-level list"
+  exit 1
+fi
+unit_passed=$(grep -c '^PASS unit_' "$unit_dir/results.txt")
+unit_failed=$(grep -c '^FAIL ' "$unit_dir/results.txt")
+top_passed=$(grep -c '^PASS ' "$test_dir/results.txt")
+top_known=$(grep -c '^KNOWN ' "$test_dir/results.txt")
+top_failed=$(grep -c '^FAIL ' "$test_dir/results.txt")
+echo "unit tests: $unit_passed passed, $unit_failed failed"
+echo "top-level tests: $top_passed passed, $top_failed failed, $top_known known failures"
+if ((unit_failed != 0 || top_failed != 0)); then
+  echo "coverage: a test failed, see make test"
   status=1
 fi
 
@@ -32,15 +51,15 @@ fi
 # A passing test without its data file fails the run, because its points
 # would silently count as missed.
 dats=()
-while read -r name _; do
-  [[ -d $build/unit/$name/obj ]] || continue # the C model's self-test has no RTL
-  file=$build/unit/$name/coverage.dat
-  if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
-done < <(sed -n 's/^TEST \(unit_[a-z0-9_]*\) PASS$/\1/p' "$build/unit.log")
 while read -r name; do
-  file=$build/test/cov/$name.dat
+  [[ -d $unit_dir/$name/obj ]] || continue # the C model's self-test has no RTL
+  file=$unit_dir/$name/coverage.dat
   if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
-done < <(sed -n 's/^PASS  \([A-Za-z0-9_]*\)$/\1/p' "$build/test.log")
+done < <(sed -n 's/^PASS \(unit_[a-z0-9_]*\)$/\1/p' "$unit_dir/results.txt")
+while read -r name; do
+  file=$test_dir/cov/$name.dat
+  if [[ -s $file ]]; then dats+=("$file"); else echo "coverage: no data file for $name"; status=1; fi
+done < <(sed -n 's/^PASS \([A-Za-z0-9_]*\)$/\1/p' "$test_dir/results.txt")
 if ((${#dats[@]} == 0)); then
   echo "coverage: no data files"
   exit 1
@@ -152,8 +171,8 @@ echo "lines with a missed point, per file: $build/missed.txt"
 echo "home model cover points over the top-level tests (hits):"
 : >"$build/home_cover.txt"
 logs=()
-while read -r name; do logs+=("$build/test/logs/$name.log"); done < \
-  <(sed -n 's/^PASS  \([A-Za-z0-9_]*\)$/\1/p' "$build/test.log")
+while read -r name; do logs+=("$test_dir/logs/$name.log"); done < \
+  <(sed -n 's/^PASS \([A-Za-z0-9_]*\)$/\1/p' "$test_dir/results.txt")
 ((${#logs[@]})) && cat "${logs[@]}" | awk '/^LHN-HOME cover [^:]/ {
     name = substr($0, 16, 44); sub(/ +$/, "", name)
     if (!(name in hits)) order[n++] = name
@@ -200,5 +219,5 @@ while read -r place label _; do
   fi
 done < <(awk '$NF == 0 && NF >= 3' "$build/sv_cover.txt")
 
-echo "coverage run: $((SECONDS - start)) s"
+echo "coverage merge and report: $((SECONDS - start)) s"
 exit "$status"

@@ -34,6 +34,14 @@ if [ "${LHN_COVERAGE:-0}" = 1 ]; then
   mkdir -p "$BUILD/cov"
 fi
 
+# RESULTS FILE
+# results.txt names the sources it was run on (dv/source_digest.sh) and the
+# outcome of every test. dv/coverage.sh and the planted-fault baseline read it,
+# so it is removed first and written only once every test has been reported.
+script_start=$SECONDS
+rm -f "$BUILD/results.txt" "$BUILD/results.tmp"
+digest=$(bash "$ROOT/dv/source_digest.sh" "$ROOT")
+
 # A build key is the filter size, with the agent and tracker counts appended
 # when a test names counts other than the full-size 32 and 128.
 build_key() {
@@ -108,6 +116,7 @@ run_one() {
   local log="$BUILD/logs/$name.log"
   local start cov_file=()
   [ ${#coverage[@]} -eq 0 ] || cov_file=(+verilator+coverage+file+"$BUILD/cov/$name.dat")
+  rm -f "$BUILD/cov/$name.dat"
   start=$(date +%s.%N)
   timeout "$TIMEOUT" "$BUILD/sets$key/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "${cov_file[@]}" "$@" \
     > "$log" 2>&1
@@ -149,17 +158,21 @@ while read -r name args; do
   fi
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
+    outcome=PASS
     echo "PASS  $name"
     if grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
       echo "      $name passes but is listed in dv/known_issues.txt"
     fi
   elif grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
     known=$((known + 1))
+    outcome=KNOWN
     echo "KNOWN $name: ${result#FAIL }"
   else
     failed=$((failed + 1))
+    outcome=FAIL
     echo "FAIL  $name: ${result#FAIL }"
   fi
+  echo "$outcome $name" >>"$BUILD/results.tmp"
   grep -E '^(snoop latency|read bandwidth|fairness|retries|dma throughput):' "$log" | sed 's/^/      /'
 done < "$LIST"
 
@@ -190,6 +203,14 @@ awk -v jobs="$JOBS" '{ sum += $2; if (NR == 1) { longest = $2; name = $1 } }
   END { printf "test run time: %.0f s summed over %d tests, longest %.0f s (%s), %d at a time\n", sum, NR, longest, name, jobs }' \
   "$BUILD/logs/times.txt"
 echo "test run wall time: $run_seconds s"
+echo "top-level tests wall time: $((SECONDS - script_start)) s"
+
+{
+  echo "sources $digest"
+  echo "coverage ${LHN_COVERAGE:-0}"
+  cat "$BUILD/results.tmp"
+} >"$BUILD/results.txt"
+rm -f "$BUILD/results.tmp"
 
 echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]

@@ -4,14 +4,16 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 
 usage() {
-  echo "usage: run.sh [-j JOBS] BUILD_DIR [ID ...]"
+  echo "usage: run.sh [-j JOBS] [-b TEST_BUILD] BUILD_DIR [ID ...]"
   exit 2
 }
 
 jobs=$(nproc)
-while getopts "j:" option; do
+reuse=
+while getopts "j:b:" option; do
   case $option in
     j) jobs=$OPTARG ;;
+    b) reuse=$(realpath -m "$OPTARG") ;;
     *) usage ;;
   esac
 done
@@ -30,10 +32,12 @@ mkdir -p "$build"
 # A kill needs a failure reported by the testbench itself: its own checks, an
 # assertion or its cycle watchdog. A build error, a wall-clock time-out or a
 # crash without such a report is not a kill.
+# The copies are built with coverage points like the builds of make test, so
+# that ccache holds every object that a change leaves alone.
 run_test() {
   local tree=$1 test_name=$2 out=$3
   if [[ $test_name == unit_* ]]; then
-    (cd "$tree" && LHN_JOBS=1 bash dv/unit/run_unit.sh "$tree/build" "$test_name") >"$out" 2>&1
+    (cd "$tree" && LHN_COVERAGE=1 LHN_JOBS=1 bash dv/unit/run_unit.sh "$tree/build" "$test_name") >"$out" 2>&1
     if grep -q "^BUILD FAILED" "$out"; then
       echo "build-error"
     elif grep -q "^TEST $test_name PASS" "$out"; then
@@ -58,7 +62,8 @@ run_test() {
       echo "no-test"
       return
     fi
-    (cd "$tree" && LHN_JOBS=1 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") >"$out" 2>&1
+    (cd "$tree" && LHN_COVERAGE=1 LHN_JOBS=1 LHN_TESTLIST="$tree/testlist.one" bash dv/run_tests.sh "$tree/build") \
+      >"$out" 2>&1
     if grep -q "^build with FILTER_SETS=.* failed" "$out"; then
       echo "build-error"
       return
@@ -141,14 +146,32 @@ done <"$table"
 
 # BASELINE AND MUTANTS, JOBS AT A TIME
 # Every named test must also pass on the unmutated RTL, or a failure says
-# nothing. The baseline runs share the pool with the mutants and are checked
-# before any result is reported. Its top-level tests run as one list so that
-# they share one build per filter size.
+# nothing. With -b, a test that passed in the make test run under TEST_BUILD
+# (unit and test folders) needs no second run, provided that run was
+# instrumented and its sources are the ones here. The other baseline runs share
+# the pool with the mutants and are checked before any result is reported.
+# Their top-level tests run as one list so that they share one build per
+# filter size.
+digest=$(bash dv/source_digest.sh .)
+passed_before() {
+  local results=$reuse/test/results.txt
+  [[ $1 == unit_* ]] && results=$reuse/unit/results.txt
+  [[ -n $reuse && -s $results ]] && grep -qx "sources $digest" "$results" && grep -qx "coverage 1" "$results" &&
+    grep -qx "PASS $1" "$results"
+}
+
 mapfile -t tests < <(printf '%s\n' "${row_test[@]}" | tr ',' '\n' | sort -u)
 base_units=()
 base_top=()
+reused=()
 for test_name in "${tests[@]}"; do
-  if [[ $test_name == unit_* ]]; then base_units+=("$test_name"); else base_top+=("$test_name"); fi
+  if passed_before "$test_name"; then
+    reused+=("$test_name")
+  elif [[ $test_name == unit_* ]]; then
+    base_units+=("$test_name")
+  else
+    base_top+=("$test_name")
+  fi
 done
 copy_tree "$build/base"
 running=0
@@ -199,6 +222,9 @@ done
 wait
 
 baseline_ok=1
+if ((${#reused[@]})); then
+  echo "baseline from the make test run in $reuse: ${reused[*]} passed"
+fi
 for test_name in "${base_units[@]}"; do
   result=$(cat "$build/base/$test_name.result")
   echo "baseline $test_name: $result"

@@ -7,6 +7,11 @@ shift
 mkdir -p "$build"
 jobs=${LHN_JOBS:-$(nproc)}
 time_limit=${LHN_UNIT_TIMEOUT:-600}
+start=$SECONDS
+
+# results.txt (see dv/run_tests.sh) is written once every bench has reported.
+rm -f "$build/results.txt"
+digest=$(bash dv/source_digest.sh .)
 
 common=$(echo rtl/common/lhn_pkg.sv rtl/common/lhn_*_if.sv rtl/common/lhn_fifo.sv rtl/common/lhn_rr_arb.sv \
   rtl/common/lhn_secded_enc.sv rtl/common/lhn_secded_dec.sv rtl/common/lhn_ram_1p.sv rtl/common/lhn_ram_1r1w.sv \
@@ -105,15 +110,29 @@ if (($# == 0)) || [[ " $* " == *" unit_model "* ]]; then
   if ! cc -std=c99 -Wall -Wextra -Werror -O1 -I dv/model -o "$dir/model_test" dv/model/lhn_model_test.c \
     dv/model/lhn_model.c dv/model/lhn_home.c dv/model/lhn_dma.c dv/model/lhn_maint.c dv/model/lhn_atomic_ref.c >"$dir/build.log" 2>&1; then
     echo "TEST unit_model FAIL build (see $dir/build.log)"
+    model_outcome=FAIL
     failed=$((failed + 1))
   elif timeout "$time_limit" "$dir/model_test" >"$dir/run.log" 2>&1 && grep -q '^[0-9]* cases, 0 failed$' "$dir/run.log"; then
     echo "TEST unit_model PASS"
+    model_outcome=PASS
     passed=$((passed + 1))
   else
     echo "TEST unit_model FAIL (see $dir/run.log)"
+    model_outcome=FAIL
     failed=$((failed + 1))
   fi
 fi
 
+{
+  echo "sources $digest"
+  echo "coverage ${LHN_COVERAGE:-0}"
+  echo "selection ${*:-all}"
+  for name in "${names[@]}"; do
+    if grep -q "^TEST $name PASS" "$build/$name.result"; then echo "PASS $name"; else echo "FAIL $name"; fi
+  done
+  if (($# == 0)) || [[ " $* " == *" unit_model "* ]]; then echo "$model_outcome unit_model"; fi
+} >"$build/results.txt"
+
+echo "unit tests wall time: $((SECONDS - start)) s"
 echo "unit tests: $passed passed, $failed failed"
 ((failed == 0))
