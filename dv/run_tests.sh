@@ -21,10 +21,12 @@ opt=${LHN_TB_OPT:--O1}
 # The DFG pass numbers its temporaries across the whole design, so a change in
 # one unit would renumber the C++ of all others. With -fno-dfg a mutant copy
 # differs from the base build in one or two files.
-# Verilator would join its C++ files into one group per build job. They are
-# kept apart, which costs more compile time in a cold build but lets ccache
-# hand the mutant copies every file that their RTL change leaves alone.
-groups=${LHN_OUTPUT_GROUPS:-0}
+# Verilator would join its C++ files into one group per build job. In the
+# builds that a planted fault uses they are kept apart, which lets ccache hand
+# the mutant copies every file that their RTL change leaves alone. The other
+# builds join them into eight groups, which takes about half the compile time
+# of 370 separate files.
+groups=${LHN_OUTPUT_GROUPS:-}
 
 # With LHN_COVERAGE=1 the RTL is built with line, branch and cover-statement
 # points, and every test writes its own data file into the cov folder.
@@ -68,9 +70,23 @@ describe_key() {
   fi
 }
 
+# Keys of the top-level tests named in the planted-fault table
+fault_keys() {
+  local tests
+  tests=$(awk -F'\t' '!/^#/ && NF >= 5 { print $5 }' "$ROOT/dv/mutants/table.tsv" | tr ',' '\n' | sort -u)
+  grep -v '^\s*#' "$ROOT/dv/tests/cases/testlist" | while read -r name args; do
+    if [ -n "$name" ] && echo "$tests" | grep -qx "$name"; then build_key "$args"; fi
+  done | sort -u
+}
+
 build_one() {
   local key=$1
   local sets=${key%%_*}
+  local key_groups=$groups
+  if [ -z "$key_groups" ]; then
+    key_groups=8
+    if echo "$ungrouped" | grep -qx "$key"; then key_groups=0; fi
+  fi
   local defines=(-DLHN_FILTER_SETS="$sets")
   local start=$SECONDS
   if [ "$key" != "$sets" ]; then
@@ -79,7 +95,7 @@ build_one() {
   fi
   mkdir -p "$BUILD/sets$key"
   verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
-    --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
+    --output-split 3000 --output-split-cfuncs 3000 --output-groups "$key_groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module lhn_tb "${defines[@]}" "${coverage[@]}" \
     --Mdir "$BUILD/sets$key" -o lhn_tb -j "$JOBS" \
@@ -91,6 +107,7 @@ build_one() {
 keys=$(grep -v '^\s*#' "$LIST" | while read -r name args; do
   [ -n "$name" ] && build_key "$args"
 done | sort -u)
+ungrouped=$(fault_keys)
 for key in $keys; do
   echo "building testbench with $(describe_key "$key")"
   build_one "$key" &

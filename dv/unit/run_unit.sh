@@ -51,8 +51,12 @@ run_one() {
   mkdir -p "$dir"
 
   # BUILD
+  # The C++ files are compiled one by one and the DFG pass is off, as for the
+  # testbench (dv/run_tests.sh), so that a mutant copy of a bench recompiles
+  # only the files that its change touches and takes the rest from ccache.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 1 "${coverage[@]}" \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg --output-groups 0 -j 1 \
+    "${coverage[@]}" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $name (see $dir/build.log)"
