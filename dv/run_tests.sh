@@ -21,10 +21,12 @@ opt=${LHN_TB_OPT:--O1}
 # The DFG pass numbers its temporaries across the whole design, so a change in
 # one unit would renumber the C++ of all others. With -fno-dfg a mutant copy
 # differs from the base build in one or two files.
-# Verilator would join its C++ files into one group per build job. They are
-# kept apart, which costs more compile time in a cold build but lets ccache
-# hand the mutant copies every file that their RTL change leaves alone.
-groups=${LHN_OUTPUT_GROUPS:-0}
+# Verilator would join its C++ files into one group per build job. In the
+# builds that a planted fault uses they are kept apart, which lets ccache hand
+# the mutant copies every file that their RTL change leaves alone. The other
+# builds join them into eight groups, which takes about half the compile time
+# of 370 separate files.
+groups=${LHN_OUTPUT_GROUPS:-}
 
 # With LHN_COVERAGE=1 the RTL is built with line, branch and cover-statement
 # points, and every test writes its own data file into the cov folder.
@@ -33,6 +35,14 @@ if [ "${LHN_COVERAGE:-0}" = 1 ]; then
   coverage=(--coverage-line --coverage-user dv/coverage.vlt)
   mkdir -p "$BUILD/cov"
 fi
+
+# RESULTS FILE
+# results.txt names the sources it was run on (dv/source_digest.sh) and the
+# outcome of every test. dv/coverage.sh and the planted-fault baseline read it,
+# so it is removed first and written only once every test has been reported.
+script_start=$SECONDS
+rm -f "$BUILD/results.txt" "$BUILD/results.tmp"
+digest=$(bash "$ROOT/dv/source_digest.sh" "$ROOT")
 
 # A build key is the filter size, with the agent and tracker counts appended
 # when a test names counts other than the full-size 32 and 128.
@@ -60,9 +70,23 @@ describe_key() {
   fi
 }
 
+# Keys of the top-level tests named in the planted-fault table
+fault_keys() {
+  local tests
+  tests=$(awk -F'\t' '!/^#/ && NF >= 5 { print $5 }' "$ROOT/dv/mutants/table.tsv" | tr ',' '\n' | sort -u)
+  grep -v '^\s*#' "$ROOT/dv/tests/cases/testlist" | while read -r name args; do
+    if [ -n "$name" ] && echo "$tests" | grep -qx "$name"; then build_key "$args"; fi
+  done | sort -u
+}
+
 build_one() {
   local key=$1
   local sets=${key%%_*}
+  local key_groups=$groups
+  if [ -z "$key_groups" ]; then
+    key_groups=8
+    if echo "$ungrouped" | grep -qx "$key"; then key_groups=0; fi
+  fi
   local defines=(-DLHN_FILTER_SETS="$sets")
   local start=$SECONDS
   if [ "$key" != "$sets" ]; then
@@ -71,7 +95,7 @@ build_one() {
   fi
   mkdir -p "$BUILD/sets$key"
   verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
-    --output-split 3000 --output-split-cfuncs 3000 --output-groups "$groups" \
+    --output-split 3000 --output-split-cfuncs 3000 --output-groups "$key_groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module lhn_tb "${defines[@]}" "${coverage[@]}" \
     --Mdir "$BUILD/sets$key" -o lhn_tb -j "$JOBS" \
@@ -83,6 +107,7 @@ build_one() {
 keys=$(grep -v '^\s*#' "$LIST" | while read -r name args; do
   [ -n "$name" ] && build_key "$args"
 done | sort -u)
+ungrouped=$(fault_keys)
 for key in $keys; do
   echo "building testbench with $(describe_key "$key")"
   build_one "$key" &
@@ -108,6 +133,7 @@ run_one() {
   local log="$BUILD/logs/$name.log"
   local start cov_file=()
   [ ${#coverage[@]} -eq 0 ] || cov_file=(+verilator+coverage+file+"$BUILD/cov/$name.dat")
+  rm -f "$BUILD/cov/$name.dat"
   start=$(date +%s.%N)
   timeout "$TIMEOUT" "$BUILD/sets$key/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "${cov_file[@]}" "$@" \
     > "$log" 2>&1
@@ -149,17 +175,21 @@ while read -r name args; do
   fi
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
+    outcome=PASS
     echo "PASS  $name"
     if grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
       echo "      $name passes but is listed in dv/known_issues.txt"
     fi
   elif grep -q "^$name\s" "$KNOWN" 2>/dev/null; then
     known=$((known + 1))
+    outcome=KNOWN
     echo "KNOWN $name: ${result#FAIL }"
   else
     failed=$((failed + 1))
+    outcome=FAIL
     echo "FAIL  $name: ${result#FAIL }"
   fi
+  echo "$outcome $name" >>"$BUILD/results.tmp"
   grep -E '^(snoop latency|read bandwidth|fairness|retries|dma throughput):' "$log" | sed 's/^/      /'
 done < "$LIST"
 
@@ -190,6 +220,14 @@ awk -v jobs="$JOBS" '{ sum += $2; if (NR == 1) { longest = $2; name = $1 } }
   END { printf "test run time: %.0f s summed over %d tests, longest %.0f s (%s), %d at a time\n", sum, NR, longest, name, jobs }' \
   "$BUILD/logs/times.txt"
 echo "test run wall time: $run_seconds s"
+echo "top-level tests wall time: $((SECONDS - script_start)) s"
+
+{
+  echo "sources $digest"
+  echo "coverage ${LHN_COVERAGE:-0}"
+  cat "$BUILD/results.tmp"
+} >"$BUILD/results.txt"
+rm -f "$BUILD/results.tmp"
 
 echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]
