@@ -819,6 +819,46 @@ Other budgets for that test:
 
 The rest of the slice is expected to need about 70,000 cells, above the layout guide of 40,000, whatever the filter size (finding DR9). Trackers and agents are therefore parameters, and static tracker fields and ingress buffers are meant for register-file macros. The layout configuration has 256 sets, 8 agents and 32 trackers, and it is laid out unit by unit because the data buffer, the I/O port and the filter do not shrink with the agent and tracker counts. The DMA quota stays at 32 trackers, so at the layout configuration DMA bursts may hold every general tracker.
 
+Port budgets of the unit layouts
+--------------------------------
+
+A unit that is laid out alone sees the rest of the slice only through the port delays of the SDC, so those delays must add up across every boundary. A path between two units must fit in one period of 3,000 ps: at most 45% (1,350 ps) in the sender from its register to the output port, 10% (300 ps) for the wire, and 45% in the receiver from the input port to its register. Every data port of a unit therefore carries a maximum input or output delay of 55% of the period (1,650 ps), with a minimum input delay of 5% and a minimum output delay of 0. The ports of the slice (lhn_top) follow the same rule.
+
+A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get a tighter port delay on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 25%, 750 + 1,650 + 1,650 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 10 42
+
+   * - Path through a unit
+     - Unit
+     - Share
+     - Rest of the period
+   * - Window set and way to the walk candidate's set and first way
+     - walker
+     - 25%
+     - window registers 10% (register block output delay 90%), two wires of 10%, tracker P1 45%
+   * - APB write to flush start, flush done and window start
+     - registers
+     - 20%
+     - slice input 55%, wire 10%, walker 15% (input delay 85%)
+   * - Flush wait to irq
+     - registers
+     - 20%
+     - walker 15% (output delay 85%), wire 10%, slice output 55%
+   * - Agent removal and agent out to the mode
+     - registers
+     - 10%
+     - walker 15% (output delay 85%), two wires of 10%, receiving unit 45%
+   * - W valid, data, strobes and poison from the data buffer to the W channel
+     - memory port
+     - 10%
+     - data buffer 25% (output delay 75%), wire 10%, slice output 55%
+   * - WREADY to the data buffer's W FIFO
+     - memory port
+     - 10%
+     - slice input 55%, wire 10%, data buffer 25% (input delay 75%)
+
 Storage outside the RAM macros
 ------------------------------
 

@@ -3,15 +3,109 @@
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
+proc period_share {share} {
+  global clk_period
+  return [expr {$share * $clk_period}]
+}
+
 # PORT ENVIRONMENT
 set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 [all_outputs]
 
-# INPUT DELAYS
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $data_inputs
-set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $data_inputs
+# PORT BUDGETS
+# A path between two units must fit in one period: at most 45% in the sender from
+# its register to the port, 10% for the wire and 45% in the receiver from the port
+# to its register. Each port therefore sees 55% of the period outside the unit,
+# and the ports of the slice are held to the same rule.
+set unit_share 0.45
+set wire_share 0.10
+set port_share [expr {1.0 - $unit_share}]
 
-# OUTPUT DELAYS
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
+set_input_delay -clock clk -max [period_share $port_share] $data_inputs
+set_input_delay -clock clk -min [period_share 0.05] $data_inputs
+set_output_delay -clock clk -max [period_share $port_share] [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
+
+# PATHS THROUGH A UNIT
+# A path from an input to an output of one unit has no time left at the 55% port
+# delays. Each gets its own share of the period from its place in the slice, and
+# its neighbours on that path get tighter port delays below. OpenSTA adds the
+# external delays of both ports to a set_max_delay limit, so the limit is the
+# share plus both port delays.
+#
+# OpenSTA parses the text of every calling command as a Tcl list when it checks an
+# exception, so the calls below pass plain port patterns and no nested commands.
+proc through_unit {share from to} {
+  global port_share
+  set limit [period_share [expr {$share + 2 * $port_share}]]
+  set from_ports $from
+  set to_ports $to
+  set_max_delay $limit -from $from_ports -to $to_ports
+}
+
+proc tighten_inputs {share patterns} {
+  set delay [period_share [expr {1.0 - $share}]]
+  set ports $patterns
+  set_input_delay -clock clk -max $delay $ports
+}
+
+proc tighten_outputs {share patterns} {
+  set delay [period_share [expr {1.0 - $share}]]
+  set ports $patterns
+  set_output_delay -clock clk -max $delay $ports
+}
+
+# A pattern that matches no port stops the run, so that a renamed port cannot drop its budget.
+proc unit_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "no port matches $pattern"
+    }
+    lappend ports {*}$matched
+  }
+  return $ports
+}
+
+set design [current_design]
+
+if {$design eq "lhn_regs"} {
+  # APB writes to the maintenance controls: slice input 55%, register decode 20%,
+  # wire 10%, walker 15%.
+  through_unit 0.20 {psel penable pwrite pprot* pstrb* paddr* pwdata*} {maint.flush_start maint.flush_done_wr* maint.win_start}
+
+  # Flush wait to the interrupt: walker register 15%, wire 10%, interrupt OR 20%,
+  # slice output 55%.
+  through_unit 0.20 maint.agent_flush_wait* irq
+
+  # Removal and agent out to the mode of the pipeline units: walker register 15%,
+  # wire 10%, mode mux 10%, wire 10%, receiver 45%.
+  through_unit 0.10 {maint.agent_removing* maint.agent_out*} csr.mode*
+
+  # The window registers drive the walker's candidate mux directly.
+  tighten_outputs 0.10 {maint.win_set* maint.win_way*}
+}
+
+if {$design eq "lhn_walker"} {
+  # Window to the walk candidate: register block 10%, wire 10%, candidate mux
+  # 25%, wire 10%, tracker P1 45%.
+  through_unit 0.25 {maint.win_set* maint.win_way*} {walk.cand_set* walk.cand_from*}
+
+  tighten_inputs 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
+  tighten_outputs 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
+}
+
+if {$design eq "lhn_memport"} {
+  # W data from the data buffer's write FIFO to the memory port: data buffer 25%,
+  # wire 10%, W gating 10%, slice output 55%. WREADY back to the FIFO takes the
+  # same shares in the other direction.
+  through_unit 0.10 {wdata.rsp_valid wdata.rsp_data* wdata.rsp_strb* wdata.rsp_poison*} {m_axi_wvalid m_axi_wdata* m_axi_wstrb* m_axi_wuser* m_axi_wlast}
+  through_unit 0.10 m_axi_wready wdata.rsp_ready
+}
+
+if {$design eq "lhn_databuf"} {
+  tighten_outputs 0.25 {mem_wdata.rsp_valid mem_wdata.rsp_data* mem_wdata.rsp_strb* mem_wdata.rsp_poison*}
+  tighten_inputs 0.25 mem_wdata.rsp_ready
+}
