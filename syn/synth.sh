@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Usage: syn/synth.sh FILTER_SETS WORK_DIR [FLOW_VARIABLE=VALUE ...]
-# NUM_AGENTS=n and NUM_TRACKERS=n among the flow variables set a reduced slice.
+# NUM_AGENTS=n and NUM_TRACKERS=n among the flow variables set a reduced slice,
+# and LAYOUT_UNIT=name takes one unit alone with the SDC's port budgets.
 set -euo pipefail
 
 sets=${1:-4096}
@@ -22,16 +23,17 @@ if [[ -n "${NUM_CORES:-}" ]]; then
 fi
 flow+=("$@")
 variant=$("${flow[@]}" --no-print-directory print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
-if [[ -z "$variant" ]]; then
-  echo "synth.sh: flow variant unknown" >&2
+design=$("${flow[@]}" --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+if [[ -z "$variant" || -z "$design" ]]; then
+  echo "synth.sh: flow variant or design unknown" >&2
   exit 1
 fi
 
 # SYNTHESIS
-/usr/bin/time -f '%e %M' -o "synth_$variant.time" "${flow[@]}" synth
-read -r seconds kbytes < "synth_$variant.time"
+/usr/bin/time -f '%e %M' -o "synth_${design}_$variant.time" "${flow[@]}" synth
+read -r seconds kbytes < "synth_${design}_$variant.time"
 
-netlist=results/asap7/lhn_top/$variant/1_2_yosys.v
+netlist=results/asap7/$design/$variant/1_2_yosys.v
 libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 if [[ ! -s "$netlist" || -z "$libs" ]]; then
   echo "synth.sh: netlist or library list missing" >&2
@@ -39,7 +41,7 @@ if [[ ! -s "$netlist" || -z "$libs" ]]; then
 fi
 
 # TIMING AT THE SLOW CORNER
-cat > "sta_$variant.tcl" << EOF
+cat > "sta_${design}_$variant.tcl" << EOF
 proc unit_of {name} {
   set parts [split \$name /]
   if {[llength \$parts] > 1} { return [lindex \$parts 0] }
@@ -49,7 +51,7 @@ proc unit_of {name} {
 if {[catch {
   foreach lib {$libs} { read_liberty \$lib }
   read_verilog $netlist
-  link_design lhn_top
+  link_design $design
   read_sdc $root/syn/constraints.sdc
 
   # The reset net has no buffer tree before placement, so its paths are left for the placed design.
@@ -86,7 +88,7 @@ if {[catch {
       puts "macro: [get_full_name \$inst] (\$ref)"
     }
   }
-  puts "flow variant $variant"
+  puts "design $design, flow variant $variant"
   puts "run time: $seconds s, peak memory: [expr {$kbytes / 1024}] MB"
   puts "cells: \$cells (macros: \$macros)"
   puts [format "area: %.1f um2" \$area]
@@ -117,13 +119,62 @@ if {[catch {
     }
     puts [format "  %8.1f  %s -> %s  (%d cells, %s)" \$slack \$start \$end [llength \$insts] [join \$units " > "]]
   }
+  # PORT PATHS
+  # Worst path from each input port and to each output port, for the budgets
+  # between units. The path ends of one search are read before the next search
+  # frees them.
+  proc port_rows {paths} {
+    set rows {}
+    foreach path \$paths {
+      set start [get_full_name [get_property \$path startpoint]]
+      set end [get_full_name [get_property \$path endpoint]]
+      set cells {}
+      set refs {}
+      foreach point [get_property \$path points] {
+        set pin [get_property \$point pin]
+        if {[llength [split [get_full_name \$pin] /]] < 2} { continue }
+        set inst [get_cells -of_objects \$pin]
+        set inst_name [get_full_name \$inst]
+        if {[lsearch -exact \$cells \$inst_name] < 0} {
+          lappend cells \$inst_name
+          lappend refs [get_property \$inst ref_name]
+        }
+      }
+      lappend rows [list [get_property \$path slack] \$start \$end [llength \$cells] \$refs]
+    }
+    return \$rows
+  }
+  set data_inputs [all_inputs -no_clocks]
+  set rows [port_rows [find_timing_paths -from \$data_inputs -path_delay max -group_path_count 100000 -endpoint_path_count 1]]
+  lappend rows {*}[port_rows [find_timing_paths -to [all_outputs] -path_delay max -group_path_count 100000 -endpoint_path_count 1]]
+  set seen {}
+  set failing 0
+  set listed 0
+  puts "worst port paths (slack ps, start -> end, cells):"
+  foreach row [lsort -real -index 0 \$rows] {
+    lassign \$row slack start end count refs
+    if {[dict exists \$seen "\$start \$end"]} { continue }
+    dict set seen "\$start \$end" 1
+    if {\$slack < 0} { incr failing }
+
+    # One line per pair of buses, for its worst bit
+    set bus [regsub -all {\\[[0-9]+\\]} "\$start -> \$end" {[*]}]
+    if {[dict exists \$seen \$bus]} { continue }
+    dict set seen \$bus 1
+    if {\$listed < 40} {
+      set refs [regsub -all {_ASAP7_75t_R} [join \$refs " "] {}]
+      puts [format "  %8.1f  %s -> %s  (%d cells: %s)" \$slack \$start \$end \$count \$refs]
+      incr listed
+    }
+  }
+  puts "port path ends with negative slack: \$failing"
   report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
 } message]} {
   puts stderr "synth.sh: timing failed: \$message"
   exit 1
 }
 EOF
-sta -no_splash -exit "sta_$variant.tcl" | tee "sta_$variant.txt"
-for section in '^cells: ' '^area: ' '^worst setup slack: ' '^worst 10 paths:'; do
-  grep -q "$section" "sta_$variant.txt" || { echo "synth.sh: report section missing: $section" >&2; exit 1; }
+sta -no_splash -exit "sta_${design}_$variant.tcl" | tee "sta_${design}_$variant.txt"
+for section in '^cells: ' '^area: ' '^worst setup slack: ' '^worst 10 paths:' '^port path ends with negative slack: '; do
+  grep -q "$section" "sta_${design}_$variant.txt" || { echo "synth.sh: report section missing: $section" >&2; exit 1; }
 done
