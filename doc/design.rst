@@ -824,7 +824,7 @@ Port budgets of the unit layouts
 
 A unit that is laid out alone sees the rest of the slice only through the port delays of the SDC, so those delays must add up across every boundary. A path between two units must fit in one period of 3,000 ps: at most 45% (1,350 ps) in the sender from its register to the output port, 10% (300 ps) for the wire, and 45% in the receiver from the input port to its register. Every data port of a unit therefore carries a maximum input or output delay of 55% of the period (1,650 ps), with a minimum input delay of 5% and a minimum output delay of 0. The ports of the slice (lhn_top) follow the same rule.
 
-A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get a tighter port delay on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 25%, 750 + 1,650 + 1,650 ps).
+A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get a tighter port delay on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 20%, 600 + 1,650 + 1,650 ps). A share that ends at a register's output must also hold the clock tree latency at that register, because the port delays are taken from the ideal clock. The window registers of the register block first had 10% (300 ps), and their routed output missed it by 5 ps with 162 ps of clock latency, so they now have 15%.
 
 .. list-table::
    :header-rows: 1
@@ -836,8 +836,8 @@ A path from an input to an output of one unit, with no register between, would h
      - Rest of the period
    * - Window set and way to the walk candidate's set and first way
      - walker
-     - 25%
-     - window registers 10% (register block output delay 90%), two wires of 10%, tracker P1 45%
+     - 20%
+     - window registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%
    * - APB write to flush start, flush done and window start
      - registers
      - 20%

@@ -84,14 +84,15 @@ if {$design eq "lhn_regs"} {
   # wire 10%, mode mux 10%, wire 10%, receiver 45%.
   through_unit 0.10 {maint.agent_removing* maint.agent_out*} csr.mode*
 
-  # The window registers drive the walker's candidate mux directly.
-  tighten_outputs 0.10 {maint.win_set* maint.win_way*}
+  # The window registers drive the walker's candidate mux directly. The 15% covers
+  # the clock tree latency at the launching flop, which took 162 ps of a 10% share.
+  tighten_outputs 0.15 {maint.win_set* maint.win_way*}
 }
 
 if {$design eq "lhn_walker"} {
-  # Window to the walk candidate: register block 10%, wire 10%, candidate mux
-  # 25%, wire 10%, tracker P1 45%.
-  through_unit 0.25 {maint.win_set* maint.win_way*} {walk.cand_set* walk.cand_from*}
+  # Window to the walk candidate: register block 15%, wire 10%, candidate mux
+  # 20%, wire 10%, tracker P1 45%.
+  through_unit 0.20 {maint.win_set* maint.win_way*} {walk.cand_set* walk.cand_from*}
 
   tighten_inputs 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
   tighten_outputs 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
