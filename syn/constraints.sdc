@@ -30,27 +30,29 @@ set_output_delay -clock clk -min 0 [all_outputs]
 # PATHS THROUGH A UNIT
 # A path from an input to an output of one unit has no time left at the 55% port
 # delays. Each gets its own share of the period from its place in the slice, and
-# its neighbours on that path get tighter port delays below. OpenSTA adds the
+# its neighbours on that path get their own port delays below. OpenSTA adds the
 # external delays of both ports to a set_max_delay limit, so the limit is the
 # share plus both port delays.
 #
 # OpenSTA parses the text of every calling command as a Tcl list when it checks an
 # exception, so the calls below pass plain port patterns and no nested commands.
-proc through_unit {share from to} {
+proc through_unit {share from to {input_delay ""} {output_delay ""}} {
   global port_share
-  set limit [period_share [expr {$share + 2 * $port_share}]]
+  if {$input_delay eq ""} { set input_delay $port_share }
+  if {$output_delay eq ""} { set output_delay $port_share }
+  set limit [period_share [expr {$share + $input_delay + $output_delay}]]
   set from_ports $from
   set to_ports $to
   set_max_delay $limit -from $from_ports -to $to_ports
 }
 
-proc tighten_inputs {share patterns} {
+proc input_share {share patterns} {
   set delay [period_share [expr {1.0 - $share}]]
   set ports $patterns
   set_input_delay -clock clk -max $delay $ports
 }
 
-proc tighten_outputs {share patterns} {
+proc output_share {share patterns} {
   set delay [period_share [expr {1.0 - $share}]]
   set ports $patterns
   set_output_delay -clock clk -max $delay $ports
@@ -86,7 +88,7 @@ if {$design eq "lhn_regs"} {
 
   # The window registers drive the walker's candidate mux directly. The 15% covers
   # the clock tree latency at the launching flop, which took 162 ps of a 10% share.
-  tighten_outputs 0.15 {maint.win_set* maint.win_way*}
+  output_share 0.15 {maint.win_set* maint.win_way*}
 }
 
 if {$design eq "lhn_walker"} {
@@ -94,11 +96,16 @@ if {$design eq "lhn_walker"} {
   # 20%, wire 10%, tracker P1 45%.
   through_unit 0.20 {maint.win_set* maint.win_way*} {walk.cand_set* walk.cand_from*}
 
-  tighten_inputs 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
-  tighten_outputs 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
+  input_share 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
+  output_share 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
 }
 
 if {$design eq "lhn_memport"} {
+  # Requests to the data buffer's bank arbitration, whose ready answers in the same
+  # cycle: requester 25%, wire 10%, arbitration 25%, wire 10%, requester 30%.
+  output_share 0.25 {rdata.valid rdata.trk* rdata.idx wdata.req_valid wdata.req_trk* wdata.req_idx}
+  input_share 0.30 {rdata.ready wdata.req_ready}
+
   # W data from the data buffer's write FIFO to the memory port: data buffer 25%,
   # wire 10%, W gating 10%, slice output 55%. WREADY back to the FIFO takes the
   # same shares in the other direction.
@@ -107,6 +114,39 @@ if {$design eq "lhn_memport"} {
 }
 
 if {$design eq "lhn_databuf"} {
-  tighten_outputs 0.25 {mem_wdata.rsp_valid mem_wdata.rsp_data* mem_wdata.rsp_strb* mem_wdata.rsp_poison*}
-  tighten_inputs 0.25 mem_wdata.rsp_ready
+  # Bank arbitration: the memory port's R write and W read requests and the I/O
+  # port's buffer read request get their ready in the cycle of the request.
+  # Requester 25%, wire 10%, arbitration 25%, wire 10%, requester 30%. A ready
+  # from a register may take 60%.
+  output_share 0.60 {mem_rdata.ready mem_wdata.req_ready dma.br_req_ready}
+  through_unit 0.25 {mem_rdata.valid mem_rdata.trk* mem_rdata.idx mem_wdata.req_valid mem_wdata.req_trk* mem_wdata.req_idx dma.br_req_valid dma.br_req_trk* dma.br_req_idx} {mem_rdata.ready mem_wdata.req_ready dma.br_req_ready} 0.55 0.40
+
+  output_share 0.25 {mem_wdata.rsp_valid mem_wdata.rsp_data* mem_wdata.rsp_strb* mem_wdata.rsp_poison*}
+  input_share 0.25 mem_wdata.rsp_ready
+}
+
+if {$design eq "lhn_ioport"} {
+  # DMA candidate against the tracker's blocked sets: tracker register 15%, wire
+  # 10%, set compare 20%, wire 10%, tracker P1 45%.
+  through_unit 0.20 {dma.blk_bank* dma.blk_set_valid* dma.blk_set*} dma.cand_valid
+
+  # R accepted to the read-done event: slice input 55%, 10% here, wire 10%,
+  # tracker 25%.
+  through_unit 0.10 s_axi_rready {dma.rd_done_valid dma.rd_done_trk*}
+
+  # The filter's init_done register holds the AXI readies low: filter 15%, wire
+  # 10%, 20% here, slice output 55%.
+  through_unit 0.20 init_done {s_axi_awready s_axi_wready s_axi_arready}
+
+  output_share 0.25 {dma.br_req_valid dma.br_req_trk* dma.br_req_idx}
+  input_share 0.30 dma.br_req_ready
+}
+
+if {$design eq "lhn_tracker"} {
+  output_share 0.15 {dma.blk_bank* dma.blk_set_valid* dma.blk_set*}
+  input_share 0.25 {dma.rd_done_valid dma.rd_done_trk*}
+}
+
+if {$design eq "lhn_filter"} {
+  output_share 0.15 csr.init_done
 }
