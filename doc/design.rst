@@ -858,6 +858,34 @@ A path from an input to an output of one unit, with no register between, would h
      - memory port
      - 10%
      - slice input 55%, wire 10%, data buffer 25% (input delay 75%)
+   * - Memory port and I/O port buffer requests to their readies (bank arbitration)
+     - data buffer
+     - 25%
+     - requester register 25% (output delay 75%), two wires of 10%, requester 30% (input delay 70%). A ready from a register may take 60%.
+   * - Tracker's blocked sets to the DMA candidate valid
+     - I/O port
+     - 20%
+     - tracker register 15% (output delay 85%), two wires of 10%, tracker P1 45%
+   * - RREADY to the read-done event
+     - I/O port
+     - 10%
+     - slice input 55%, wire 10%, tracker 25% (input delay 75%)
+   * - init_done to AWREADY, WREADY and ARREADY
+     - I/O port
+     - 20%
+     - filter register 15% (output delay 85%), wire 10%, slice output 55%
+   * - New snoop job to the agents owed a snoop answer
+     - snoop
+     - 15%
+     - tracker P6 45%, two wires of 10%, walker 20% (input delay 80%)
+
+Each unit of the layout configuration is synthesized alone and timed at the slow corner against these budgets by make synth-layout LAYOUT_UNIT=<unit>, which lists the worst path at every port. The paths through the tracker have no budget yet, and they miss:
+
+* P1 takes the candidates of ingress, the walker and the I/O port and drives the filter read, the hazard insert, the takes and the data-out allocation in the same cycle (731 ps in the tracker alone). The window set reaches P1 through the register block and the walker mux, so that path crosses four units in one cycle.
+* The read-done event of the I/O port (from RREADY) frees reserved trackers towards the walker through the tracker (walk.rsvd_free), so RREADY crosses three units to reach the walker.
+* The ingress message valid to the message take, and the DMA candidate valid to the P1 wait, go straight through the tracker.
+
+Their figures are in the table below. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
 
 Storage outside the RAM macros
 ------------------------------

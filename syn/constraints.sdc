@@ -98,6 +98,7 @@ if {$design eq "lhn_walker"} {
 
   input_share 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
   output_share 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
+  input_share 0.20 csr.agent_snp_owed*
 }
 
 if {$design eq "lhn_memport"} {
@@ -145,6 +146,12 @@ if {$design eq "lhn_ioport"} {
 if {$design eq "lhn_tracker"} {
   output_share 0.15 {dma.blk_bank* dma.blk_set_valid* dma.blk_set*}
   input_share 0.25 {dma.rd_done_valid dma.rd_done_trk*}
+}
+
+if {$design eq "lhn_snoop"} {
+  # A new snoop job marks its targets as owed in the same cycle: tracker P6 45%,
+  # wire 10%, 15% here, wire 10%, walker 20%.
+  through_unit 0.15 {snp.job_valid snp.job_targets*} csr.agent_snp_owed*
 }
 
 if {$design eq "lhn_filter"} {
