@@ -837,7 +837,7 @@ A path from an input to an output of one unit, with no register between, would h
    * - Window set and way to the walk candidate's set and first way
      - walker
      - 20%
-     - window registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%
+     - window registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%, which P1 does not hold (see below)
    * - APB write to flush start, flush done and window start
      - registers
      - 20%
@@ -885,7 +885,80 @@ Each unit of the layout configuration is synthesized alone and timed at the slow
 * The read-done event of the I/O port (from RREADY) frees reserved trackers towards the walker through the tracker (walk.rsvd_free), so RREADY crosses three units to reach the walker.
 * The ingress message valid to the message take, and the DMA candidate valid to the P1 wait, go straight through the tracker.
 
-Their figures are in the table below. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
+Ingress also misses on its own. The tracker's free count enters its admission rule and reaches the candidate it offers to P1 in the same cycle (about 750 ps), and it also reaches the read address of the payload register file, which misses its 45% by 113 ps. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
+
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit 562f79d). A port path end is an input port or an output port whose worst path misses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 12 16 12 30
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst setup slack
+     - Port path ends that miss
+     - Worst path
+   * - data buffer
+     - 161,691 (8 macros)
+     - 19,945
+     - +157.1 ps
+     - 0
+     - memory R index through the bank arbitration to the I/O port's buffer read ready
+   * - I/O port
+     - 68,216
+     - 9,902
+     - +51.5 ps
+     - 0
+     - buffer read ready into the read order queue
+   * - tracker
+     - 58,685
+     - 8,400
+     - -1,224.1 ps
+     - 126
+     - read done to the walker's reserved-tracker free (-1,224.1 ps), walk candidate set through P1 to the filter read set (-1,031.0 ps)
+   * - filter
+     - 44,780 (24 macros)
+     - 5,806
+     - +341.3 ps
+     - 0
+     - init_done register to its port
+   * - snoop
+     - 39,417
+     - 6,157
+     - +160.1 ps
+     - 0
+     - job valid to the agents owed an answer
+   * - ingress
+     - 36,981
+     - 5,350
+     - -1,049.9 ps
+     - 147
+     - tracker free count through the admission rule to the P1 candidate
+   * - memory port
+     - 20,954
+     - 3,901
+     - +205.5 ps
+     - 0
+     - W strobes from the data buffer to WSTRB
+   * - hazard
+     - 13,456
+     - 1,866
+     - +434.3 ps
+     - 0
+     - unlink tracker number into the previous pointers
+   * - registers
+     - 3,745
+     - 341
+     - +163.6 ps
+     - 0
+     - APB address to the flush controls
+   * - walker
+     - 2,554
+     - 463
+     - +203.8 ps
+     - 0
+     - window start to the window entry register
 
 Storage outside the RAM macros
 ------------------------------
@@ -932,6 +1005,163 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - 3,901
      - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
      - FIFOs, a row at a time
+
+At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 14 12 24
+
+   * - Unit
+     - Submodule
+     - Cells
+     - Flops
+     - Macros
+   * - lhn_databuf
+     - u_dma (DMA masks and merge)
+     - 68,097
+     - 7,952
+     -
+   * -
+     - u_atomic
+     - 31,918
+     - 5,241
+     -
+   * -
+     - u_din_fifo (DAT-in FIFO)
+     - 14,579
+     - 2,565
+     -
+   * -
+     - unit's own logic
+     - 13,210
+     - 613
+     -
+   * -
+     - u_mem (memory R and W)
+     - 12,915
+     - 1,250
+     -
+   * -
+     - u_out (DAT out)
+     - 12,442
+     - 1,513
+     -
+   * -
+     - u_evt (buffer events)
+     - 4,399
+     - 811
+     -
+   * -
+     - u_atomic_dec (four SECDED decoders)
+     - 2,780
+     - 0
+     -
+   * -
+     - u_din_enc (SECDED encoder)
+     - 1,339
+     - 0
+     -
+   * -
+     - four bank wrappers
+     - 12
+     - 0
+     - 8 (fakeram7_64x256)
+   * -
+     - total
+     - 161,691
+     - 19,945
+     - 8
+   * - lhn_ioport
+     - u_wr_order (write order unit)
+     - 19,324
+     - 2,405
+     -
+   * -
+     - u_rd_order (read order unit)
+     - 19,238
+     - 2,405
+     -
+   * -
+     - unit's own logic, with the AW, AR, candidate and B FIFOs
+     - 15,837
+     - 2,997
+     -
+   * -
+     - u_rd (read engine)
+     - 8,862
+     - 1,216
+     -
+   * -
+     - u_wr (write engine)
+     - 4,955
+     - 879
+     -
+   * -
+     - total
+     - 68,216
+     - 9,902
+     - 0
+   * - lhn_tracker
+     - u_pipe (P1 to P6)
+     - 22,977
+     - 3,509
+     -
+   * -
+     - u_table (entry flags, fields, release, back-invalidation)
+     - 17,551
+     - 2,907
+     -
+   * -
+     - u_jobs (job queues)
+     - 12,593
+     - 1,825
+     -
+   * -
+     - unit's own logic, with the response unit
+     - 3,717
+     - 79
+     -
+   * -
+     - u_merge
+     - 1,437
+     - 75
+     -
+   * -
+     - u_rsp.u_arb
+     - 410
+     - 5
+     -
+   * -
+     - total
+     - 58,685
+     - 8,400
+     - 0
+   * - lhn_filter
+     - unit's own logic (P3 to P6 registers, sweep, SECDED coders)
+     - 30,682
+     - 5,285
+     -
+   * -
+     - u_lookup
+     - 8,200
+     - 249
+     -
+   * -
+     - u_walk_select
+     - 5,870
+     - 272
+     -
+   * -
+     - four bank wrappers
+     - 28
+     - 0
+     - 24 (fakeram7_64x256)
+   * -
+     - total
+     - 44,780
+     - 5,806
+     - 24
 
 The arrays of the data buffer and the memory port are written and read a row at a time, but each is below the macro limit, so the wrapper would keep them in flops as well. The FIFOs also present their head without a read cycle, which a RAM with a registered read could only do with a prefetch register. We left them in lhn_fifo.
 

@@ -60,7 +60,7 @@ First review
      - A layout with a 4,096-entry filter keeps every standard cell, and the rest of the slice is about 70,000 cells, above the 40,000-cell guide.
      - area
      - Trackers and agents are parameters, static tracker fields and ingress buffers are meant for register-file macros. The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32. It is laid out unit by unit from one config and SDC, because the whole slice at that size is still about 430,000 cells.
-     - make synth, with the area script of ABC, on the design before the I/O port and the walker were added. At 4,096 sets the slice is 547,117 cells (109 macros), and at 256 sets 488,967 cells (37 macros), so the estimate of 70,000 was low by a factor of seven. Six units are above 40,000 cells each at 32 agents and 128 trackers: ingress 124,790 (18,506 flops in the request and resend slots), data buffer 92,654 (12,688 flops around its four RAM banks), filter 90,315 at 4,096 sets and 39,552 at 256, snoop 86,860 (10,845 flops of per-tracker answer state), hazard 61,988 and tracker table 43,786. The layout therefore goes unit by unit at 256 sets, and the ingress, data buffer, snoop and hazard units need NUM_AGENTS and NUM_TRACKERS reduced before they fit the guide. That reduced configuration has not been synthesized yet. A second run, on the design with the I/O port and the walker but before the DMA merge queue, gives 782,966 cells (109 macros) and 376,239 um2 at 4,096 sets. The data buffer grew to 226,306 cells and 22,930 flops. Most of the growth is its DMA path (113,497 cells), where 8,192 of the 8,936 flops are the 64-bit byte masks of the 128 lines. The I/O port adds 69,394 cells (9,923 flops). A mask table sized for the 32 DMA trackers, or kept in a register-file macro, would remove most of that growth. make synth on the RTL of commit 5ede3f4 (the age-ordered ingress with its payload register file and the DMA mask table of 32 entries) gave 716,634 cells at 4,096 sets and missed the clock by 7.6 ps on a round trip from the I/O port through the DMA merge issue, which the registered W beat FIFO then broke. make synth on the RTL of commit f1f6e00 gives 724,977 cells, 84,651 flops, 111 macros and 368,820 um2 at 4,096 sets, with worst setup slack +425.8 ps at the slow corner on the netlist (the data buffer's merge queue through the I/O port's read engine into its read order queue, the same path and slack as on commit bf3af68). Per unit: data buffer 175,276 cells (22,057 flops), tracker 106,087 (11,182), ingress 101,669 (12,317), filter 95,932 (5,566), snoop 88,558 (11,106), I/O port 68,632 (9,918), hazard 61,362 (7,764), memory port 20,990 (3,901), registers 3,721 (369) and walker 2,750 (471). make synth-layout on the RTL of commit f1f6e00, at 256 sets, 8 agents and 32 trackers: 449,719 cells, 62,132 flops, 32 macros (24 in the filter, 8 in the data buffer) and 107,678 um2, worst setup slack +492.3 ps at the slow corner on the netlist. Per unit: data buffer 160,371 cells (19,945 flops), I/O port 69,128 (9,902), tracker 58,384 (8,401), filter 44,877 (5,806), snoop 39,441 (6,157), ingress 36,980 (5,350), memory port 20,952 (3,901), hazard 13,282 (1,866), registers 3,677 (341) and walker 2,627 (463). The data buffer, the I/O port, the tracker and the filter are above the guide even at this size. make pnr met every check (all nets routed, 0 router DRC violations, no negative setup or hold slack at WC and BC) on the register unit (commit 4ca3b62), the hazard unit (756a7a0), the walker and the memory port (bf3af68). The snoop and ingress runs (bf3af68) were stopped in detailed routing, with +623.0 ps and +85.1 ps of setup slack at WC after global routing. The filter, the tracker, the I/O port and the data buffer have not been run, and at the memory port's 0.3 GB per thousand cells in detailed routing the data buffer would need about 48 GB, twice the 24 GB of the host, and the tracker and the I/O port about 18 and 21 GB. The figures per unit are in the README.
+     - make synth, with the area script of ABC, on the design before the I/O port and the walker were added. At 4,096 sets the slice is 547,117 cells (109 macros), and at 256 sets 488,967 cells (37 macros), so the estimate of 70,000 was low by a factor of seven. Six units are above 40,000 cells each at 32 agents and 128 trackers: ingress 124,790 (18,506 flops in the request and resend slots), data buffer 92,654 (12,688 flops around its four RAM banks), filter 90,315 at 4,096 sets and 39,552 at 256, snoop 86,860 (10,845 flops of per-tracker answer state), hazard 61,988 and tracker table 43,786. The layout therefore goes unit by unit at 256 sets, and the ingress, data buffer, snoop and hazard units need NUM_AGENTS and NUM_TRACKERS reduced before they fit the guide. That reduced configuration has not been synthesized yet. A second run, on the design with the I/O port and the walker but before the DMA merge queue, gives 782,966 cells (109 macros) and 376,239 um2 at 4,096 sets. The data buffer grew to 226,306 cells and 22,930 flops. Most of the growth is its DMA path (113,497 cells), where 8,192 of the 8,936 flops are the 64-bit byte masks of the 128 lines. The I/O port adds 69,394 cells (9,923 flops). A mask table sized for the 32 DMA trackers, or kept in a register-file macro, would remove most of that growth. make synth on the RTL of commit 5ede3f4 (the age-ordered ingress with its payload register file and the DMA mask table of 32 entries) gave 716,634 cells at 4,096 sets and missed the clock by 7.6 ps on a round trip from the I/O port through the DMA merge issue, which the registered W beat FIFO then broke. make synth on the RTL of commit f1f6e00 gives 724,977 cells, 84,651 flops, 111 macros and 368,820 um2 at 4,096 sets, with worst setup slack +425.8 ps at the slow corner on the netlist (the data buffer's merge queue through the I/O port's read engine into its read order queue, the same path and slack as on commit bf3af68). Per unit: data buffer 175,276 cells (22,057 flops), tracker 106,087 (11,182), ingress 101,669 (12,317), filter 95,932 (5,566), snoop 88,558 (11,106), I/O port 68,632 (9,918), hazard 61,362 (7,764), memory port 20,990 (3,901), registers 3,721 (369) and walker 2,750 (471). make synth-layout on the RTL of commit f1f6e00, at 256 sets, 8 agents and 32 trackers: 449,719 cells, 62,132 flops, 32 macros (24 in the filter, 8 in the data buffer) and 107,678 um2, worst setup slack +492.3 ps at the slow corner on the netlist. Per unit: data buffer 160,371 cells (19,945 flops), I/O port 69,128 (9,902), tracker 58,384 (8,401), filter 44,877 (5,806), snoop 39,441 (6,157), ingress 36,980 (5,350), memory port 20,952 (3,901), hazard 13,282 (1,866), registers 3,677 (341) and walker 2,627 (463). The data buffer, the I/O port, the tracker and the filter are above the guide even at this size. make pnr met every check (all nets routed, 0 router DRC violations, no negative setup or hold slack at WC and BC) on the register unit (commit 4ca3b62), the hazard unit (756a7a0), the walker and the memory port (bf3af68). The snoop and ingress runs (bf3af68) were stopped in detailed routing, with +623.0 ps and +85.1 ps of setup slack at WC after global routing. The filter, the tracker, the I/O port and the data buffer have not been run, and at the memory port's 0.3 GB per thousand cells in detailed routing the data buffer would need about 48 GB, twice the 24 GB of the host, and the tracker and the I/O port about 18 and 21 GB. The figures per unit are in the README. Those unit runs gave every port 30% of the period as input and output delay, so a path between two units could take 140% of a period and still pass both runs. From commit 53f8b3d every port carries 55%, which leaves 45% to each side and 10% to the wire, and a path through a unit gets its own share (Port budgets of the unit layouts in the design notes). Under these budgets make pnr passed on the walker (commit 53f8b3d), the register block run on commit 644b9e5 was stopped in detailed routing with +85.4 ps of setup slack at WC after global routing, and make synth-layout LAYOUT_UNIT=<unit> finds paths through the tracker and ingress that miss by up to 1,224 ps. These are listed in the design notes.
    * - DR10
      - Counting clocked stages, a snoop flit formed in the cycle after P6 reaches the port in cycle 8, which leaves no slack.
      - minor
