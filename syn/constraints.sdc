@@ -41,20 +41,20 @@ proc through_unit {share from to {input_delay ""} {output_delay ""}} {
   if {$input_delay eq ""} { set input_delay $port_share }
   if {$output_delay eq ""} { set output_delay $port_share }
   set limit [period_share [expr {$share + $input_delay + $output_delay}]]
-  set from_ports $from
-  set to_ports $to
+  set from_ports [unit_ports $from]
+  set to_ports [unit_ports $to]
   set_max_delay $limit -from $from_ports -to $to_ports
 }
 
 proc input_share {share patterns} {
   set delay [period_share [expr {1.0 - $share}]]
-  set ports $patterns
+  set ports [unit_ports $patterns]
   set_input_delay -clock clk -max $delay $ports
 }
 
 proc output_share {share patterns} {
   set delay [period_share [expr {1.0 - $share}]]
-  set ports $patterns
+  set ports [unit_ports $patterns]
   set_output_delay -clock clk -max $delay $ports
 }
 
