@@ -887,7 +887,7 @@ Each unit of the layout configuration is synthesized alone and timed at the slow
 
 Ingress also misses on its own. The tracker's free count enters its admission rule and reaches the candidate it offers to P1 in the same cycle (about 750 ps), and it also reaches the read address of the payload register file, which misses its 45% by 113 ps. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
 
-The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit 562f79d). A port path end is an input port or an output port whose worst path misses.
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). A port path end is an input port or an output port whose worst path misses.
 
 .. list-table::
    :header-rows: 1
