@@ -824,7 +824,7 @@ Port budgets of the unit layouts
 
 A unit that is laid out alone sees the rest of the slice only through the port delays of the SDC, so those delays must add up across every boundary. A path between two units must fit in one period of 3,000 ps: at most 45% (1,350 ps) in the sender from its register to the output port, 10% (300 ps) for the wire, and 45% in the receiver from the input port to its register. Every data port of a unit therefore carries a maximum input or output delay of 55% of the period (1,650 ps), with a minimum input delay of 5% and a minimum output delay of 0. The ports of the slice (lhn_top) follow the same rule.
 
-A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get a tighter port delay on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 20%, 600 + 1,650 + 1,650 ps). A share that ends at a register's output must also hold the clock tree latency at that register, because the port delays are taken from the ideal clock. The window registers of the register block first had 10% (300 ps), and their routed output missed it by 5 ps with 162 ps of clock latency, so they now have 15%.
+A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get matching port delays on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 20%, 600 + 1,650 + 1,650 ps). A share that ends at a register's output must also hold the clock tree latency at that register, because the port delays are taken from the ideal clock. The window registers of the register block first had 10% (300 ps), and their routed output missed it by 5 ps with 162 ps of clock latency, so they now have 15%.
 
 .. list-table::
    :header-rows: 1
@@ -885,9 +885,9 @@ Each unit of the layout configuration is synthesized alone and timed at the slow
 * The read-done event of the I/O port (from RREADY) frees reserved trackers towards the walker through the tracker (walk.rsvd_free), so RREADY crosses three units to reach the walker.
 * The ingress message valid to the message take, and the DMA candidate valid to the P1 wait, go straight through the tracker.
 
-Ingress also misses on its own. The tracker's free count enters its admission rule and reaches the candidate it offers to P1 in the same cycle (about 750 ps), and it also reaches the read address of the payload register file, which misses its 45% by 113 ps. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
+Ingress also misses on its own. The tracker's free count enters its admission rule and reaches the candidate it offers to P1 in the same cycle (about 750 ps), and it also reaches the read data register of the payload register file, which misses its own 45% by 113 ps. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
 
-The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). A port path end is an input port or an output port whose worst path misses.
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
 
 .. list-table::
    :header-rows: 1
