@@ -67,9 +67,10 @@ LAYOUT_NETLIST := $(BUILD)/synth/results/asap7/lhn_top/$(LAYOUT_VARIANT)/1_2_yos
 synth:
 	bash syn/synth.sh $(FILTER_SETS) $(BUILD)/synth $(SYNTH_FLOW_ARGS)
 
+# LAYOUT_UNIT=<unit> takes one unit alone, timed against the SDC's port budgets.
 synth-layout:
 	bash syn/synth.sh $(LAYOUT_SETS) $(BUILD)/synth NUM_AGENTS=$(LAYOUT_AGENTS) \
-	  NUM_TRACKERS=$(LAYOUT_TRACKERS) $(SYNTH_FLOW_ARGS)
+	  NUM_TRACKERS=$(LAYOUT_TRACKERS) $(if $(LAYOUT_UNIT),LAYOUT_UNIT=$(LAYOUT_UNIT)) $(SYNTH_FLOW_ARGS)
 
 # LAYOUT AND NETLIST TESTS (outside CI)
 pnr:
