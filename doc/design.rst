@@ -960,6 +960,8 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - window start to the window entry register
 
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the same RTL and SDC gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+
 Storage outside the RAM macros
 ------------------------------
 
