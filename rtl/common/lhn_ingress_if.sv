@@ -3,25 +3,25 @@ interface lhn_ingress_if;
   import lhn_pkg::*;
 
   // CANDIDATE
-  logic                                        cand_valid;
-  lhn_ingress_req_t                            cand;
-  logic                                        cand_take;  // P1 takes the candidate this cycle
+  logic cand_valid;
+  lhn_ingress_req_t cand;
+  logic cand_take;  // P1 takes the candidate this cycle
 
   // P1 CONSTRAINTS FOR THIS CYCLE
-  logic             [BANKS-1:0]                blk_bank;  // bank written by P6
-  logic             [      4:0]                blk_set_valid;  // passes in P2 to P6
-  logic             [      4:0][SET_W_MAX-1:0] blk_set;
-  logic             [TRK_W-1:0]                free_count;  // free general trackers, a cycle late
+  logic [BANKS-1:0] blk_bank;  // bank written by P6
+  logic [4:0] blk_set_valid;  // passes in P2 to P6
+  logic [4:0][SET_W_MAX-1:0] blk_set;
+  logic [TRK_W-1:0] free_count;  // free general trackers, less the last take
 
   // DMA CANDIDATE AND THE RETRY QUEUE
-  logic                                        dma_wait;  // the I/O port offers a candidate
-  logic                                        dma_took;  // P1 took a DMA candidate this cycle
-  logic                                        dma_admit;  // a DMA candidate may take a tracker
+  logic dma_wait;  // the I/O port offers a candidate
+  logic dma_took;  // P1 took a DMA candidate this cycle
+  logic dma_admit;  // a DMA candidate may take a tracker
 
   // RETRY AND CREDITGRANT TO RSP OUT
-  logic                                        msg_valid;
-  lhn_rsp_flit_t                               msg;
-  logic                                        msg_take;
+  logic msg_valid;
+  lhn_rsp_flit_t msg;
+  logic msg_take;
 
   modport ingress(
       output cand_valid,

@@ -91,9 +91,9 @@ module lhn_ingress_retry
   logic [MPTR_W:0] msg_used_q;
 
   // TRACKERS FREE AND NOT PROMISED, AND TRACKERS NOT ALLOCATED
-  // The free count lags by a cycle, so the candidate taken last cycle is
-  // subtracted too. Trackers freed last cycle are seen one cycle later. The
-  // short flags ignore promises and feed the head timers.
+  // The free count is registered after the frees of the cycle before but
+  // not its take, so the candidate taken last cycle is subtracted. The short
+  // flags ignore promises and feed the head timers.
   logic [SUM_W-1:0] reserved;
   logic [SUM_W-1:0] took_sum;
   logic pool_any;

@@ -48,6 +48,7 @@ module lhn_tracker
 
   // TABLE STATE
   logic            [ NUM_TRACKERS-1:0]                 alloc;
+  logic            [ GEN_TRACKERS-1:0]                 gen_freeing;
   logic            [ NUM_TRACKERS-1:0]                 pend;
   logic            [ NUM_TRACKERS-1:0]                 pend_correct;
   logic            [ NUM_TRACKERS-1:0]                 corr_drop;
@@ -223,11 +224,12 @@ module lhn_tracker
   );
 
   // FREE GENERAL TRACKERS
-  // Registered, so ingress sees the count of the cycle before and subtracts
-  // the candidate it had taken then.
+  // Counted after the frees of this cycle, so a tracker freed now is in the
+  // count of the next cycle, the first in which P1 can allocate it. The take
+  // of this cycle is not in it, and ingress subtracts that one.
   always_ff @(posedge clk) begin
     if (!rst_n) p1.free_count <= '0;
-    else p1.free_count <= TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]));
+    else p1.free_count <= TRK_W'($countones(~(alloc[GEN_TRACKERS-1:0] & ~gen_freeing)));
   end
 
   // DMA QUOTA
@@ -389,6 +391,7 @@ module lhn_tracker
       .sdata_got        (sdata_got),
       .w_mwr            (w_mwr),
       .inst_ok          (inst_ok),
+      .gen_freeing      (gen_freeing),
       .trk_busy         (csr.trk_busy),
       .err              (csr.err_tracker)
   );

@@ -244,8 +244,13 @@ module lhn_tracker_chk
   // A resend holds a promise, so a general tracker is always free for it.
   a_resend_finds_tracker :
   assert property (cand_valid && cand_resend |-> alloc[GEN_TRACKERS-1:0] != '1);
+  // The count is of this cycle but for the tracker that P1 took in the cycle before.
   a_free_count :
-  assert property (1'b1 |=> free_count == $past(TRK_W'($countones(~alloc[GEN_TRACKERS-1:0]))));
+  assert property (1'b1 |=> free_count == TRK_W'($countones(
+      ~alloc[GEN_TRACKERS-1:0]
+  )) + TRK_W'($past(
+      new_valid
+  )));
 
   // HAZARD HANDSHAKES
   a_ins_rsp :

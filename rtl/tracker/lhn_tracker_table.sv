@@ -120,6 +120,9 @@ module lhn_tracker_table
     output logic [NUM_TRACKERS-1:0] w_mwr,
     output logic [NUM_TRACKERS-1:0] inst_ok,
 
+    // FREES FOR THE FREE COUNT
+    output logic [NUM_TRACKERS-RSVD_TRACKERS-1:0] gen_freeing,
+
     // STATUS
     output logic [TRK_W:0]  trk_busy,
     output lhn_err_evt_t    err
@@ -376,7 +379,8 @@ module lhn_tracker_table
       .dma_write       (dma_write)
   );
 
-  assign rsvd_free = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
+  assign rsvd_free   = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
+  assign gen_freeing = free_v[GEN_TRACKERS-1:0];
 
   // ENTRY FLAG UPDATE
   always_ff @(posedge clk) begin
