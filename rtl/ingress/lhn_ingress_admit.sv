@@ -134,9 +134,11 @@ module lhn_ingress_admit
   agent_vec_t head_admit;
   agent_vec_t expired;
   agent_vec_t retry_ok;  // oldest on its set and its pair not queued
+  agent_vec_t fresh_wait;  // eligible but for the admission rule
   agent_vec_t fresh_req;
   agent_vec_t rs_req;
   agent_vec_t head_req;
+  agent_vec_t offer_req;
 
   always_comb begin
     bank_next = p1_blk_set_valid[LATER_W-1] ? (BANKS'(1) << set_bank(p1_blk_set[LATER_W-1])) : '0;
@@ -154,7 +156,8 @@ module lhn_ingress_admit
       head_reject[a] = removing[a] && !buf_empty[a] && head_refuse[a] && !expired[a];
       rs_reject[a] = removing[a] && !rs_empty[a] && rs_head_refuse[a];
     end
-    fresh_req = ~buf_empty & head_free_next & head_admit & head_oldest & ~expired & ~head_reject;
+    fresh_wait = ~buf_empty & head_free_next & head_oldest & ~expired & ~head_reject;
+    fresh_req = fresh_wait & head_admit;
     rs_req = ~rs_empty & rs_free_next & ~rs_reject;
   end
 
@@ -219,9 +222,13 @@ module lhn_ingress_admit
     // The live candidate is assumed taken: its agent is left out and the
     // pointer moves past it.
     head_req = (rs_req | fresh_req) & ~(cand_live ? cand_agent_q : '0);
+    // With no head admitted now, a head refused only by the admission rule is
+    // loaded anyway. It is checked again when offered, so it goes in the first
+    // cycle that a freed tracker lets it in instead of a cycle later.
+    offer_req = (|head_req) ? head_req : fresh_wait & ~(cand_live ? cand_agent_q : '0);
     pick_mask = (cand_live && !cand_lock_q) ? lower_any(cand_agent_q) : rr_mask_q;
-    pick_lock = |(lock_q & head_req);
-    pick = pick_lock ? lock_q : rr_pick(head_req, pick_mask);
+    pick_lock = |(lock_q & offer_req);
+    pick = pick_lock ? lock_q : rr_pick(offer_req, pick_mask);
     pick_resend = |(pick & rs_req);
     pick_row = '0;
     for (int a = 0; a < int'(NUM_AGENTS); a++) begin

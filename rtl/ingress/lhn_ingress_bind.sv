@@ -47,6 +47,8 @@ bind lhn_ingress lhn_ingress_chk #(
     .head_req       (u_admit.head_req),
     .grant          (u_admit.pick),
     .lock_q         (u_admit.lock_q),
+    .fresh_wait     (u_admit.fresh_wait),
+    .cand_held      (u_admit.cand_valid_q),
     .fresh_valid_q  (u_slots.fresh_valid_q),
     .fresh_set_q    (fresh_set_q),
     .fresh_prio_q   (fresh_prio_q),

@@ -63,6 +63,8 @@ module lhn_ingress_chk
     input logic [NUM_AGENTS-1:0] head_req,
     input logic [NUM_AGENTS-1:0] grant,
     input logic [NUM_AGENTS-1:0] lock_q,
+    input logic [NUM_AGENTS-1:0] fresh_wait,
+    input logic                  cand_held,
 
     // ADMISSION ORDER
     input logic [       FRESH-1:0]                fresh_valid_q,
@@ -138,6 +140,10 @@ module lhn_ingress_chk
 
   a_lock_first :
   assert property (@(posedge clk) disable iff (!rst_n) (lock_q & head_req) != '0 |-> grant == lock_q);
+
+  // A cycle with nothing on offer loads a head that waits only for admission.
+  a_cand_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_live && fresh_wait != '0 |=> cand_held);
 
   // CREDITS
   a_crd_known_agent :
