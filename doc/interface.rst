@@ -964,6 +964,9 @@ Same tracker pool
 * DMA requests hold at most 32 trackers. When that quota is used, the I/O port holds its address channels not ready.
 * A request without a grant is admitted under the rules of `Retry and fairness`_. A resend always allocates its promised tracker.
 * When a general tracker frees while both DMA requests and the retry queue wait, they take free trackers in turn.
+* A request holds its tracker from the cycle in which the coherence pipeline takes it until its transaction ends. A read answered with CompData ends with its CompAck, and an Evict ends with its Comp. A request that waits behind an earlier transaction on its line holds its tracker while it waits.
+* The coherence pipeline takes one pass a cycle, so at most one tracker is allocated a cycle. A request takes one pass when it is taken, and a request that waits behind an earlier transaction on its line takes a second pass when that transaction releases the line.
+* A tracker whose transaction ends with a CompAck on RSP in in cycle *a* can be allocated to a waiting request from cycle *a* + 3. One whose transaction ends with a Comp on RSP out in cycle *c* can be allocated from cycle *c* + 2. Trackers that hold a line are freed one a cycle, so when two become free for reuse in the same cycle, the second is free a cycle later. The waiting request still needs its turn in the pipeline (see the head timer below).
 
 Retry and fairness
 ------------------
@@ -982,7 +985,7 @@ On a contested line these rules give every request at most 31 ownership transfer
 
 No head waits without bound. The rules above leave some cases open, and the slice settles them as follows:
 
-* The head timer counts the cycles in which the general trackers that are not allocated (free ones, whether promised or not) are fewer than the head's class needs: one for the high class, eight for the low class. A head held back only by an earlier request on its set counts while fewer than eight are not allocated. A head refused only because the queue or a grant goes first counts in its turn: in each cycle one such head counts, round-robin over the agents. A cycle in which the head waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) does not count. The slice sees a freed tracker one cycle late, so the cycle right after a tracker frees may still count. The count restarts for every new head. A head that has counted 64 cycles is no longer admitted, and it gets Retry as soon as the conditions above allow.
+* The head timer counts the cycles in which the general trackers that are not allocated (free ones, whether promised or not) are fewer than the head's class needs: one for the high class, eight for the low class. A head held back only by an earlier request on its set counts while fewer than eight are not allocated. A head refused only because the queue or a grant goes first counts in its turn: in each cycle one such head counts, round-robin over the agents. A cycle in which the head waits for its turn in the pipeline (another agent, a re-pass, or a pass on its set or bank) does not count. A tracker counts as not allocated from the cycle in which it can be allocated again, as given under `Same tracker pool`_. The count restarts for every new head. A head that has counted 64 cycles is no longer admitted, and it gets Retry as soon as the conditions above allow.
 * At most one Retry and one CreditGrant are decided in a cycle. Heads that may be retried together get Retry one a cycle, in round-robin order over the agents.
 * When a Retry and a grant are decided in the same cycle, the Retry acts first, and it leaves on RSP out ahead of the CreditGrant.
 * A resend that holds a grant of its class but has a malformed opcode uses the grant, returns the promised tracker to the pool and is logged as ERR_BAD_OPCODE. It returns no request credit, because it used none.
