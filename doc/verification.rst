@@ -479,12 +479,52 @@ The wait of a request runs from its first REQ flit to its last CompData flit. It
    * - bound
      - 1,320
 
-sr3_retry_bandwidth keeps its stimulus: every agent streams low-class ReadShared misses with eight lines in its cache, so each fill brings an Evict, and sends its CompAck 100 cycles after the data, with a 120-cycle memory. Its earlier 90% target came from an earlier request, not from the requirements. It now has two checks over an 8,000-cycle window in which the test reads STATUS without pause:
+sr3_retry_bandwidth keeps its stimulus: every agent streams low-class ReadShared misses with eight lines in its cache, so each fill brings an Evict, and sends its CompAck 100 cycles after the data, with a 120-cycle memory. Its earlier 90% target came from an earlier request, not from the requirements. It has two checks over an 8,000-cycle window in which the test reads STATUS without pause. Both take their rules from the interface specification (Where requests meet, sections Same tracker pool and Retry and fairness) and their times from the ports.
 
-* Share. At each STATUS read the watcher counts the requests that have been in the slice for at least 8 cycles, the snoop latency target from a REQ flit on an idle slice, which covers their turn in the pipeline. When they outnumber STATUS.trk_busy, a request waits for a tracker. The read then counts as held when trk_busy and the grants that await their resends make at least 116: the share of 117, less the tracker freed in the cycle before, which the slice sees a cycle late. At least 99% of these reads must be held. The watcher compares trk_busy with the port state of the cycle before the access.
-* Fill. A miss holds its tracker at least 226 cycles: a cycle to its AR, 121 to its first beat, one to the second, one for its last CompData flit, the 100-cycle CompAck delay, one to RSP in, and one before the slice sees the tracker free. The share of 117 trackers then carries 2 x 117 / 226 = 1.04 beats a cycle, more than the R channel's one beat. The pool therefore does not limit this stimulus below the R channel, the bound is 100%, and the fill must be at least 98%. Evicts also take trackers of the share, for at least their pass, and the bound leaves them out, so it is an upper bound.
+* Share. At each STATUS read the watcher counts the requests that have been in the slice for at least 8 cycles, the snoop latency target from a REQ flit on an idle slice, which covers their turn in the pipeline. When they outnumber STATUS.trk_busy, a request waits. The read counts as held when trk_busy, the grants that await their resends and the trackers released too recently to be taken again make at least 117, the low-class share. A tracker released by a CompAck in cycle *a* can be allocated from cycle *a* + 3, one released by a Comp in cycle *c* from cycle *c* + 2, at most one a cycle, and a tracker that P1 allocates in cycle *u* shows in the trk_busy of a STATUS access from cycle *u* + 3. At least 99% of these reads must be held.
+* Fill. The stream is bounded by three rates, and the fill must be within 2% of the lowest:
 
-The port view cannot tell a request that waits for its turn in the pipeline, which the interface specification allows, from one that waits for a tracker, so the share check also counts the first kind. The test prints what the ports show of the tracker lifetime (REQ flit to AR, AR to the last CompData flit, that flit to the CompAck, REQ flit to Comp for an Evict, and the Evicts sent before the CompAck of their line) so that a shortfall can be placed. Both checks fail on the current slice and the test is a known issue.
+  .. list-table::
+     :header-rows: 1
+     :widths: 16 60 24
+
+     * - Limit
+       - Rule
+       - Lines a cycle
+     * - R channel
+       - two beats a line
+       - 0.5
+     * - Passes
+       - one pass a cycle, and every line takes the pass of its ReadShared and of its Evict
+       - 0.5
+     * - Pool
+       - 117 trackers. A read holds its tracker from at least a cycle before its AR to 3 cycles after its CompAck, and an Evict from at least a cycle before its Comp to 2 cycles after it. With *h* the sum of these holds a line, taken from the ports in the window
+       - 117 / *h*
+
+An Evict that enters the pipeline before the CompAck of its line waits behind the read, holds its tracker while it waits and takes a second pass. The ports do not show which Evicts did so (an Evict sent before the CompAck may wait at ingress instead), so the bound leaves both out and is an upper bound. The test prints the figures of each limit and the port view of the tracker lifetime (REQ flit to AR, AR to the last CompData flit, that flit to the CompAck, REQ flit to Comp for an Evict, and the Evicts sent before the CompAck of their line), so that a shortfall can be placed.
+
+We placed the shortfall with counters in a scratch copy of the testbench, on the RTL before the changes below. A buffer head waited in all 8,001 cycles of the window. P1 took an ingress candidate in 6,866 of them (0.858 passes a cycle, the reads and their Evicts) and a re-pass in 139, so only 139 of the 710 Evicts sent before the CompAck of their line entered the pipeline before it was released. The 1,135 cycles without an ingress take split as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 76 24
+
+   * - Cause
+     - Cycles
+   * - eight or more trackers free, but the registered count still showed the freed tracker as allocated
+     - 377
+   * - admission open, but the candidate register empty, because the choice a cycle ahead loaded nothing while admission was closed
+     - 375
+   * - fewer than eight trackers free
+     - 157
+   * - P1 taken by a re-pass
+     - 139
+   * - the candidate's bank written by P6
+     - 87
+
+The same counters showed 2.8 trackers on average waiting for the release arbiter, which frees one line a cycle, and 0.02 held by Evicts waiting behind their line. The first two causes were cycles that no rule of the interface specification asks for. The free count now counts the trackers freed in its own cycle, and the choice loads a head that waits only for admission, so a freed tracker goes to a waiting request in the first cycle P1 can allocate it, which the interface specification now gives as the reuse latency. With both changes the fill rose from 85.8% to 88.3% (0.442 lines a cycle), the mean of STATUS.trk_busy from 114.1 to 115.5, and 97.5% of the reads with a request waiting are held under the share check above (the earlier check, which allowed no reuse latency, found 13.1%).
+
+The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth).
 
 Formal proofs
 =============

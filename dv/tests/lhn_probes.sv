@@ -181,6 +181,9 @@ end
 // than their pipeline turn, using the port state of the cycle before the access.
 localparam int PIPELINE_TURN = 8;  // snoop latency target, REQ flit to snoop on an idle slice
 localparam int LOW_SHARE = int'(NUM_TRACKERS) - 4 - 8 + 1;  // general trackers less the headroom, plus one
+localparam int REUSE_AFTER_ACK = 3;  // CompAck on RSP in to the first cycle P1 may allocate the tracker again
+localparam int REUSE_AFTER_COMP = 2;  // Comp on RSP out, likewise
+localparam int STATUS_LAG = 3;  // P1 take to the trk_busy that a STATUS access returns
 
 bit load_watch_on;
 bit load_share_on;
@@ -209,6 +212,8 @@ longint load_data_to_ack;
 longint load_evicts;
 longint load_evict_time;  // REQ flit to Comp, summed
 longint load_evicts_behind;  // Evicts sent while the CompAck of their line was still due
+longint load_reuse_at[$];  // first cycle P1 may allocate a released tracker, one a cycle
+longint load_reuse_last;
 longint load_releases;
 longint load_share_samples;
 longint load_waiting_samples;
@@ -230,6 +235,8 @@ function automatic void load_watch_clear();
   load_line_acked.delete();
   load_ack_key.delete();
   load_promised = 0;
+  load_reuse_at.delete();
+  load_reuse_last = 0;
   load_retries = 0;
   load_grants = 0;
   load_resends = 0;
@@ -283,17 +290,31 @@ function automatic void load_released(int key);
   load_releases++;
 endfunction
 
+// A released tracker may be allocated again REUSE_AFTER_ACK or REUSE_AFTER_COMP cycles
+// after its release, and P1 allocates one a cycle.
+function automatic void load_reuse(int after);
+  longint at = cycle + after;
+  if (at <= load_reuse_last) at = load_reuse_last + 1;
+  load_reuse_last = at;
+  load_reuse_at.push_back(at);
+endfunction
+
 function automatic int load_retried_agent_count();
   int count = 0;
   for (int a = 0; a < MAX_AGENTS; a++) count += int'(load_retried_agents[a]);
   return count;
 endfunction
 
-// STATUS read: requests past their pipeline turn against the trackers allocated
+// STATUS read: requests past their pipeline turn against the trackers allocated, promised
+// or released too recently for trk_busy to show them taken again
 function automatic void load_share_sample();
   int busy = int'(prdata[15:8]);
   int settled = 0;
-  int share = busy + load_promised;
+  int share;
+  while (load_reuse_at.size() != 0 && load_reuse_at[0] + STATUS_LAG <= cycle) begin
+    void'(load_reuse_at.pop_front());
+  end
+  share = busy + load_promised + load_reuse_at.size();
   foreach (load_in_slice[key]) if (cycle - load_in_slice[key] >= PIPELINE_TURN) settled++;
   load_share_samples++;
   load_busy_sum += busy;
@@ -347,6 +368,7 @@ always @(posedge clk) begin
             load_evict_time += cycle - load_req_at[key];
             load_req_at.delete(key);
           end
+          load_reuse(REUSE_AFTER_COMP);
           load_released(key);
           load_served_now(key);
         end
@@ -380,6 +402,7 @@ always @(posedge clk) begin
         key = load_ack_key[ack];
         load_ack_key.delete(ack);
         load_released(key);
+        load_reuse(REUSE_AFTER_ACK);
         if (load_key_line.exists(key)) load_line_acked.delete(load_key_line[key]);
         if (load_ar_at.exists(key) && load_data_at.exists(key)) begin
           load_reads++;

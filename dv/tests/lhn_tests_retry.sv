@@ -137,7 +137,10 @@ task automatic t_retry_bandwidth();
   longint resends0;
   int warmup = 3000;
   int window = 8000;
-  int lifetime_min;
+  real read_hold;
+  real evict_hold;
+  real pass_bound;
+  real pool_bound;
   real fill;
   real bound;
   real held;
@@ -170,22 +173,32 @@ task automatic t_retry_bandwidth();
   fill = real'(u_mem.r_beats - beats0) / real'(cycle - cycle0);
   per_thousand = 1000.0 * real'(total_retries - retries0) / real'(total_fresh - fresh0);
 
-  // Bound of the pool
-  // A miss holds its tracker from a cycle before its AR, through the memory latency
-  // and both beats, a cycle for CompData after the last beat, the agent's CompAck
-  // delay and a cycle to RSP in, to the cycle in which the slice sees it free.
-  lifetime_min = 1 + u_mem.read_latency + 1 + 1 + 1 + ack_delay + 1 + 1;
-  bound = 2.0 * real'(LOW_SHARE) / real'(lifetime_min);
-  if (bound > 1.0) bound = 1.0;
-  held = load_waiting_samples == 0 ? 0.0 :
-      real'(load_share_full + load_share_one_less) / real'(load_waiting_samples);
+  // Bound of the stream, in lines a cycle
+  // Passes: every line takes the pass of its ReadShared and of its Evict, against one
+  // pass a cycle, which is the R channel's limit again. Pool: a read holds its tracker
+  // from at least a cycle before its AR to REUSE_AFTER_ACK cycles after its CompAck, an
+  // Evict from at least a cycle before its Comp to REUSE_AFTER_COMP cycles after it, and
+  // the low class holds at most LOW_SHARE trackers. The second pass and the longer hold
+  // of an Evict that waits behind its line are not seen at the ports and are left out.
+  read_hold = 1.0 + real'(load_ar_to_data + load_data_to_ack) / real'(load_reads) +
+      real'(REUSE_AFTER_ACK);
+  evict_hold = 1.0 + real'(REUSE_AFTER_COMP);
+  pass_bound = 0.5;
+  pool_bound = real'(LOW_SHARE) / (read_hold + evict_hold * real'(load_evicts) / real'(load_reads));
+  bound = pass_bound;
+  if (pool_bound < bound) bound = pool_bound;
+  bound = 2.0 * bound;
+  held  = load_waiting_samples == 0 ? 0.0 : real'(load_share_full) / real'(load_waiting_samples);
   $display(
-      "read bandwidth: R channel fill %0.1f%% over %0d cycles, %0.3f lines a cycle, bound %0.1f%% from %0d low-class trackers held at least %0d cycles each (target: within 2%% of the bound)",
-      fill * 100.0, cycle - cycle0, fill / 2.0, bound * 100.0, LOW_SHARE, lifetime_min);
+      "read bandwidth: R channel fill %0.1f%% over %0d cycles, %0.3f lines a cycle, bound %0.1f%% (target: within 2%% of the bound)",
+      fill * 100.0, cycle - cycle0, fill / 2.0, bound * 100.0);
   $display(
-      "read bandwidth: a low-class request waited past its pipeline turn in %0d of %0d STATUS reads, with %0d general trackers allocated or promised in %0d of them, %0d in %0d, fewest %0d (target: %0d or more in 99%%), %0.1f%% held",
+      "read bandwidth: pass bound %0.3f lines a cycle, pool bound %0.3f lines a cycle from %0d trackers, reads held %0.1f cycles and Evicts %0.1f cycles at least, %0d reads and %0d Evicts",
+      pass_bound, pool_bound, LOW_SHARE, read_hold, evict_hold, load_reads, load_evicts);
+  $display(
+      "read bandwidth: a low-class request waited past its pipeline turn in %0d of %0d STATUS reads, with %0d general trackers allocated, promised or released within the reuse latency in %0d of them, %0d in %0d, fewest %0d (target: %0d or more in 99%%), %0.1f%% held",
       load_waiting_samples, load_share_samples, LOW_SHARE, load_share_full, LOW_SHARE - 1,
-      load_share_one_less, load_share_min, LOW_SHARE - 1, held * 100.0);
+      load_share_one_less, load_share_min, LOW_SHARE, held * 100.0);
   $display(
       "read bandwidth: %0d misses released, mean cycles from REQ flit to AR %0.1f, AR to the last CompData flit %0.1f, last CompData flit to CompAck %0.1f, %0d Evicts with %0.1f cycles from REQ flit to Comp, %0d of them sent before the CompAck of their line, trackers allocated at most %0d, mean %0.1f, %0.3f released a cycle",
       load_reads, real'(load_req_to_ar) / real'(load_reads),
@@ -201,7 +214,7 @@ task automatic t_retry_bandwidth();
         "the low class held its share in %0.1f%% of the reads with a request waiting", held * 100.0
         ));
   check(fill >= bound - 0.02, $sformatf(
-        "read bandwidth %0.1f%% more than 2%% below the bound of the pool, %0.1f%%",
+        "read bandwidth %0.1f%% more than 2%% below the bound of the stream, %0.1f%%",
         fill * 100.0,
         bound * 100.0
         ));
