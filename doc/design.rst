@@ -406,7 +406,7 @@ Ingress keeps a buffer per agent for its two credited requests, returns a credit
 
 The choice a cycle ahead sees the passes now in P2 to P5 (in P3 to P6 next cycle) and predicts the bank that the pass now in P5 writes next cycle. It cannot see the pass that P1 takes in the same cycle, so it leaves out the agent of the candidate on offer and moves the pointer past it as if it were taken. A choice that the check of its own cycle refuses costs that cycle, which happens only when the pass P1 took collides with it.
 
-When no head is admitted, the choice takes a head that is refused only by the admission rule, round-robin like any other. The check of its own cycle refuses it while admission stays closed, and the choice is made again in every such cycle, so it holds no other head back. When a freed tracker opens admission, that head is already in the candidate register and goes in the same cycle. Before this, the choice loaded nothing while admission was closed, and the first cycle after every free was lost to the empty register (make test, sr3_retry_bandwidth).
+When no head is admitted, the choice takes a head that is refused only by the admission rule, round-robin like any other. The check of its own cycle refuses it while admission stays closed, and the choice is made again in every such cycle, so it holds no other head back. When a freed tracker opens admission, that head is already in the candidate register and goes in the same cycle. Before this, the choice loaded nothing while admission was closed, and the first cycle in which admission opened was lost to the empty register (375 of 8,001 cycles in make test, sr3_retry_bandwidth).
 
 Round-robin alone does not bound the wait of an agent whose candidate is eligible only now and then. When its set is busy most of the time, another agent on the same set can win every cycle in which the set is free, because the pointer is moved by agents on other sets in between. Ingress therefore counts, for every agent, the cycles in which P1 took another agent's candidate while this agent had one. At NUM_AGENTS such cycles the agent is starved. One starved agent at a time holds a lock, and the lock holder is chosen in every cycle in which it has a candidate, whatever the pointer says. A lock choice leaves the pointer where it was, so the agents between the pointer and the holder keep their turn. The lock goes round-robin over the starved agents, and it is released when the holder's candidate is taken or the agent has nothing left to offer. The count restarts when the agent's candidate is taken. Among fresh requests of one set the age order decides first, so the lock only reorders agents on different sets and resends.
 
@@ -484,7 +484,7 @@ This is about 12,300 flops in all by the declarations. make synth at 4,096 sets 
 
 The payload read address follows the candidate register: the new choice when the candidate is loaded, and the held candidate's row otherwise, so the payload is valid in every cycle the candidate is offered. A row is written only while its slot is empty and read only while it is full, so the register file never sees a read and a write of one row in the same cycle.
 
-Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The register counts the trackers that stay allocated after the frees of its cycle, so a tracker freed in cycle *t* is in the count of cycle *t* + 1, the first cycle in which P1 can allocate it. The count does not hold the take of cycle *t*, so ingress subtracts the candidate that P1 took in the previous cycle. With the one-cycle release register and the registered CompAck flag, a CompAck in cycle *a* makes its tracker free for P1 in cycle *a* + 3, and a Comp sent in cycle *c* in cycle *c* + 2, which the interface specification gives as the reuse latency. We first registered the count of the allocated trackers, which showed a freed tracker one cycle after P1 could have taken it. Under streaming load at the low-class share every release then left a tracker idle for that cycle. A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
+Admission and the head timers are decided in ingress from a count of free general trackers that the tracker registers every cycle. The register counts the trackers that stay allocated after the frees of its cycle, so a tracker freed in cycle *t* is in the count of cycle *t* + 1, the first cycle in which P1 can allocate it. The count does not hold the take of cycle *t*, so ingress subtracts the candidate that P1 took in the previous cycle. With the one-cycle release register and the registered CompAck flag, a CompAck in cycle *a* makes its tracker free for P1 in cycle *a* + 3, and a Comp sent in cycle *c* in cycle *c* + 2, which the interface specification gives as the reuse latency. We first registered the count of the allocated trackers, which showed a freed tracker one cycle after P1 could have taken it. Under streaming load at the low-class share that cycle was lost after every release that opened admission (377 of 8,001 cycles in make test, sr3_retry_bandwidth). A fresh request of the high class needs one tracker free and not promised, and a low-class request needs eight. Both also need an empty retry queue and no promise outstanding, that is no grant whose resend has not yet allocated its tracker.
 
 Retry path
 ----------
