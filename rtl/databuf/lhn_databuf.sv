@@ -188,8 +188,8 @@ module lhn_databuf
   assign din_urgent = din_count >= ($clog2(DIN_DEPTH + 1))'(DIN_URGENT);
   // The line-event FIFO never holds more than two of its four events, because the
   // merge event yields to it from two on, so a flit never waits for event room.
-  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel && !din_head.atomic &&
-      !din_divert;
+  assign port_req[PORT_DAT_IN] = din_head_valid && !din_head.cancel &&
+      !din_head.atomic && !din_divert;
   assign port_bank[PORT_DAT_IN] = {din_head.trk[0], din_head.idx};
   assign port_row[PORT_DAT_IN] = din_head.trk[TRK_IDX_W-1:1];
 
