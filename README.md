@@ -39,7 +39,7 @@ Built and tested:
 - 128 trackers, four of them reserved for back-invalidations, with one active transaction per line, per-line wait lists in arrival order kept by a three-stage hazard pipeline, and the six-stage coherence pipeline that picks a candidate whose bank and set are free.
 - ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict, corrective passes, and victims with back-invalidation and way hand-over.
 - Retry and CreditGrant with admission in age order: a fresh request waits behind every older fresh request on its filter set (heads and second slots, whatever the class), kept by same-set age vectors captured at acceptance. A 64-cycle head wait that counts every refused cycle, Retry only for the oldest head of a set whose (agent, class) pair is not queued, one retry queue of pairs in retry order, grants every cycle while trackers are free except behind an earlier grant on the same set, promised trackers, the eight-tracker headroom for the low class, and resend slots that need no request credit. Request payloads sit in a register file behind the RAM wrapper.
-- Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) executed at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings.
+- Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) executed at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings. An Atomic's GoWrite waits for one of four atomic credits, which hold room in the buffer's operand queue, so an operand leaves the DAT-in queue in the cycle it reaches its head, whatever the DAT-out link credits do.
 - Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding, whose reads and writes never hold each other up.
 - An AXI4 I/O-coherent slave for DMA: bursts within one line of any size up to 32 bytes a beat, INCR and WRAP, narrow and unaligned, up to 32 bursts in flight on their own trackers. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, and partial writes merge the DMA bytes over the owner's dirty data in the data buffer. Snoop data for a DMA write leaves the DAT-in queue at once for an eight-flit merge queue with a pipelined read-merge-write, and the tracker lets at most four partial writes that may get snoop data hold a merge credit, so DAT in never waits for a merge. Writes with one AXI ID snoop in parallel and become visible, and get B, in issue order. Unsupported bursts get SLVERR in their ID's order.
 - Agent removal (software stops the agent's new requests, then CompErr for any that still come, drain, back-invalidation of the agent's lines with SnpUnique to that agent only, the AGENT_FLUSH_WAIT handshake while a way is quarantined), filter flush, ECC scrub at a programmed interval, and a filter entry read window, all through one walker that takes at least one pipeline pass in sixteen.
@@ -67,10 +67,10 @@ make mutants
 | target | what it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
-| make test | unit tests and top-level tests with assertions on, measured targets printed |
-| make coverage | line and branch coverage of the RTL over the unit and top-level tests on instrumented builds, per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
-| make elab | Yosys reads the design with RAMs as macros and rejects latches, loops, undriven and multiply driven nets |
-| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
+| make test | unit tests and top-level tests with assertions on, on builds instrumented for coverage, measured targets printed |
+| make coverage | runs make test if its results do not match the sources, then merges the data of that run: line and branch coverage of the RTL per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
+| make elab | Yosys reads the design with the synthesis flow's read_slang options and RAMs as macros, at 4,096 sets, 256 sets and the layout configuration, and rejects latches, undriven and multiply driven nets on the kept hierarchy (a modport output beside a plain port driving the same net included) and combinational loops after flattening |
+| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the atomic credits, the data buffer's line-event room, the snoop answers, the FIFO and the round-robin arbiter (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make synth-layout | the same for the layout configuration (outside CI) |
@@ -87,7 +87,7 @@ The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by 
 
 The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 450,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs and SECDED around its banks), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
 
-We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice: 30% of the period as the maximum input and output delay, 5% of the period as the minimum input delay and 0 as the minimum output delay, on every port but the clock. The wiring between units is therefore not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
+We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice. A path between two units must fit in one period, with 45% of it in the sender, 10% for the wire and 45% in the receiver, so every port but the clock has 55% of the period as its maximum input and output delay, 5% as its minimum input delay and 0 as its minimum output delay. A path from an input to an output of one unit gets its own share of the period with set_max_delay, taken from its place in the slice, and its neighbours on that path get matching port delays. The SDC names each such path with its shares. The wiring between units is not laid out. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
 
 ```
 make synth-layout BUILD=build           # whole slice, cells and flops per unit
@@ -96,18 +96,37 @@ make netlist-test BUILD=build           # whole slice netlist in the top-level t
 make netlist-xprop BUILD=build
 ```
 
-The units of the layout configuration that have been through make pnr, at 333 MHz with the WC and BC corners:
+The units of the layout configuration that have been through make pnr, at 333 MHz with the WC and BC corners. The budget column gives the maximum port delay of the run: the first rows were run under the earlier budget of 30%, which let a path between two units take 140% of a period, and only the walker has been routed under the 55% budgets.
 
-| unit | commit | cells (synthesis / finish) | result | router DRC | WC setup / hold slack | BC setup / hold slack | wall time, cores | peak memory |
-|---|---|---|---|---|---|---|---|---|
-| regs | 4ca3b62 | 3,689 | passed | 0 | +425.3 / +49.0 ps | +865.0 / +52.4 ps | 1 h 48 min, 4 | 3.9 GB |
-| hazard | 756a7a0 | 14,093 placed | passed | 0 | +670.3 / +24.4 ps | +1,461.5 / +49.4 ps | 1 h 08 min, 2 | 5.8 GB |
-| walker | bf3af68 | 2,554 / 3,228 | passed | 0 | +1,043.4 / +46.6 ps | +1,128.3 / +44.4 ps | 27 min, 2 | 1.8 GB |
-| memport | bf3af68 | 20,954 / 23,010 | passed | 0 | +1,042.0 / +43.0 ps | +1,124.6 / +50.0 ps | 1 h 48 min, 2 | 7.5 GB |
-| snoop | bf3af68 | 39,417 / 40,492 after clock tree | stopped in detailed routing | not reached | +623.0 / +49.6 ps after global routing | not reached | stopped at 1 h 06 min, 2 | 0.8 GB when stopped |
-| ingress | bf3af68 | 36,981 / 38,879 after clock tree | stopped in detailed routing | 6,562 after the first iteration, 1,827 at 80% of the second | +85.1 / +42.1 ps after global routing | not reached | stopped at 2 h 13 min, 2 | 11.4 GB when stopped |
+| unit | commit | port budget | cells (synthesis / finish) | result | router DRC | WC setup / hold slack | BC setup / hold slack | wall time, cores | peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| regs | 4ca3b62 | 30% | 3,689 | passed | 0 | +425.3 / +49.0 ps | +865.0 / +52.4 ps | 1 h 48 min, 4 | 3.9 GB |
+| hazard | 756a7a0 | 30% | 14,093 placed | passed | 0 | +670.3 / +24.4 ps | +1,461.5 / +49.4 ps | 1 h 08 min, 2 | 5.8 GB |
+| walker | bf3af68 | 30% | 2,554 / 3,228 | passed | 0 | +1,043.4 / +46.6 ps | +1,128.3 / +44.4 ps | 27 min, 2 | 1.8 GB |
+| memport | bf3af68 | 30% | 20,954 / 23,010 | passed | 0 | +1,042.0 / +43.0 ps | +1,124.6 / +50.0 ps | 1 h 48 min, 2 | 7.5 GB |
+| snoop | bf3af68 | 30% | 39,417 / 40,492 after clock tree | stopped in detailed routing | not reached | +623.0 / +49.6 ps after global routing | not reached | stopped at 1 h 06 min, 2 | 0.8 GB when stopped |
+| ingress | bf3af68 | 30% | 36,981 / 38,879 after clock tree | stopped in detailed routing | 6,562 after the first iteration, 1,827 at 80% of the second | +85.1 / +42.1 ps after global routing | not reached | stopped at 2 h 13 min, 2 | 11.4 GB when stopped |
+| walker | 53f8b3d | 55% | 2,554 / 3,231 | passed | 0 | +133.6 / +45.2 ps | +298.2 / +44.6 ps | 1 h 02 min, 2 | 1.8 GB |
+| regs | 644b9e5 | 55% | 3,745 / 4,584 after clock tree | stopped in detailed routing | 121 after the second optimization pass | +85.4 / +39.3 ps after global routing | not reached | stopped at 1 h 09 min, 2 | 2.2 GB when stopped |
 
-Every run shared the 8-core host with other builds (load average 8 to 55), so the wall times are upper figures. The slack after global routing comes from the flow's metrics with estimated wires, at the WC corner only. The snoop run was stopped at the start of detailed routing, when three detailed routers and the other work of the host came near its 24 GB. The ingress run was stopped in its second routing iteration, because it would not have finished before the CI run and the landing, which need the host's memory. The worst setup path of the walker and of the memory port runs from an input port to an output port through a few cells (the window set to the walk candidate's set in the walker, the W strobes from the data buffer to WSTRB in the memory port), so it is set by the 30% port budgets, not by the unit. The filter (44,877 cells at commit f1f6e00), the tracker (58,384), the I/O port (69,128) and the data buffer (160,371) are above the guide and have not been run. At about 0.3 GB per thousand cells in detailed routing (the memory port took 7.5 GB for 23,000 cells), the tracker, the I/O port and the data buffer would need about 18, 21 and 48 GB.
+Every run shared the 8-core host with other builds (load average 8 to 55), so the wall times are upper figures. The slack after global routing comes from the flow's metrics with estimated wires, at the WC corner only. The snoop run was stopped at the start of detailed routing, when three detailed routers and the other work of the host came near its 24 GB. The ingress run was stopped in its second routing iteration, because it would not have finished before the CI run and the landing, which need the host's memory. The worst setup path of the walker and of the memory port runs from an input port to an output port through a few cells (the window set to the walk candidate's set in the walker, the W strobes from the data buffer to WSTRB in the memory port), so under the 30% budgets it was set by the port delays, not by the unit. The walker was timed again on its routed design under the final SDC, with the same figures and +439.9 ps on the window path. The first regs run under the new budgets (commit 53f8b3d) showed -4.7 ps after global routing on the window way output, because 162 ps of clock latency sat inside its 10% share. Those registers now have 15% and the walker's candidate mux 20%, and the second run was stopped in detailed routing at the deadline for the host's CI run. The hazard and memory port units have not been run again under the 55% budgets.
+
+make synth-layout LAYOUT_UNIT=<unit> synthesizes one unit of the layout configuration and times it at the slow corner with an ideal clock against the same SDC (on the RTL of commit f808610, before the atomic credits and the exact free count, with the SDC of commit f9b6e64):
+
+| unit | cells | flops | worst setup slack | port paths that miss |
+|---|---|---|---|---|
+| data buffer | 161,691 (8 macros) | 19,945 | +157.1 ps | 0 |
+| I/O port | 68,216 | 9,902 | +51.5 ps | 0 |
+| tracker | 58,685 | 8,400 | -1,224.1 ps | 126 |
+| filter | 44,780 (24 macros) | 5,806 | +341.3 ps | 0 |
+| snoop | 39,417 | 6,157 | +160.1 ps | 0 |
+| ingress | 36,981 | 5,350 | -1,049.9 ps | 147 |
+| memory port | 20,954 | 3,901 | +205.5 ps | 0 |
+| hazard | 13,456 | 1,866 | +434.3 ps | 0 |
+| regs | 3,745 | 341 | +163.6 ps | 0 |
+| walker | 2,554 | 463 | +203.8 ps | 0 |
+
+The tracker and ingress misses are paths through the unit that have no share of their own yet (known issue). The cells and flops per submodule of the four largest units are in the storage section of doc/design.rst. The filter (44,877 cells at commit f1f6e00), the tracker (58,384), the I/O port (69,128) and the data buffer (160,371) are above the guide and have not been run. At about 0.3 GB per thousand cells in detailed routing (the memory port took 7.5 GB for 23,000 cells), the tracker, the I/O port and the data buffer would need about 18, 21 and 48 GB.
 
 make netlist-test first has Yosys replace every cell of the netlist by its function in the ASAP7 RVT Liberty files, inside the units, which keep their hierarchy and instance names. Verilator is not given the cell instances themselves, because its inlining decision on the 440,000 cells had not finished after an hour. The result is compiled with the fakeram models of syn/models and the top-level testbench, and a 4,000-cycle random test with DMA runs in MOESI with direct transfer at the layout size. The test passes only on the testbench's PASS line. The Liberty functions are the ones synthesis mapped to, so an error in one of them would not show in this test, while make netlist-xprop simulates the ASAP7 Verilog cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v). dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
@@ -117,8 +136,10 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 |---|---|---|---|
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
-| Read bandwidth with the tracker pool short, all low class, CompAck 100 cycles late | R channel at least 90% full, with Retry | 86.8% (0.434 lines a cycle), no Retry occurred (known issue) | make test (sr3_retry_bandwidth) |
-| Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full, with Retry | 100% (0.500 lines a cycle), no Retry occurred (known issue) | make test (bandwidth_retry) |
+| Read bandwidth with the tracker pool short, all low class, every fill bringing an Evict, CompAck 100 cycles late | R channel within 2% of the bound that the specification gives for this stimulus (95.3%), and the low class at its share of trackers in 99% of the STATUS reads while a request waits | 88.3% (0.442 lines a cycle), share held in 97.5% of the reads, no Retry (known issue) | make test (sr3_retry_bandwidth) |
+| Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full | 100% (0.500 lines a cycle), trackers at most 117 (mean 115.8), 0 Retry. The Retry count is printed, not required, because at this load every head is admitted long before it counts the 64 cycles that Retry needs, so a Retry would break the head rule. retry_recovery holds the Retry requirement | make test (bandwidth_retry) |
+| Retry under streaming load, memory AR and then R held until Retry reaches 16 agents, then released | every retried request granted, resent and served, no request waiting over 1,320 cycles (the bound worked out in doc/verification.rst), and the R channel at least 90% full over 8,000 cycles from 1,000 cycles after the release | 22 Retry to 16 agents in two 600-cycle holds, 22 CreditGrant, 22 resends and 22 served, worst wait 974 cycles, 100% (0.500 lines a cycle) | make test (retry_recovery) |
+| DAT in while the mesh withholds DAT-out link credits for 3,000 cycles, eight Atomics, six WriteBacks and two snoops of Modified lines | DAT in never waits and nothing is lost, every message completes with the model's values | 28 DAT-in flits (8 of them operands) taken while the slice had no DAT-out credit, every WriteBack in memory before the credits resumed, all values as the model's. Before the atomic credits a_din_no_overflow fired at cycle 4,019 | make test (atomic_dat_out_starved) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 by the agents and 31 at the ports | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +425.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the RTL of commit f1f6e00 (bf3af68 gives the same). Path: from the DMA merge queue's registers in the data buffer through the merge issue and the I/O port's read engine into the I/O port's read order queue, 71 cells. 1,730 s and 2.1 GB for the run | make synth |
@@ -156,18 +177,20 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make pnr has met its checks on four of the ten units (registers, hazard, walker, memory port). The snoop and ingress runs were stopped in detailed routing, for memory and for time, after global routing with +623.0 ps and +85.1 ps of setup slack at WC. Ingress still had 1,827 router violations at 80% of its second iteration, so it needed more iterations than this host could give it. The filter, tracker, I/O port and data buffer have not been run, because they are above the guide. By the memory port's figure the data buffer would need about 48 GB in detailed routing, twice the host's 24 GB, and the tracker and the I/O port about 18 and 21 GB, which the host could give only with nothing else running, for several hours each. This is the second round of layout runs, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run on commit f1f6e00 checks 22 filter entries before the closing flush, the same as the agents hold.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
-- bandwidth_retry gets no Retry. With 32 agents each keeping four low-class ReadShared misses outstanding, 128 requests meet the 116 trackers that the low class may take, but the pool stays at 116 to 117 allocated (mean 115.8), every head is admitted before it has counted 64 cycles, and the R channel is 100% full. The test keeps its Retry check, so the requirement's case does not yet show that Retry does not lock in. ao5_high_oldest does run with Retry going on all the time, with CompAck 400 cycles late.
-- sr3_retry_bandwidth misses its target after three attempts. With the first retry rule every request went through Retry once the pool ran short (40% R-channel fill, RSP out carrying five flits a line). With the head timer that counts only cycles in which the pool itself is short, the all-low-class stream with CompAck 100 cycles late is held to 117 trackers by the eight-tracker headroom, gets no Retry, and fills the R channel to 86.8%. Letting every head count the cycles in which the queue or a grant goes first (one way to bound the wait of such a head) locked the slice into Retry: every request retried and 40.0% fill. The head timers now count those cycles in turns, one head a cycle, which gives the 86.8%. dr8_bandwidth, without the late CompAck, reaches 100%.
+- sr3_retry_bandwidth fails its two checks. Its 90% figure came from an earlier request, so it now asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. The bound is 95.3%, from 117 trackers held for the times the ports show (doc/verification.rst, Retry under streaming load). Two lost cycles per freed tracker were found and fixed in the RTL (a free count one cycle late, and a candidate register left empty while admission was closed), which raised the fill from 85.8% to 88.3% and the share from 13.1% to 97.5% of the reads. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%.
 - The CI figure (29.3 minutes) was taken with no other work on the host and is within the half-hour aim by 45 s, so a slower host or a longer test list can take it past half an hour. The coverage stage sets the length of the parallel phase, and make mutants follows it.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - walker_scrub_top, which runs scrub until MAINT_STATUS.scrub_rounds stops at 0xFFFF, simulates 6.3 million cycles, and its one run took 2,794 s of wall time on the shared host. It therefore sits in dv/tests/cases/testlist_long, which neither make test nor CI runs (doc/verification.rst gives the command).
-- Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The victim checks of the home model are loose, because the choice of a victim does not show at the ports, and the policy's preference for a single sharer is not checked. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
+- Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled). They cannot be reached while the agents keep the agent rules, as doc/verification.rst explains. The home model checks the policy's preference for a single sharer only where both lines were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles, so the check applies in the victim_policy tests (five or six victims each) but never in the random tests. The interface specification does not say whether a Unique entry, or an Owned entry with at most one sharer besides the owner, counts as a single sharer, so the tests accept either, and policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
 - Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
-- An atomic operand waits at the head of the DAT-in queue when four atomics are already queued, so DAT-out credits withheld for a long time also hold up DAT in. Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port enter the DMA merge through a two-entry FIFO with a registered ready, which adds a cycle before a W beat can issue (dma_throughput keeps its figures). make elab and the Verilator and slang lint do not report a net with two drivers between an interface and a plain port (the split of ingress once made one), so only the synthesis flow shows such a fault.
+- Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port enter the DMA merge through a two-entry FIFO with a registered ready, which adds a cycle before a W beat can issue (dma_throughput keeps its figures). The Verilator and slang lint do not report a net with two drivers between an interface and a plain port. make elab does, because it checks drivers on the kept hierarchy (doc/verification.rst, Elaboration check).
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
 - make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold and ingress_hold3) is proved by k-induction at 2 and 3 agents and the resend order on a set (AO4, ingress_resend) at 2 agents, both without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
+- Atomic credits: at most four Atomics are between their GoWrite and the ALU's take of their operand, and no test measures what that cap costs in atomic throughput. atomic_rsp_out_starved passes on the RTL before the atomic credits too, so it does not show the fault. The DAT-in head's bank wait of at most eight cycles rests on the round-robin proof, which covers four and five ports, while the data buffer's arbiters have nine. The operand queue (four entries of 281 bits) and the new bank port have not been through make synth.
+- Under the 55% port budgets, make synth-layout LAYOUT_UNIT=tracker misses by 1,224.1 ps and LAYOUT_UNIT=ingress by 1,049.9 ps, on paths through the unit that have no share of their own yet: the walk candidate's set to the filter read and hazard insert at P1 (-1,031 ps, crossing regs, walker and tracker in one cycle), the DMA candidate to the allocation (-1,004.4 ps), the I/O port's read done to the walker's reserved-free flag (-1,224.1 ps), and the free count into the ingress candidate (-1,049.9 ps). The whole slice's make synth-layout meets timing on its netlist (+492.3 ps), so these are budget misses, not slice misses, but they need either a share per path or a register in the RTL before those units can be laid out under the rule. make synth at full size has not been run on the RTL with the atomic credits and the exact free count.
+- retry_recovery's checks and the victim_policy tests have not been shown to fail on a planted fault.
