@@ -77,11 +77,11 @@ make mutants
 | make pnr | placement and routing of one unit of the layout configuration, checked by syn/pnr_check.sh (outside CI) |
 | make netlist-test | the synthesized netlist of the layout configuration in the top-level testbench, one mixed random test (outside CI) |
 | make netlist-xprop | the same netlist in Icarus from unknown state, control outputs checked through and after reset (outside CI) |
-| make mutants | planted faults against their tests |
+| make mutants | planted faults against their tests, on copies built like make test. A named test that passed in make test on the same sources is its baseline |
 
 The top-level testbench is built once per filter size and agent and tracker count (``+sets``, ``+agents`` and ``+trackers`` in the testlist, 32 agents and 128 trackers when a test names none), and every test of that configuration runs on that binary with its own plusargs. The tests are methods of one class inside the testbench. Verilator inlines a module task into its caller, which had made the whole test dispatch a single coroutine of about 135,000 lines of C++, too large for gcc to optimize, and it never inlines class methods. A file in dv/tests therefore holds class members only (tasks, functions, variables, localparams). A process that watches the ports goes into dv/tests/lhn_probes.sv, which is included at module scope. A new test is a task in dv/tests, a line in the dispatch of run_test and a line in the testlist.
 
-The testbench C++ is compiled at -O1. Verilator's C++ files are compiled one by one rather than in groups, and Verilator's DFG pass is off, so that ccache can give each mutant copy every object that its change leaves alone. The unit benches stay at -O0, apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per configuration and the summed and longest test run times, and .ci/run prints the wall time of every stage.
+make test builds the unit benches and the testbench with Verilator's coverage points and writes a results file that names the sources it ran on, and make coverage merges the data of that run, so make test coverage (which .ci/run runs beside lint, elab and formal) runs every test once. The planted-fault copies are built the same way, and a named test that passed in make test on the same sources is taken as its baseline. The testbench C++ is compiled at -O1 with Verilator's DFG pass off. The builds that a planted fault uses (4,096 and 16 sets, read from the table) compile Verilator's C++ files one by one, so that ccache can give each mutant copy every object that its change leaves alone, and the other builds join their files into eight groups, which halves their compile time. The unit benches are compiled file by file with the DFG pass off as well, and stay at -O0 apart from the hazard bench, because they run for seconds. dv/run_tests.sh prints the build time per configuration and the summed and longest test run times, and .ci/run prints the wall time of every stage.
 
 ## Synthesis and layout
 
