@@ -136,9 +136,9 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 |---|---|---|---|
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory | R channel at least 90% full | 100% (0.50 lines a cycle) | make test (dr8_bandwidth) |
 | Snoop latency on an idle slice, REQ port to SNP port | at most 8 cycles | 7 cycles | make test (dr10_snoop_latency) |
-| Read bandwidth with the tracker pool short, all low class, every fill bringing an Evict, CompAck 100 cycles late | R channel within 2% of the bound that the specification gives for this stimulus (95.3%), and the low class at its share of trackers in 99% of the STATUS reads while a request waits | 88.3% (0.442 lines a cycle), share held in 97.5% of the reads, no Retry (known issue) | make test (sr3_retry_bandwidth) |
+| Read bandwidth with the tracker pool short, all low class, every fill bringing an Evict, CompAck 100 cycles late | R channel within 2% of the bound that the specification gives for this stimulus (94.8% on this RTL), and the low class at its share of trackers in 99% of the STATUS reads while a request waits | 87.8% (0.439 lines a cycle), share held in 96.7% of the reads, no Retry (known issue) | make test (sr3_retry_bandwidth) |
 | Read bandwidth, 32 agents streaming ReadShared misses, 120-cycle memory, all low class with four requests outstanding per agent | R channel at least 90% full | 100% (0.500 lines a cycle), trackers at most 117 (mean 115.8), 0 Retry. The Retry count is printed, not required, because at this load every head is admitted long before it counts the 64 cycles that Retry needs, so a Retry would break the head rule. retry_recovery holds the Retry requirement | make test (bandwidth_retry) |
-| Retry under streaming load, memory AR and then R held until Retry reaches 16 agents, then released | every retried request granted, resent and served, no request waiting over 1,320 cycles (the bound worked out in doc/verification.rst), and the R channel at least 90% full over 8,000 cycles from 1,000 cycles after the release | 22 Retry to 16 agents in two 600-cycle holds, 22 CreditGrant, 22 resends and 22 served, worst wait 974 cycles, 100% (0.500 lines a cycle) | make test (retry_recovery) |
+| Retry under streaming load, memory AR and then R held until Retry reaches 16 agents, then released | every retried request granted, resent and served, no request waiting over 1,320 cycles (the bound worked out in doc/verification.rst), and the R channel at least 90% full over 8,000 cycles from 1,000 cycles after the release | 22 Retry to 17 agents in two 600-cycle holds, 22 CreditGrant, 22 resends and 22 served, worst wait 978 cycles, 100% (0.500 lines a cycle) | make test (retry_recovery) |
 | DAT in while the mesh withholds DAT-out link credits for 3,000 cycles, eight Atomics, six WriteBacks and two snoops of Modified lines | DAT in never waits and nothing is lost, every message completes with the model's values | 28 DAT-in flits (8 of them operands) taken while the slice had no DAT-out credit, every WriteBack in memory before the credits resumed, all values as the model's. Before the atomic credits a_din_no_overflow fired at cycle 4,019 | make test (atomic_dat_out_starved) |
 | Fairness, 32 agents asking ownership of one line | at most 31 transfers | 31 by the agents and 31 at the ports | make test (fairness) |
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
@@ -179,7 +179,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make pnr has met its checks on four of the ten units (registers, hazard, walker, memory port). The snoop and ingress runs were stopped in detailed routing, for memory and for time, after global routing with +623.0 ps and +85.1 ps of setup slack at WC. Ingress still had 1,827 router violations at 80% of its second iteration, so it needed more iterations than this host could give it. The filter, tracker, I/O port and data buffer have not been run, because they are above the guide. By the memory port's figure the data buffer would need about 48 GB in detailed routing, twice the host's 24 GB, and the tracker and the I/O port about 18 and 21 GB, which the host could give only with nothing else running, for several hours each. This is the second round of layout runs, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run on commit f1f6e00 checks 22 filter entries before the closing flush, the same as the agents hold.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
-- sr3_retry_bandwidth fails its two checks. Its 90% figure came from an earlier request, so it now asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. The bound is 95.3%, from 117 trackers held for the times the ports show (doc/verification.rst, Retry under streaming load). Two lost cycles per freed tracker were found and fixed in the RTL (a free count one cycle late, and a candidate register left empty while admission was closed), which raised the fill from 85.8% to 88.3% and the share from 13.1% to 97.5% of the reads. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%.
+- sr3_retry_bandwidth fails its two checks. Its 90% figure came from an earlier request, so it now asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. The bound is 94.8% in the CI run of the final RTL, from 117 trackers held for the times the ports show (doc/verification.rst, Retry under streaming load). Two lost cycles per freed tracker were found and fixed in the RTL (a free count one cycle late, and a candidate register left empty while admission was closed), which raised the fill from 85.8% to 88.3% and the share from 13.1% to 97.5% of the reads on the RTL of that fix. With the atomic credits merged as well, the CI run gives 87.8% against 94.8% and 96.7% of the reads. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%.
 - The CI figure (29.3 minutes) was taken with no other work on the host and is within the half-hour aim by 45 s, so a slower host or a longer test list can take it past half an hour. The coverage stage sets the length of the parallel phase, and make mutants follows it.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
