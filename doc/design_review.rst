@@ -93,7 +93,7 @@ Second review
      - Retry lock-in. Once one request is retried, every later request without a grant is retried too until the queue drains, and each resend competes for the agent's request credits. Under streaming load the slice settles near half the read bandwidth.
      - target missed
      - A new request without a grant waits in its ingress buffer and gets Retry only after 64 cycles in which too few general trackers were unallocated for its class. Cycles in which only the order rule held it back do not count, because counting them kept every request on the retry path at 40% fill. A resend uses its own ingress slot and needs no request credit, because the grant is its credit.
-     - sr3_retry_bandwidth (fails, see the known issues: 88.3% fill against a bound of 95.3%, and no Retry under its all-low-class stimulus), random_retry_*
+     - sr3_retry_bandwidth (fails, see the known issues: 87.8% fill against a bound of 94.8% in the CI run of the final RTL, and no Retry under its all-low-class stimulus), random_retry_*
    * - SR4
      - With the index line[11:0] XOR line[23:12], the XOR of set bits i, i+4 and i+8 equals slice bit i of the assumed slice hash. One slice uses 256 of its 4,096 sets, so the filter covers a sixteenth of its size and victims back-invalidate live lines.
      - target missed

@@ -544,7 +544,7 @@ We placed the shortfall with counters in a scratch copy of the testbench, on the
 
 The same counters showed 2.8 trackers on average waiting for the release arbiter, which frees one line a cycle, and 0.02 held by Evicts waiting behind their line. The first two causes were cycles that no rule of the interface specification asks for. The free count now counts the trackers freed in its own cycle, and the choice loads a head that waits only for admission, so a freed tracker goes to a waiting request in the first cycle P1 can allocate it, which the interface specification now gives as the reuse latency. With both changes the fill rose from 85.8% to 88.3% (0.442 lines a cycle), the mean of STATUS.trk_busy from 114.1 to 115.5, and 97.5% of the reads with a request waiting are held under the share check above (the earlier check, which allowed no reuse latency, found 13.1%).
 
-The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth).
+The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth). These figures are from the RTL with the two fixes alone. With the atomic credits merged as well, the CI run gives a fill of 87.8% against a bound of 94.8% (reads held at least 243.8 cycles), and the share held in 96.7% of the reads.
 
 Formal proofs
 =============
