@@ -788,7 +788,7 @@ The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's 
 
 The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90% or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points. A test that fails and is not a known issue stops make test, and make coverage then gives no figures.
 
-The figures below are from the coverage stage of one .ci/run on a clean clone (commit 5f0c44a), over the 17 unit benches and the 258 top-level tests, with the two known failures (`Tests`_) left out. The stage took 1,322 s beside the other stages.
+The figures below are from the make test coverage stage of one .ci/run on a clean clone (commit 781f4c4), over the 17 unit benches and the 274 top-level tests, with the one known failure (`Tests`_) left out. The stage took 1,137 s beside lint, elab and formal.
 
 .. list-table::
    :header-rows: 1
@@ -814,7 +814,7 @@ The figures below are from the coverage stage of one .ci/run on a clean clone (c
      - 100.0% (34/34)
    * - rtl/ingress
      - 100.0% (117/117)
-     - 99.3% (137/138)
+     - 99.3% (139/140)
    * - rtl/ioport
      - 100.0% (33/33)
      - 100.0% (78/78)
@@ -831,11 +831,11 @@ The figures below are from the coverage stage of one .ci/run on a clean clone (c
      - 100.0% (27/27)
      - 97.0% (64/66)
    * - rtl/tracker
-     - 96.8% (149/154)
-     - 97.5% (234/240)
+     - 96.8% (152/157)
+     - 97.6% (240/246)
    * - slice
-     - 99.0% (609/615)
-     - 98.7% (930/942)
+     - 99.0% (612/618)
+     - 98.7% (938/950)
 
 The points still missed are:
 
