@@ -144,15 +144,15 @@ make netlist-test first has Yosys replace every cell of the netlist by its funct
 | Fairness with both classes and the tracker pool short, retries counted | at most 31 transfers | 31 by the agents and 31 at the ports with 174 requests counted (dr7_fairness_classes), 31 and 31 with 327 requests (fairness_retry), 31 and 30 for the low-class request held by the headroom in fairness_headroom | make test (dr7_fairness_classes, fairness_retry, fairness_headroom) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +425.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the RTL of commit f1f6e00 (bf3af68 gives the same). Path: from the DMA merge queue's registers in the data buffer through the merge issue and the I/O port's read engine into the I/O port's read order queue, 71 cells. 1,730 s and 2.1 GB for the run | make synth |
 | Size | none given (40,000-cell layout guide) | 724,977 cells, 84,651 flops, 111 RAM macros and 368,820 um2 at 4,096 sets, on the RTL of commit f1f6e00 (per unit in doc/design_review.rst, DR9) | make synth |
-| CI time | half an hour on 8 cores | 29.3 minutes (1,755 s) for .ci/run from a clean clone with an empty HOME and a cold compiler cache on the 8-core host of these notes, with no other work running: lint 59 s, unit tests 1,014 s, top-level tests 1,291 s, elab 86 s, formal 118 s and coverage 1,322 s side by side, then make mutants in 433 s (commit 5f0c44a) | .ci/run |
-| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (609/615) of line points and 98.7% (930/942) of branch points over 17 unit benches and 258 top-level tests, commit 5f0c44a (per unit in doc/verification.rst) | make coverage (CI stage) |
+| CI time | half an hour on 8 cores, and within 100 minutes on 2 | 27.9 minutes (1,672 s) on 8 cores for .ci/run from a clean clone with an empty HOME and a cold compiler cache, with no other work running: lint 77 s, elab 138 s, formal 147 s and make test coverage 1,236 s (unit tests 387 s, top-level tests 1,218 s) side by side, then make mutants in 436 s, 176.2 CPU minutes (commit cc640cd). On 2 cores (taskset -c 0,1, the other six cores loaded by other work) 86.8 minutes (5,210 s): lint 148 s, elab 251 s, formal 317 s, make test coverage 3,527 s, make mutants 1,683 s, 166.5 CPU minutes, on commit de26206, which had 16 fewer top-level tests. The run before tests ran once on instrumented builds took 302 CPU minutes | .ci/run |
+| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (612/618) of line points and 98.7% (938/950) of branch points over 17 unit benches and 274 top-level tests, commit cc640cd (per unit in doc/verification.rst) | make coverage (CI stage) |
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 44,242 cycles while the other agents went from 512.5 to 529.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 449,719 cells, 62,132 flops, 32 RAM macros and 107,678 um2 for the whole slice, worst setup slack +492.3 ps at the slow corner on the netlist (the merge queue to the I/O port's read order queue), on the RTL of commit f1f6e00. Largest units: data buffer 160,371, I/O port 69,128, tracker 58,384, filter 44,877 (per unit in DR9) | make synth-layout |
 | Routed units of the layout configuration | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker and memory port units (table under Synthesis and layout). The snoop and ingress runs were stopped in detailed routing, with +623.0 ps and +85.1 ps of setup slack at WC after global routing, and the filter, tracker, I/O port and data buffer have not been run (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport, snoop, ingress |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (2,736 checks), and low in reset (netlist of the RTL of commit f1f6e00) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 695 requests by cycle 4,092, 199 Retry, 220 DMA writes and 101 DMA reads, 22 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks (netlist of the RTL of commit f1f6e00, 12 min 47 s wall time, 6.0 GB) | make netlist-test |
-| Planted faults | every fault killed, at most two waived | 74 of 76 rows killed, M23 and M25 waived (commit 5f0c44a, in the CI run above) | make mutants |
+| Planted faults | every fault killed, at most two waived | 81 of 83 rows killed, M23 and M25 waived (commit cc640cd, in the CI run above) | make mutants |
 
 The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
 
@@ -180,7 +180,7 @@ M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (d
 - make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run on commit f1f6e00 checks 22 filter entries before the closing flush, the same as the agents hold.
 - The home model takes over an evicting flag from the filter view, and it drops a flag learned while an agent was in removal or a flush was running when a later view shows the same entry without it, because a walk's back-invalidation clears its own mark without a message when the walked agents have already lost the line. A slice that lost a victim's flag on a held entry during a removal or a flush would therefore not be caught. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - sr3_retry_bandwidth fails its two checks. Its 90% figure came from an earlier request, so it now asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. The bound is 94.8% in the CI run of the final RTL, from 117 trackers held for the times the ports show (doc/verification.rst, Retry under streaming load). Two lost cycles per freed tracker were found and fixed in the RTL (a free count one cycle late, and a candidate register left empty while admission was closed), which raised the fill from 85.8% to 88.3% and the share from 13.1% to 97.5% of the reads on the RTL of that fix. With the atomic credits merged as well, the CI run gives 87.8% against 94.8% and 96.7% of the reads. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%.
-- The CI figure (29.3 minutes) was taken with no other work on the host and is within the half-hour aim by 45 s, so a slower host or a longer test list can take it past half an hour. The coverage stage sets the length of the parallel phase, and make mutants follows it.
+- The 8-core CI figure (27.9 minutes) was taken with no other work on the host, and the 2-core figure (86.8 minutes, with the other six cores busy) is within the 100-minute limit by 13 minutes and was taken before the 16 top-level tests of the atomic credits, the victim policy, retry recovery and the walker timing were added, so CI on a 2-core machine with this test list will take somewhat longer than that figure. The test stage sets the length. Verilator's -MAKEFLAGS option replaces the make job flag, so each testbench build compiles one file at a time, and on 8 cores the two ungrouped builds (4,096 and 16 sets) leave cores idle for most of the stage.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
 - walker_scrub_top, which runs scrub until MAINT_STATUS.scrub_rounds stops at 0xFFFF, simulates 6.3 million cycles, and its one run took 2,794 s of wall time on the shared host. It therefore sits in dv/tests/cases/testlist_long, which neither make test nor CI runs (doc/verification.rst gives the command).
