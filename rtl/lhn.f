@@ -54,6 +54,7 @@ rtl/databuf/lhn_databuf_merge.sv
 rtl/databuf/lhn_databuf_dma.sv
 rtl/databuf/lhn_databuf_evt.sv
 rtl/databuf/lhn_databuf_out.sv
+rtl/databuf/lhn_databuf_arb.sv
 rtl/databuf/lhn_databuf.sv
 rtl/memport/lhn_memport.sv
 rtl/regs/lhn_regs.sv

@@ -7,6 +7,7 @@ rtl/common/lhn_secded_enc_chk.sv
 rtl/atomic/lhn_atomic_chk.sv
 rtl/databuf/lhn_databuf_atomic_chk.sv
 rtl/databuf/lhn_databuf_chk.sv
+rtl/databuf/lhn_databuf_arb_chk.sv
 rtl/databuf/lhn_databuf_merge_chk.sv
 rtl/databuf/lhn_databuf_dma_chk.sv
 rtl/filter/lhn_filter_chk.sv
@@ -30,6 +31,7 @@ rtl/common/lhn_secded_enc_bind.sv
 rtl/atomic/lhn_atomic_bind.sv
 rtl/databuf/lhn_databuf_atomic_bind.sv
 rtl/databuf/lhn_databuf_bind.sv
+rtl/databuf/lhn_databuf_arb_bind.sv
 rtl/databuf/lhn_databuf_merge_bind.sv
 rtl/databuf/lhn_databuf_dma_bind.sv
 rtl/filter/lhn_filter_bind.sv

@@ -38,7 +38,6 @@ module lhn_databuf
 
   // Bank ports, in round-robin order
   localparam int unsigned NUM_PORTS = 9;
-  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned PORT_DAT_IN = 0;
   localparam int unsigned PORT_MEM_RD = 1;
   localparam int unsigned PORT_DAT_OUT = 2;
@@ -424,39 +423,30 @@ module lhn_databuf
   );
 
   // BANKS
-  logic [NUM_PORTS-1:0] bank_grant[NUM_BANKS];
+  logic [NUM_PORTS-1:0] bank_grant  [NUM_BANKS];
+  logic [NUM_BANKS-1:0] bank_enable;
+
+  lhn_databuf_arb #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_BANKS  (NUM_BANKS),
+      .PORT_DAT_IN(PORT_DAT_IN)
+  ) u_bank_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_req   (port_req),
+      .port_hold  (port_hold),
+      .port_bank  (port_bank),
+      .din_urgent (din_urgent),
+      .bank_grant (bank_grant),
+      .bank_enable(bank_enable),
+      .port_grant (port_grant)
+  );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic [ NUM_PORTS-1:0] req;
-    logic [ NUM_PORTS-1:0] rr_grant;
-    logic                  rr_valid;
-    // The one-hot grant is used instead.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PORT_IDX_W-1:0] rr_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                  priority_din;
-    logic                  write;
-    logic [ ROW_IDX_W-1:0] addr;
-    logic [     RAM_W-1:0] wdata;
+    logic                 write;
+    logic [ROW_IDX_W-1:0] addr;
+    logic [    RAM_W-1:0] wdata;
 
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-      assign req[p] = port_req[p] && !port_hold[p] && port_bank[p] == BANK_IDX_W'(b);
-    end
-
-    lhn_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (req),
-        .advance    (rr_valid && !priority_din),
-        .grant      (rr_grant),
-        .grant_idx  (rr_idx),
-        .grant_valid(rr_valid)
-    );
-
-    assign priority_din = din_urgent && req[PORT_DAT_IN];
-    assign bank_grant[b] = priority_din ? NUM_PORTS'(1) << PORT_DAT_IN : rr_grant;
     assign write = bank_grant[b][PORT_DAT_IN] || bank_grant[b][PORT_MEM_RD] ||
         bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
@@ -479,17 +469,12 @@ module lhn_databuf
         .WIDTH(RAM_W)
     ) u_ram (
         .clk  (clk),
-        .en   (rr_valid),
+        .en   (bank_enable[b]),
         .we   (write),
         .addr (addr),
         .wdata(wdata),
         .rdata(bank_rdata[b])
     );
-  end
-
-  always_comb begin
-    port_grant = '0;
-    for (int b = 0; b < NUM_BANKS; b++) port_grant |= bank_grant[b];
   end
 
   // LINE AND ERROR EVENTS
