@@ -568,10 +568,14 @@ Proofs
      - depth 4, width 3, abc pdr
      - pops in push order against a reference queue, the count, full and empty
      - other depths
-   * - rr_arb_n4, rr_arb_n5
-     - 4 and 5 requesters, abc pdr
-     - one grant, only to a requester, grant_valid and grant_idx agree, and a requester that keeps its request is granted before N advances pass it over
-     - wider arbiters
+   * - rr_arb_n4, rr_arb_n5, rr_arb_n9
+     - 4, 5 and 9 requesters, abc pdr
+     - one grant, only to a requester, grant_valid and grant_idx agree, and a requester that keeps its request is granted before N advances pass it over. At 9 requesters this is the width of the data buffer's bank arbiters, so a waiting bank port is passed over at most eight times
+     - the widths of the other instances (6 error sources, the agent count and the tracker count)
+   * - databuf_arb
+     - the data buffer's four bank arbiters as built (lhn_databuf_arb, 9 ports), abc pdr
+     - each bank grants at most one port, only a port that requests that bank and is not held, and enables its RAM exactly when some port requests it. The DAT-in port is granted in the cycle of its request at the urgent level, and otherwise waits at most eight cycles for its bank (the Bank grant row of the DAT-in table in the design notes)
+     - the request sources themselves. That the head keeps its request and bank is checked in simulation (see `Assumptions`_)
    * - hazard
      - 4 trackers, lines drawn from 3 values, abc pdr
      - every wait list in the unit equals a reference list in arrival order, with a back-invalidation right behind the active tracker: the same trackers, each linked once, the head active, the same successors, predecessors and tails. The insert result names the predecessor, a release wakes exactly its next waiter a cycle later, and nothing else wakes
@@ -626,7 +630,11 @@ Each harness assumes only the legal behaviour of the units around it:
 * ingress, for the resend order only: a fresh request carries the set of its line in the low bits of its txn, which ingress stores and returns but never reads, so the set of a retried request is known from its Retry. A resend is on the set of the oldest retried request of its pair that has not been resent;
 * ingress, for the progress proof only: at least 32 free trackers, no set or bank blocking and no DMA candidate at P1, P1 taking every candidate, RSP out taking every message, and an agent that holds a grant sending its resend before any fresh request;
 * I/O port order: allocation only below the quota, a ready event once per burst and only while it waits, never one slot on both event ports in a cycle, and a slot freed only after it issued;
-* tracker: none beyond the reset.
+* tracker: none beyond the reset;
+* rr_arb: none beyond the reset. Requests and advances are free;
+* databuf_arb: the DAT-in port, once it requests and is not granted, requests again in the next cycle with the same bank, and it is never held for the error log. The other eight ports (requests, banks and holds) and the urgent level are free, so the bound holds whatever the memory, DMA, atomic and DAT-out ports do.
+
+The databuf_arb assumptions are those of the design. The DAT-in request is the head of the DAT-in FIFO with no cancel, atomic or divert flag, and the head pops only when it is granted or when one of those flags sends it elsewhere, so an ungranted head stays at the head with the same tracker and half, which give its bank. port_hold has no DAT-in bit. The bank arbiters' checker (lhn_databuf_arb_chk) asserts both as a_din_req_kept and a_din_never_held at full size, together with the concurrent forms of the proved properties (a_bank_onehot, a_bank_to_requester, a_bank_enable, a_din_urgent_wins, a_din_bank_wait). make test binds the checker in every top-level test and data buffer bench. We ran unit_databuf, atomic_dat_out_starved and dma_merge_stress_mesi on this RTL, and none of its assertions fired.
 
 Planted faults
 --------------
@@ -646,6 +654,18 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
    * - rr_arb_n4
      - the pointer stays on the granted requester
      - a_no_starvation at step 6
+   * - rr_arb_n9
+     - the pointer stays on the granted requester
+     - a_no_starvation of requester 1 at step 10 (a bounded abc bmc3 run). The SymbiYosys witness converter stops on this trace, so make formal reports ERROR instead of FAIL, which fails as well
+   * - databuf_arb
+     - the pointer stays on the granted requester (in lhn_rr_arb)
+     - a_din_bank_wait at step 11
+   * - databuf_arb
+     - the urgent override removed (no priority for the DAT-in head)
+     - a_din_urgent_wins at step 2
+   * - databuf_arb
+     - the urgent override taken when the DAT-in port does not request (M14 of the planted-fault table)
+     - a_bank_to_requester at step 1
    * - hazard
      - a back-invalidation linked at the tail instead of behind the active tracker
      - a_rsp_pred, a_next and a_prev at step 19
@@ -677,6 +697,8 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
      - the reserved tracker taken by the pass in P6 not excluded at P5
      - a_binv_free at step 7
 
+We also lowered the bound of a_din_bank_wait to seven cycles in a copy of the databuf_arb harness, and it failed at step 10, so the wait of eight cycles is reached and the bound is exact. With the urgent override removed, unit_databuf fails as well, on a_din_urgent_wins of the bank arbiters' checker.
+
 The retry-hold fault also fails unit_ingress (seed 1, run on with an error limit so that every assertion shows). a_retry_pair_idle fires at the retry decision, and one clock later the checker's a_pair_one_retry and a_retry_msg_once fire, the second when the extra Retry leaves on RSP out.
 
 Results
@@ -685,6 +707,8 @@ Results
 ``make formal`` passed all eleven proofs in 529 s of wall time with four proofs at a time, on the shared 8-core host under a load average of 15 to 19 from other builds. The hazard proof sets the length. In a .ci/run on a clean clone with every stage at the same priority, the hazard proof passed the time limit (then 900 s) and failed while the testbench builds of three stages held the cores. The simulation stages of .ci/run now run at a lower priority and the limit is 1,800 s. make formal on the same clone, beside the start of the planted-fault stage, then passed all eleven in 121 s, hazard in 119 s.
 
 ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are from ``dv/formal/run_formal.sh`` on the ingress group alone under a load average of about 20, two proofs at a time for ingress_hold and ingress_resend and one at a time for ingress_hold3, where the seven ingress proofs took 121 s together. make formal with all fourteen proofs then passed in 108 s of wall time, two proofs at a time under a load average of 11 to 13, with the hazard proof at 102 s, ingress_hold at 8 s, ingress_hold3 at 19 s and ingress_resend at 16 s. On the same host abc pdr, run on a first version of the harness without the ``i_*`` invariants of these two proofs, proved the retry hold in 213 s and had not proved the resend order after 10 minutes. Yices had not closed the induction step of the resend order after six minutes at depth 2, and runs at depths 3 and 4 were stopped still open after two to four minutes. At 3 agents Bitwuzla had not closed the induction step of the resend order after five minutes, and a bounded run at 3 agents found no failure in steps 0 to 15 before it was stopped at 15 minutes, so the resend order has no proof at 3 agents.
+
+rr_arb_n9 and databuf_arb came with the split of the data buffer's bank arbiters into lhn_databuf_arb. Their times are from ``dv/formal/run_formal.sh`` on the rr_arb and databuf_arb groups, one proof at a time under a load average of about 15, where the four proofs took 6 s together. pdr itself needs 0.4 s for rr_arb_n9 and 0.2 s for databuf_arb, and the rest is the Yosys front end. The full make formal was not run again for them, because no other proof reads the files they changed.
 
 .. list-table::
    :header-rows: 1
@@ -702,6 +726,14 @@ ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are
      - PASS
      - abc pdr, unbounded
      - 6 s, 6 s
+   * - rr_arb_n9
+     - PASS
+     - abc pdr, unbounded
+     - 2 s
+   * - databuf_arb
+     - PASS
+     - abc pdr, unbounded
+     - 2 s
    * - hazard
      - PASS
      - abc pdr, unbounded
