@@ -437,8 +437,8 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - a_din_evt_room, a_din_evt_level, the databuf_evt proof
    * - Bank grant
      - 8 cycles, 0 at the urgent level
-     - Each bank has a round-robin arbiter over the nine bank ports, and every grant lasts one cycle, so a waiting port is passed over at most eight times. From four flits in the FIFO on (the urgent level), the head wins its bank outright.
-     - a_din_head_wait, a_din_urgent_grant, and the round-robin proof of make formal (at four and five ports)
+     - Each bank has a round-robin arbiter over the nine bank ports (lhn_databuf_arb), and every grant lasts one cycle, so a waiting port is passed over at most eight times. From four flits in the FIFO on (the urgent level), the head wins its bank outright.
+     - a_din_head_wait, a_din_urgent_grant, the round-robin proof at nine ports (rr_arb) and the databuf_arb proof of the data buffer's own bank arbiters
    * - Error log
      - 0 cycles
      - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
