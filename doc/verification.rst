@@ -576,6 +576,14 @@ Proofs
      - the data buffer's four bank arbiters as built (lhn_databuf_arb, 9 ports), abc pdr
      - each bank grants at most one port, only a port that requests that bank and is not held, and enables its RAM exactly when some port requests it. The DAT-in port is granted in the cycle of its request at the urgent level, and otherwise waits at most eight cycles for its bank (the Bank grant row of the DAT-in table in the design notes)
      - the request sources themselves. That the head keeps its request and bank is checked in simulation (see `Assumptions`_)
+   * - databuf_evt
+     - the data buffer's line-event unit (lhn_databuf_evt) with a four-entry DAT-in event FIFO and six error sources, abc pdr
+     - the DAT-in event FIFO never holds more than two events and always has room for the head's event, whatever the memory, merge and error events do, so the DAT-in head never waits for event room
+     - the events' contents and the tracker's use of them, which the data buffer bench checks
+   * - tracker_atomic
+     - 8 trackers, ATOMIC_CREDITS credits, abc pdr
+     - the free credits and the held ones always add up to ATOMIC_CREDITS, a GoWrite of an Atomic wins RSP out only while a credit is free, each such GoWrite arms its tracker in the next cycle, and the offers of every other response pass the mask unchanged
+     - the operand queue itself, whose room the bound checker of the data buffer's atomic path asserts in simulation
    * - hazard
      - 4 trackers, lines drawn from 3 values, abc pdr
      - every wait list in the unit equals a reference list in arrival order, with a back-invalidation right behind the active tracker: the same trackers, each linked once, the head active, the same successors, predecessors and tails. The insert result names the predecessor, a release wakes exactly its next waiter a cycle later, and nothing else wakes
@@ -632,6 +640,8 @@ Each harness assumes only the legal behaviour of the units around it:
 * I/O port order: allocation only below the quota, a ready event once per burst and only while it waits, never one slot on both event ports in a cycle, and a slot freed only after it issued;
 * tracker: none beyond the reset;
 * rr_arb: none beyond the reset. Requests and advances are free;
+* tracker_atomic: an Atomic's GoWrite is not offered again while its tracker holds a credit;
+* databuf_evt: none beyond the reset;
 * databuf_arb: the DAT-in port, once it requests and is not granted, requests again in the next cycle with the same bank, and it is never held for the error log. The other eight ports (requests, banks and holds) and the urgent level are free, so the bound holds whatever the memory, DMA, atomic and DAT-out ports do.
 
 The databuf_arb assumptions are those of the design. The DAT-in request is the head of the DAT-in FIFO with no cancel, atomic or divert flag, and the head pops only when it is granted or when one of those flags sends it elsewhere, so an ungranted head stays at the head with the same tracker and half, which give its bank. port_hold has no DAT-in bit. The bank arbiters' checker (lhn_databuf_arb_chk) asserts both as a_din_req_kept and a_din_never_held at full size, together with the concurrent forms of the proved properties (a_bank_onehot, a_bank_to_requester, a_bank_enable, a_din_urgent_wins, a_din_bank_wait). make test binds the checker in every top-level test and data buffer bench. We ran unit_databuf, atomic_dat_out_starved and dma_merge_stress_mesi on this RTL, and none of its assertions fired.
