@@ -159,10 +159,20 @@ Register map
      - RO
      - 0x0000_0000
      - Events of error code c (1 to 11), named as in the code table below
+   * - 0x0C0
+     - CONFIG
+     - RO
+     - see fields
+     - Filter size, agent count and tracker count of the build
+   * - 0x0C4
+     - VERSION
+     - RO
+     - 0x0000_0100
+     - Release number
 
 Bits not listed in the field tables read as zero and ignore writes.
 A WO register reads as zero without an error response.
-Offsets 0x068 to 0x07C and 0x0AC up are unmapped.
+Offsets 0x068 to 0x07C, 0x0AC to 0x0BC and 0x0C8 up are unmapped.
 
 Fields
 ------
@@ -401,6 +411,41 @@ An agent that is enabled again is owed two request credits from cycle A+3, where
      - Stored state check bits
 
 The window shows the words as they are stored, before correction. The read is made by a pass of its own through the coherence pipeline, so it sees the row with the writes of every older pass and never races with a transaction. A write to FLT_WIN_SEL during a read replaces the selection, and the data registers then show the later selection.
+
+.. list-table:: CONFIG
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - sets_log2
+     - log2 of the filter sets (FILTER_SETS)
+   * - 13:8
+     - agents
+     - Configured agent count (NUM_AGENTS)
+   * - 23:16
+     - trackers
+     - Tracker count (NUM_TRACKERS)
+
+.. list-table:: VERSION
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - minor
+     - Minor release number, 0
+   * - 15:8
+     - major
+     - Major release number, 1
+
+CONFIG and VERSION are constants of the build, so software can tell which configuration it runs on before it sizes agent masks, set numbers or tracker counts.
+CONFIG reads 0x0080_200C at full size (4,096 sets, 32 agents, 128 trackers) and 0x0020_0808 in the layout configuration (256 sets, 8 agents, 32 trackers).
+Like every other read-only register, a write to either one is answered with PSLVERR and changes nothing.
 
 Error log
 ---------

@@ -34,8 +34,27 @@
 /* Event counter of error code c (1 to 11) */
 #define LHN_ERR_CNT_OFFSET(c) (0x080u + 4u * ((uint32_t)(c) - 1u))
 
+#define LHN_CONFIG_OFFSET  0x0C0u
+#define LHN_VERSION_OFFSET 0x0C4u
+
 /* ID */
 #define LHN_ID_VALUE 0x4C484E01u
+
+/* CONFIG (constants of the build) */
+#define LHN_CONFIG_SETS_LOG2_SHIFT 0u
+#define LHN_CONFIG_SETS_LOG2_MASK  0x0000000Fu
+#define LHN_CONFIG_AGENTS_SHIFT    8u
+#define LHN_CONFIG_AGENTS_MASK     0x00003F00u
+#define LHN_CONFIG_TRACKERS_SHIFT  16u
+#define LHN_CONFIG_TRACKERS_MASK   0x00FF0000u
+
+/* VERSION */
+#define LHN_VERSION_MINOR_SHIFT 0u
+#define LHN_VERSION_MINOR_MASK  0x000000FFu
+#define LHN_VERSION_MAJOR_SHIFT 8u
+#define LHN_VERSION_MAJOR_MASK  0x0000FF00u
+#define LHN_VERSION_MAJOR       1u
+#define LHN_VERSION_MINOR       0u
 
 /* MODE */
 #define LHN_MODE_MOESI_SHIFT           0u

@@ -2,8 +2,9 @@
 module lhn_regs
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_AGENTS  = 32,
-    parameter int unsigned FILTER_SETS = 4096
+    parameter int unsigned NUM_AGENTS   = 32,
+    parameter int unsigned NUM_TRACKERS = 128,
+    parameter int unsigned FILTER_SETS  = 4096
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,6 +58,8 @@ module lhn_regs
   localparam logic [11:0] ADDR_FLT_WIN_STATE = 12'h064;
   localparam logic [11:0] ADDR_ERR_CNT_FIRST = 12'h080;  // code 1
   localparam logic [11:0] ADDR_ERR_CNT_LAST = 12'h0A8;  // code 11
+  localparam logic [11:0] ADDR_CONFIG = 12'h0C0;
+  localparam logic [11:0] ADDR_VERSION = 12'h0C4;
 
   localparam logic [31:0] ID_VALUE = 32'h4C48_4E01;
   localparam int unsigned COUNT_W = 16;
@@ -64,6 +67,14 @@ module lhn_regs
   localparam int unsigned CODES = 11;  // ERR_FLT_CE to ERR_AGENT_OFF
   localparam int unsigned IRQ_W = 4;
   localparam logic [23:0] SCRUB_INTERVAL_RESET = 24'h00_1000;
+
+  // BUILD IDENTIFICATION
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [31:0] CONFIG_VALUE = {
+    8'd0, 8'(NUM_TRACKERS), 2'd0, 6'(NUM_AGENTS), 4'd0, 4'(SET_W)
+  };
+  localparam logic [31:0] VERSION_VALUE = {16'd0, VERSION_MAJOR, VERSION_MINOR};
 
   // CONTROL REGISTERS
   logic                                moesi_q;
@@ -105,7 +116,7 @@ module lhn_regs
       ADDR_ID, ADDR_STATUS, ADDR_ERR_INFO0, ADDR_ERR_LINE_LO, ADDR_ERR_LINE_HI, ADDR_ERR_COUNT,
           ADDR_AGENT_OUT, ADDR_AGENT_FLUSH_WAIT, ADDR_AGENT_REMOVING, ADDR_MAINT_STATUS,
           ADDR_FLT_WIN_STATUS, ADDR_FLT_WIN_TAG_LO, ADDR_FLT_WIN_TAG_HI, ADDR_FLT_WIN_PRESENCE,
-          ADDR_FLT_WIN_STATE: begin
+          ADDR_FLT_WIN_STATE, ADDR_CONFIG, ADDR_VERSION: begin
         mapped   = 1'b1;
         writable = 1'b0;
       end
@@ -160,6 +171,8 @@ module lhn_regs
     read_data = '0;
     case (paddr)
       ADDR_ID:               read_data = ID_VALUE;
+      ADDR_CONFIG:           read_data = CONFIG_VALUE;
+      ADDR_VERSION:          read_data = VERSION_VALUE;
       ADDR_MODE:             read_data[3:0] = {victim_policy_q, direct_transfer_q, moesi_q};
       ADDR_AGENT_EN:         read_data = agent_en_q;
       ADDR_STATUS: begin

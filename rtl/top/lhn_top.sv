@@ -287,8 +287,9 @@ module lhn_top
 
   // REGISTERS
   lhn_regs #(
-      .NUM_AGENTS (NUM_AGENTS),
-      .FILTER_SETS(FILTER_SETS)
+      .NUM_AGENTS  (NUM_AGENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .FILTER_SETS (FILTER_SETS)
   ) u_regs (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -5,6 +5,11 @@ module tb_regs;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned WATCHDOG = 200000;
 
+  // BUILD OF THE BENCH
+  localparam int unsigned SETS_LOG2 = 12;
+  localparam int unsigned AGENTS = 32;
+  localparam int unsigned TRACKERS = 128;
+
   // REGISTER MAP, FROM THE REGISTER DESCRIPTION
   localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] MODE = 12'h004;
@@ -33,10 +38,16 @@ module tb_regs;
   localparam logic [11:0] FLT_WIN_PRESENCE = 12'h060;
   localparam logic [11:0] FLT_WIN_STATE = 12'h064;
   localparam logic [11:0] ERR_CNT_BASE = 12'h080;  // code c at 0x080 + 4 (c - 1)
+  localparam logic [11:0] CONFIG = 12'h0C0;
+  localparam logic [11:0] VERSION = 12'h0C4;
   localparam int unsigned CODES = 11;
   localparam logic [31:0] SCRUB_INTERVAL_RESET = 32'h0000_1000;
   localparam logic [31:0] ID_VALUE = 32'h4C48_4E01;
   localparam logic [31:0] COUNT_MAX = 32'h0000_FFFF;
+  localparam logic [31:0] CONFIG_VALUE = {
+    8'd0, 8'(TRACKERS), 2'd0, 6'(AGENTS), 4'd0, 4'(SETS_LOG2)
+  };
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;  // release 1.0
 
   // CLOCK, RESET AND DUT
   logic clk;
@@ -59,7 +70,11 @@ module tb_regs;
   lhn_csr_if csr ();
   lhn_maint_if maint ();
 
-  lhn_regs dut (
+  lhn_regs #(
+      .NUM_AGENTS  (AGENTS),
+      .NUM_TRACKERS(TRACKERS),
+      .FILTER_SETS (1 << SETS_LOG2)
+  ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .csr    (csr.regs),
@@ -135,7 +150,8 @@ module tb_regs;
                         ERR_LINE_HI, ERR_COUNT, IRQ_EN, IRQ_STATUS, AGENT_OUT, AGENT_FLUSH_WAIT,
                         AGENT_FLUSH_DONE, AGENT_REMOVING, FLUSH_CTRL, SCRUB_CTRL, SCRUB_INTERVAL,
                         MAINT_STATUS, ERR_CLEAR, FLT_WIN_SEL, FLT_WIN_STATUS, FLT_WIN_TAG_LO,
-                        FLT_WIN_TAG_HI, FLT_WIN_PRESENCE, FLT_WIN_STATE} || is_code_count(addr);
+                        FLT_WIN_TAG_HI, FLT_WIN_PRESENCE, FLT_WIN_STATE, CONFIG, VERSION} ||
+        is_code_count(addr);
   endfunction
 
   function automatic logic writable(input logic [11:0] addr);
@@ -150,6 +166,8 @@ module tb_regs;
   function automatic logic [31:0] expected_read(input logic [11:0] addr);
     case (addr)
       ID: return ID_VALUE;
+      CONFIG: return CONFIG_VALUE;
+      VERSION: return VERSION_VALUE;
       MODE: return model_mode;
       AGENT_EN: return model_agent_en;
       STATUS: return {16'b0, 8'(csr.trk_busy), 7'b0, csr.init_done};
@@ -506,6 +524,8 @@ module tb_regs;
     read_expect(FLT_WIN_PRESENCE, 32'h0);
     read_expect(FLT_WIN_STATE, 32'h0);
     for (int c = 0; c < int'(CODES); c++) read_expect(ERR_CNT_BASE + 12'(4 * c), 32'h0);
+    read_expect(CONFIG, CONFIG_VALUE);
+    read_expect(VERSION, VERSION_VALUE);
   endtask
 
   // Fields of the walker's status registers, from the register description.
@@ -651,11 +671,13 @@ module tb_regs;
   task automatic check_slverr();
     logic [31:0] data;
     logic err;
-    logic [11:0] unmapped[17] = '{
+    logic [11:0] unmapped[19] = '{
         12'h068,
         12'h06C,
         12'h07C,
         12'h0AC,
+        12'h0BC,
+        12'h0C8,
         12'h0FC,
         12'h100,
         12'h7FC,
@@ -670,8 +692,10 @@ module tb_regs;
         12'h081,
         12'h0A9
     };
-    logic [11:0] read_only[18] = '{
+    logic [11:0] read_only[20] = '{
         ID,
+        CONFIG,
+        VERSION,
         STATUS,
         ERR_INFO0,
         ERR_LINE_LO,
@@ -698,6 +722,10 @@ module tb_regs;
     foreach (read_only[i]) begin
       transfer(1'b1, read_only[i], 32'hFFFF_FFFF, 4'hF, data, err);
     end
+    transfer(1'b1, CONFIG, 32'h0, 4'hF, data, err);
+    transfer(1'b1, VERSION, 32'h0, 4'hF, data, err);
+    read_expect(CONFIG, CONFIG_VALUE);
+    read_expect(VERSION, VERSION_VALUE);
 
     // unaligned addresses next to writable registers change nothing
     transfer(1'b1, MODE + 12'h1, 32'hF, 4'hF, data, err);
@@ -808,7 +836,7 @@ module tb_regs;
       else drive_events('0);
 
       if ($urandom() % 4 == 0) walker_random();
-      case ($urandom() % 10)
+      case ($urandom() % 11)
         0: addr = 12'($urandom()) & 12'h0FF;
         1, 2: addr = ERR_STATUS;
         3: addr = MODE;
@@ -816,6 +844,7 @@ module tb_regs;
         5: addr = IRQ_STATUS;
         6: addr = ($urandom() % 8 == 0) ? ERR_CLEAR : ERR_CNT_BASE + 12'($urandom_range(10) * 4);
         7: addr = 12'($urandom_range(26) * 4);
+        8: addr = ($urandom() % 2 == 0) ? CONFIG : VERSION;
         default: addr = 12'($urandom_range(9) * 4);
       endcase
       strb = ($urandom() % 5 == 0) ? 4'($urandom()) : 4'($urandom()) | 4'b0001;
