@@ -794,6 +794,7 @@ endtask
 `include "lhn_tests_errors.sv"
 `include "lhn_tests_walker.sv"
 `include "lhn_tests_victim.sv"
+`include "lhn_tests_config.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -864,6 +865,7 @@ task automatic run_test(string name);
     "adm_two_resends": t_adm_two_resends();
     "adm_grant_sweep": t_adm_grant_sweep();
     "registers": t_registers();
+    "config_registers": t_config_registers();
     "axi_error": t_axi_error();
     "random": t_random();
     "hr1_request": t_hr1_request();
