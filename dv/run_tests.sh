@@ -79,8 +79,36 @@ fault_keys() {
   done | sort -u
 }
 
+# BUILD JOBS
+# The builds share LHN_JOBS compile jobs, fewer when memory is short, because a
+# gcc job on the large files of the ungrouped builds can take over 1 GB. Every
+# build gets at least one job, and the ungrouped builds take the remainder.
+# MAKEFLAGS is cleared for Verilator: under a parallel make it names the
+# caller's job server, and Verilator then drops its own job flag and its make
+# compiles one file at a time.
+build_jobs_plan() {
+  local count=0 budget=$JOBS memory_kb share extra key
+  memory_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2>/dev/null)
+  if [ -n "$memory_kb" ] && [ $((memory_kb / 1536000)) -lt "$budget" ]; then
+    budget=$((memory_kb / 1536000))
+  fi
+  for key in $keys; do count=$((count + 1)); done
+  share=$((budget / count))
+  extra=$((budget % count))
+  [ "$share" -ge 1 ] || { share=1; extra=0; }
+  for key in $(echo "$ungrouped" | grep -xF "$keys") $(echo "$keys" | grep -vxF "$ungrouped"); do
+    if [ "$extra" -gt 0 ]; then
+      echo "$key $((share + 1))"
+      extra=$((extra - 1))
+    else
+      echo "$key $share"
+    fi
+  done
+}
+
 build_one() {
   local key=$1
+  local jobs=$2
   local sets=${key%%_*}
   local key_groups=$groups
   if [ -z "$key_groups" ]; then
@@ -94,11 +122,11 @@ build_one() {
     defines+=(-DLHN_NUM_AGENTS="${counts%_t*}" -DLHN_NUM_TRACKERS="${counts#*_t}")
   fi
   mkdir -p "$BUILD/sets$key"
-  verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
+  env -u MAKEFLAGS verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 --output-groups "$key_groups" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module lhn_tb "${defines[@]}" "${coverage[@]}" \
-    --Mdir "$BUILD/sets$key" -o lhn_tb -j "$JOBS" \
+    --Mdir "$BUILD/sets$key" -o lhn_tb -j "$jobs" \
     -f rtl/lhn.f -f rtl/lhn_chk.f -f dv/tb.f >"$BUILD/logs/build_$key.log" 2>&1
   echo $? >"$BUILD/logs/build_$key.rc"
   echo $((SECONDS - start)) >"$BUILD/logs/build_$key.seconds"
@@ -108,10 +136,10 @@ keys=$(grep -v '^\s*#' "$LIST" | while read -r name args; do
   [ -n "$name" ] && build_key "$args"
 done | sort -u)
 ungrouped=$(fault_keys)
-for key in $keys; do
-  echo "building testbench with $(describe_key "$key")"
-  build_one "$key" &
-done
+while read -r key jobs; do
+  echo "building testbench with $(describe_key "$key"), $jobs compile jobs"
+  build_one "$key" "$jobs" &
+done < <(build_jobs_plan)
 wait
 for key in $keys; do
   if [ "$(cat "$BUILD/logs/build_$key.rc")" != 0 ]; then

@@ -54,8 +54,10 @@ run_one() {
   # The C++ files are compiled one by one and the DFG pass is off, as for the
   # testbench (dv/run_tests.sh), so that a mutant copy of a bench recompiles
   # only the files that its change touches and takes the rest from ccache.
+  # Each bench takes one compile job, since JOBS benches build at once.
+  # MAKEFLAGS is cleared so that a caller's job server cannot replace that flag.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg --output-groups 0 -j 1 \
+  if ! env -u MAKEFLAGS verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg --output-groups 0 -j 1 \
     "${coverage[@]}" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
