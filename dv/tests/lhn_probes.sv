@@ -443,3 +443,95 @@ always @(posedge clk) begin
   if (rst_n && psel && penable && pwrite) write_access_at = cycle;
   if (rst_n && psel && !penable && !pwrite) read_setup_at = cycle;
 end
+
+// ATOMIC CREDITS UNDER ATOMIC LOAD
+// GoWrite and operand from the ports, the credit take and the ALU's take of the
+// operand from lhn_tracker_atomic. The netlist has no such hierarchy, so the gate
+// wrapper gives constants there and atomic_throughput fails on it.
+bit rate_watch;
+longint rate_credit_at[int];  // tracker: credit taken
+longint rate_go_at[int];  // tracker: GoWrite on RSP out
+longint rate_operand_at[int];  // tracker: operand on DAT in
+longint rate_takes;
+longint rate_go_flits;
+longint rate_operands;
+longint rate_hold_sum;
+longint rate_hold_max;
+longint rate_hold_min;
+longint rate_trip_sum;
+longint rate_trip_max;
+longint rate_trip_min;
+longint rate_queue_sum;  // operand on DAT in to the ALU's take
+longint rate_queue_max;
+longint rate_queue_min;
+longint rate_dat_in;  // DAT-in flits of every kind
+longint rate_credit_wait;  // no credit free while an Atomic's GoWrite is due
+longint rate_go_late;  // GoWrite on the port other than a cycle after its credit
+
+always @(posedge clk) begin
+  if (rst_n && rate_watch) begin
+    automatic int credit_trk = int'(u_dut.u_tracker.u_atomic.grant_trk);
+    automatic int take_trk = int'(u_dut.u_tracker.u_atomic.take_trk);
+    automatic int go_trk = int'(rsp_out_flit.htrk);
+    automatic int operand_trk = int'(dat_in_flit.htrk);
+
+    if (u_dut.u_tracker.u_atomic.count == 0 &&
+        (u_dut.u_tracker.u_atomic.rsp_go & u_dut.u_tracker.u_atomic.atomic) != '0)
+      rate_credit_wait++;
+    if (dat_in_valid) rate_dat_in++;
+
+    if (u_dut.u_tracker.u_atomic.go_valid) begin
+      if (rate_credit_at.exists(credit_trk))
+        tb_error($sformatf("tracker %0d took a second atomic credit at cycle %0d", credit_trk, cycle
+                 ));
+      rate_credit_at[credit_trk] = cycle;
+    end
+
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE) begin
+      rate_go_flits++;
+      if (!rate_credit_at.exists(go_trk) || rate_go_at.exists(go_trk))
+        tb_error(
+            $sformatf(
+            "GoWrite of tracker %0d at cycle %0d without an atomic credit of its own", go_trk, cycle
+            ));
+      else if (cycle != rate_credit_at[go_trk] + 1) rate_go_late++;
+      rate_go_at[go_trk] = cycle;
+    end
+
+    if (dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA && !dat_in_flit.dirty &&
+        !dat_in_flit.cancel) begin
+      rate_operands++;
+      if (!rate_go_at.exists(operand_trk) || rate_operand_at.exists(operand_trk))
+        tb_error($sformatf(
+                 "operand for tracker %0d at cycle %0d without its GoWrite", operand_trk, cycle));
+      else begin
+        automatic longint trip = cycle - rate_go_at[operand_trk];
+        rate_operand_at[operand_trk] = cycle;
+        rate_trip_sum += trip;
+        if (trip > rate_trip_max) rate_trip_max = trip;
+        if (rate_trip_min < 0 || trip < rate_trip_min) rate_trip_min = trip;
+      end
+    end
+
+    if (u_dut.u_tracker.u_atomic.ret) begin
+      if (!rate_operand_at.exists(take_trk))
+        tb_error(
+            $sformatf(
+            "ALU took an operand of tracker %0d at cycle %0d before it arrived", take_trk, cycle));
+      else begin
+        automatic longint hold = cycle - rate_credit_at[take_trk];
+        automatic longint queued = cycle - rate_operand_at[take_trk];
+        rate_takes++;
+        rate_hold_sum += hold;
+        if (hold > rate_hold_max) rate_hold_max = hold;
+        if (rate_hold_min < 0 || hold < rate_hold_min) rate_hold_min = hold;
+        rate_queue_sum += queued;
+        if (queued > rate_queue_max) rate_queue_max = queued;
+        if (rate_queue_min < 0 || queued < rate_queue_min) rate_queue_min = queued;
+      end
+      rate_credit_at.delete(take_trk);
+      rate_go_at.delete(take_trk);
+      rate_operand_at.delete(take_trk);
+    end
+  end
+end

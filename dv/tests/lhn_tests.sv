@@ -788,6 +788,7 @@ endtask
 `include "lhn_tests_stress.sv"
 
 `include "lhn_tests_atomic.sv"
+`include "lhn_tests_atomic_rate.sv"
 `include "lhn_tests_dma.sv"
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
@@ -884,6 +885,7 @@ task automatic run_test(string name);
     "atomic_rsp_out_starved": t_atomic_out_starved(0, 1);
     "atomic_both_out_starved": t_atomic_out_starved(1, 1);
     "atomic_random_dat_hold": t_atomic_random_dat_hold();
+    "atomic_throughput": t_atomic_throughput();
     default:
     if (is_dma_test(name)) run_dma_test(name);
     else if (is_reduced_test(name)) run_reduced_test(name);
