@@ -300,6 +300,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - the same traffic with DAT-out credits withheld first and RSP-out credits withheld from 1,000 cycles later, after the WriteBacks got GoWrite. Every WriteBack must be in memory at the end of the 3,000 cycles, DAT out resumes 500 cycles before RSP out, and every message completes
    * - atomic_random_dat_hold_*
      - mixed random traffic with atomics (10% to 40% of the random actions, 5% of them misaligned or unsupported) on a 16-set and a 4,096-set filter, with DAT-out credits withheld for 800 to 3,000 cycles at a time and returned for 200 to 1,200 cycles in between. At least one hold must bring nine DAT-in flits while the home holds no DAT-out credit
+   * - atomic_throughput
+     - 32 agents send 16 legal Atomics of random kind each, four outstanding, to lines of their own, alternately a miss and a line held M by the next agent, with DAT-out credits flowing. Every Atomic must complete once, with the model's old value and result, every owner must end in I, and every GoWrite, operand and ALU take must match one atomic credit. The figures of `Atomic throughput`_ are printed, not checked
    * - dma_partial_dirty_*
      - a DMA partial write to a line held M by an agent, to an Owned line with a sharer and to a line held E, in MESI and MOESI with direct transfer on and off: SnpUnique to every holder, no memory read, one memory write of the DMA bytes over the dirty line, every copy invalidated, and a later read that sees the merged line
    * - dma_partial_writeback_*
@@ -545,6 +547,63 @@ We placed the shortfall with counters in a scratch copy of the testbench, on the
 The same counters showed 2.8 trackers on average waiting for the release arbiter, which frees one line a cycle, and 0.02 held by Evicts waiting behind their line. The first two causes were cycles that no rule of the interface specification asks for. The free count now counts the trackers freed in its own cycle, and the choice loads a head that waits only for admission, so a freed tracker goes to a waiting request in the first cycle P1 can allocate it, which the interface specification now gives as the reuse latency. With both changes the fill rose from 85.8% to 88.3% (0.442 lines a cycle), the mean of STATUS.trk_busy from 114.1 to 115.5, and 97.5% of the reads with a request waiting are held under the share check above (the earlier check, which allowed no reuse latency, found 13.1%).
 
 The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth). These figures are from the RTL with the two fixes alone. With the atomic credits merged as well, the CI run gives a fill of 87.8% against a bound of 94.8% (reads held at least 243.8 cycles), and the share held in 96.7% of the reads.
+
+Atomic throughput
+-----------------
+
+atomic_throughput measures how fast the slice completes Atomics when nothing but the atomic credits holds them back. Its 512 Atomics go to distinct lines, half of them misses and half held M by another agent, so the home snoops that agent first. The rate is taken over the completions from the 65th to the 448th, which leaves out the start and the drain. A probe on lhn_tracker_atomic gives the cycle in which a credit is taken (the GoWrite winning RSP out), the cycles with all four credits held while an Atomic's GoWrite is due, and the ALU's take of each operand. GoWrite and the operand are taken from the ports. The interface specification gives no target for Atomics (Targets and invariants), so the figures are printed and not asserted.
+
+Without the credits the rate is bounded by the ports and the ALU. Per Atomic of this mix:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Limit
+     - Rule
+     - Atomics a cycle
+   * - DAT in
+     - one flit a cycle, the operand flit and, for the half held M, two flits of snoop data, so two flits an Atomic
+     - 0.5
+   * - memory W
+     - every Atomic writes its line, two 256-bit beats
+     - 0.5
+   * - memory R
+     - the misses read their line, two beats, one beat an Atomic
+     - 1
+   * - REQ in, RSP out, DAT out
+     - one flit each (the request, GoWrite, the CompData of the old value)
+     - 1
+   * - ALU and the operand queue's target read
+     - one operation a cycle
+     - 1
+
+The bound is therefore 0.5 Atomics a cycle. With the credits, Little's law gives at most 4 / *h* Atomics a cycle, where *h* is the mean number of cycles a credit is held. A credit is held for one cycle from the RSP-out grant to GoWrite on the port, then the round trip to the operand on DAT in, then the wait from DAT in to the ALU's take. In the agent model the mesh delivers GoWrite after 0 to 6 cycles, the agent sends the operand in the cycle it gets GoWrite, and the mesh drives it on DAT in after another 0 to 6 cycles and one register. The round trip is therefore 1 to 13 cycles, 7 on average, when DAT in is free. The design notes do not give the cycles from DAT in to the take, and the test saw at least 4. That makes *h* at least 12 cycles on average and the credits bound at most 0.33 Atomics a cycle, below the 0.5 of the ports. The credits would have to number at least 0.5 x *h*, 6 at the uncontended mean hold and 7 at the measured one, before the ports set the rate.
+
+Results of make test (atomic_throughput, seed 226, MESI):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Measured
+   * - Atomics a cycle over the window
+     - 0.284
+   * - credit hold, mean and worst (least)
+     - 13.43 and 63 (6) cycles
+   * - GoWrite on RSP out to the operand on DAT in, mean and range
+     - 7.88, 1 to 55 cycles
+   * - operand on DAT in to the ALU's take, mean and range
+     - 4.56, 4 to 8 cycles
+   * - cycles with every credit held and a GoWrite due, in the window of 1,353 cycles
+     - 960
+   * - 4 / mean hold
+     - 0.298
+   * - DAT-in flits and memory line writes a cycle, in the window
+     - 0.553 and 0.283
+
+The four credits set the rate. In 71% of the window's cycles all four were held while a GoWrite was due, and the rate is 95% of 4 / *h*. The round trip averages 0.9 cycles above the agent model's 7 and reaches 55 cycles. We take the excess to be the wait in the mesh for DAT in, which carries one flit a cycle in round-robin order over the agents and keeps each agent's flits in order, but we have not traced it flit by flit. Run by hand on the same build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle with mean holds of 13.36 to 13.75 cycles.
 
 Formal proofs
 =============
