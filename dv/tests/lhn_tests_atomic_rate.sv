@@ -164,6 +164,6 @@ task automatic t_atomic_throughput();
   $display(
       "atomic throughput: %0d cycles with every credit held and an Atomic's GoWrite due (%0d in the window), %0d GoWrites on the port other than a cycle after their credit",
       rate_credit_wait, wait_end - wait_start, rate_go_late);
-  $display("atomic throughput: %0.3f Atomics a cycle allowed by four credits at the mean hold",
-           real'(ATOMIC_CREDITS) / hold_mean);
+  $display("atomic throughput: %0.3f Atomics a cycle allowed by %0d credits at the mean hold",
+           real'(ATOMIC_CREDITS) / hold_mean, ATOMIC_CREDITS);
 endtask
