@@ -549,7 +549,7 @@ The same counters showed 2.8 trackers on average waiting for the release arbiter
 The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth). These figures are from the RTL with the two fixes alone. With the atomic credits merged as well, the CI run gives a fill of 87.8% against a bound of 94.8% (reads held at least 243.8 cycles), and the share held in 96.7% of the reads.
 
 Atomic throughput
------------------
+=================
 
 atomic_throughput measures how fast the slice completes Atomics when nothing but the atomic credits holds them back. Its 512 Atomics go to distinct lines, half of them misses and half held M by another agent, so the home snoops that agent first. The rate is taken over the completions from the 65th to the 448th, which leaves out the start and the drain. A probe on lhn_tracker_atomic gives the cycle in which a credit is taken (the GoWrite winning RSP out), the cycles with all four credits held while an Atomic's GoWrite is due, and the ALU's take of each operand. GoWrite and the operand are taken from the ports. The interface specification gives no target for Atomics (Targets and invariants), so the figures are printed and not asserted.
 
