@@ -49,6 +49,7 @@ typedef struct {
   long long wanted_since; /* REQ flit of that read */
   long long wanted_done;  /* release of that read with its entry, or 0 */
   int walk_mark;          /* the evicting flag was learned while a walk may have been running */
+  uint32_t removal_held;  /* agents in removal that held the line since their removal began */
   long long touched;      /* last start, release or entry change */
 } home_line_t;
 
@@ -137,6 +138,7 @@ typedef struct {
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
+  int ahead_victim;    /* the entry carried a victim's evicting flag that no walk can have set */
   int unknown;         /* the entry was unknown presence at the start */
   uint32_t walk_agents; /* holders being removed, which a removal back-invalidation snoops alone */
   long long last_answer;
@@ -980,6 +982,19 @@ static void check_ahead(trk_t *t) {
   if (!t->ahead) return;
   entry_t planned = t->back_inval ? final_entry(t) : table_entry(t);
   entry_t seen = t->ahead_view;
+
+  /* A victim keeps its flag until its back-invalidation writes the way, so a held view without it is wrong. */
+  if (t->ahead_victim && holders_of(&seen) && !seen.evicting) {
+    char text[64];
+    char before[64];
+    entry_text(&seen, text, sizeof(text));
+    entry_text(&t->start, before, sizeof(before));
+    fail(t, "filter entry was %s before the first message, and the victim entry %s lost its evicting flag", text,
+         before);
+    t->ahead = 0;
+    return;
+  }
+
   entry_t prior = t->ahead_prior;
   uint32_t gone = holders_of(&t->start) & ~holders_of(&seen);
   entry_t walked = entry_without(&t->start, gone);
@@ -1007,6 +1022,7 @@ static void check_ahead(trk_t *t) {
 
 static void take_view(trk_t *t, home_line_t *record) {
   t->ahead = record->recheck;
+  t->ahead_victim = record->entry.evicting && !record->walk_mark && holders_of(&record->entry);
   t->ahead_view = record->view;
   t->ahead_prior = record->first_pass;
   record->recheck = 0;
@@ -1033,17 +1049,11 @@ static int settled_since(const home_line_t *r, long long since, int victim) {
   return !open_request_on(r->line, NULL);
 }
 
-/* A single sharer under every reading of the policy: Shared with one agent. */
-static int single_sharer(const entry_t *e) {
-  return e->fstate == LHN_FS_SHARED && !e->evicting && __builtin_popcount(e->presence) == 1;
-}
+/* A single sharer is an entry with exactly one presence bit, whatever its state: Shared by one agent, Unique,
+ * or Owned with no other sharer. */
+static int single_sharer(const entry_t *e) { return __builtin_popcount(holders_of(e)) == 1; }
 
-/* Several sharers under every reading: Shared with two agents or more, or Owned with two sharers besides the
- * owner. Unique and an Owned entry with one sharer may or may not count as a single sharer. */
-static int several_sharers(const entry_t *e) {
-  int count = __builtin_popcount(e->presence);
-  return (e->fstate == LHN_FS_SHARED && count >= 2) || (e->fstate == LHN_FS_OWNED && count >= 3);
-}
+static int several_sharers(const entry_t *e) { return __builtin_popcount(holders_of(e)) >= 2; }
 
 /* Victim policy 0 (2 and 3 act as 0) prefers an entry with a single sharer. The ports do not show when the
  * read chose, so the check is made only where nothing could have changed in between: the policy was written
@@ -1060,7 +1070,7 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
     if (r == victim || r == read || maint_set_of(r->line) != set) continue;
     if (r->victim_wanted) return;
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
-    if (!single && single_sharer(&r->entry) && settled_since(r, since, 0)) single = r;
+    if (!single && single_sharer(&r->entry) && !r->entry.evicting && settled_since(r, since, 0)) single = r;
   }
   if (!settled_since(victim, since, 1) || (!single && !single_sharer(&t->start))) return;
   home.policy_checks++;
@@ -1182,6 +1192,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   t->start_cycle = home.cycle;
   t->start = record->entry;
   t->back_inval = htrk >= home.num_trackers - RESERVED_TRACKERS;
+  record->removal_held = maint_removing() ? record->removal_held | (holders_of(&record->entry) & maint_removing()) : 0;
   record->active = htrk;
   record->generation++;
   take_view(t, record);
@@ -2066,9 +2077,12 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
     record->entry.evicting = seen.evicting;
     record->evicting_open = 0;
   }
+  /* A removal walk marks only entries that hold an agent in removal, so a flag on a line that no such agent held
+   * since its removal began is a victim's. A flush may mark any held entry. */
   if (seen.evicting && !record->entry.evicting) {
     record->entry.evicting = 1;
-    record->walk_mark = maint_removing() != 0 || flush_running();
+    record->walk_mark = flush_running() ||
+                        ((record->removal_held | holders_of(&record->entry) | holders_of(&seen)) & maint_removing());
     cover(COV_VICTIM_MARKED);
   }
 
@@ -2167,6 +2181,8 @@ void lhn_home_cover_report(void) {
 }
 
 int lhn_home_errors(void) { return home.errors; }
+
+long long lhn_home_policy_checks(void) { return home.policy_checks; }
 
 /* FOR THE MAINTENANCE PART */
 /* A WriteBack or Evict that reaches the home after the agent drained is served during the walk, and the agent can

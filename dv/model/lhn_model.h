@@ -124,6 +124,7 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
 int lhn_home_final_check(void);
 void lhn_home_cover_report(void);
 int lhn_home_errors(void);
+long long lhn_home_policy_checks(void);
 
 /* AGENT REMOVAL AND FILTER ERRORS, FOR THE HOME MODEL */
 void lhn_home_agent_enable(long long mask);

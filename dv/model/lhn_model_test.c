@@ -1146,9 +1146,10 @@ static void home_victim_early_data(void) {
 }
 
 /* VICTIM POLICY */
-/* Line 5 is shared by agents 1 and 2 and line 3 by agent 3 alone. The set has been quiet for longer than a
- * back-invalidation may trail its read when agent 1 reads line 17 under the policy given. */
-static void policy_start(int policy) {
+/* Line 5 is shared by agents 1 and 2, and with shared_single line 3 by agent 3 alone. The other lines are
+ * Unique. The set has been quiet for longer than a back-invalidation may trail its read when agent 1 reads
+ * line 17 under the policy given. */
+static void policy_start(int policy, int shared_single) {
   victim_start(16);
   lhn_home_policy(policy);
   port();
@@ -1160,6 +1161,10 @@ static void policy_start(int policy) {
   port();
   lhn_home_mem_read(41, set0_line(5));
   comp_data(2, 60, 41, LHN_ST_S);
+  if (!shared_single) {
+    for (int i = 0; i < 4100; i++) port();
+    return;
+  }
   port();
   lhn_home_request(0, 61, LHN_REQ_READ_SHARED, set0_line(3));
   port();
@@ -1193,7 +1198,15 @@ static void policy_read(int victim, uint32_t holders) {
 }
 
 static void home_victim_policy(int policy, int victim, uint32_t holders, const char *name, int errors) {
-  policy_start(policy);
+  policy_start(policy, 1);
+  policy_read(victim, holders);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+/* Every line but line 5 is Unique, so each of them is a single sharer. */
+static void home_victim_policy_unique(int policy, int victim, uint32_t holders, const char *name, int errors) {
+  policy_start(policy, 0);
   policy_read(victim, holders);
   lhn_home_final_check();
   expect(name, errors);
@@ -1413,8 +1426,34 @@ static void maint_legal_removal(void) {
 }
 
 /* A walk marks the way evicting, and its back-invalidation clears the mark without a snoop when the line has
- * none of the walked agents left. Outside a removal the flag may not go without a message. */
-static void maint_walk_mark(int removing) {
+ * none of the walked agents left. Agents 0 and 1 share the line, agent 1 is removed and evicts its copy. */
+static void maint_walk_mark(void) {
+  long long line = 0x7a00;
+  maint_start(0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  port();
+  lhn_home_request(1, 1, LHN_REQ_READ_SHARED, line);
+  port();
+  lhn_home_snoop(4, 0, LHN_SNP_SHARED, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 4, LHN_ANSWER_RESP, LHN_ST_S, 0, 0);
+  port();
+  lhn_home_mem_read(4, line);
+  comp_data(1, 1, 4, LHN_ST_S);
+  remove_agent(1);
+  show_evicting(line, 0, 1, LHN_FS_SHARED, 0, 0x3);
+  port();
+  lhn_home_request(1, 2, LHN_REQ_EVICT, line);
+  port();
+  lhn_home_response(1, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 1, LHN_FS_SHARED, 0, 0x1);
+  lhn_home_final_check();
+  expect("home: walk mark cleared without a snoop", 0);
+}
+
+/* Agent 0 alone holds the line. A removal walk never marks it, so the flag is a victim's and may not go without a
+ * message, in a removal or outside one. */
+static void maint_victim_mark(int removing) {
   long long line = 0x7a00;
   maint_start(0);
   home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
@@ -1426,7 +1465,24 @@ static void maint_walk_mark(int removing) {
   lhn_home_response(3, 2, 5, LHN_RSP_COMP, LHN_ST_I);
   view(line, 1, LHN_FS_UNIQUE, 0, 0x1);
   lhn_home_final_check();
-  expect(removing ? "home: walk mark cleared without a snoop" : "home: evicting flag lost outside a walk", removing ? 0 : 1);
+  expect(removing ? "home: victim flag lost in a removal" : "home: evicting flag lost outside a walk", 1);
+}
+
+/* The view without the flag comes just before the next transaction on the line starts. */
+static void maint_victim_mark_ahead(void) {
+  long long line = 0x7a00;
+  maint_start(0);
+  home_read_miss(0, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  remove_agent(2);
+  show_evicting(line, 0, 1, LHN_FS_UNIQUE, 0, 0x1);
+  port();
+  lhn_home_filter(line, 1, 0, LHN_FS_UNIQUE, 0, 0x1);
+  port();
+  lhn_home_request(3, 2, LHN_REQ_EVICT, line);
+  port();
+  lhn_home_response(3, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  lhn_home_final_check();
+  expect("home: victim flag lost before the next transaction", 1);
 }
 
 static void maint_served_in_removal(void) {
@@ -1851,6 +1907,10 @@ int main(void) {
   home_victim_policy(2, 5, 0x6, "home: policy 2 takes two sharers over one", 1);
   home_victim_policy(1, 5, 0x6, "home: policy 1 takes two sharers over one", 0);
   home_victim_policy(0, 7, 0x8, "home: policy 0 takes a Unique line", 0);
+  home_victim_policy_unique(0, 5, 0x6, "home: policy 0 takes two sharers over a Unique line", 1);
+  home_victim_policy_unique(3, 5, 0x6, "home: policy 3 takes two sharers over a Unique line", 1);
+  home_victim_policy_unique(1, 5, 0x6, "home: policy 1 takes two sharers over a Unique line", 0);
+  home_victim_policy_unique(0, 7, 0x8, "home: policy 0 takes a Unique line among Unique lines", 0);
 
   dma_same_id(1);
   dma_same_id(0);
@@ -1868,8 +1928,10 @@ int main(void) {
   home_dma_read_then_upgrade(0);
   maint_legal_removal();
   maint_served_in_removal();
-  maint_walk_mark(1);
-  maint_walk_mark(0);
+  maint_walk_mark();
+  maint_victim_mark(1);
+  maint_victim_mark(0);
+  maint_victim_mark_ahead();
   maint_evict_refused();
   maint_legal_walk();
   maint_out_holding();
