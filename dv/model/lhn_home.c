@@ -50,6 +50,10 @@ typedef struct {
   long long wanted_done;  /* release of that read with its entry, or 0 */
   int walk_mark;          /* the evicting flag was learned while a walk may have been running */
   uint32_t removal_held;  /* agents in removal that held the line since their removal began */
+  long long victim_read;  /* first memory read of the agent read that wants a victim, or 0 */
+  long long back_inval_start; /* last start of a back-invalidation on the line */
+  entry_t last_view;      /* last view compared, and its cycle */
+  long long last_view_cycle;
   long long touched;      /* last start, release or entry change */
 } home_line_t;
 
@@ -299,6 +303,7 @@ typedef struct {
   long long views_ahead; /* differing views taken after the next transaction's pass */
   long long victims_checked;
   long long policy_checks; /* victims checked against a settled single sharer */
+  long long flag_checks;   /* views of a victim line taken after its read's memory read */
   long long entries_at_data; /* CompData flits checked against the filter view */
   long long late_atomic_data; /* Atomic CompData flits after the release of their line */
   int draining;
@@ -468,6 +473,7 @@ static void want_victim(home_line_t *record, long long since) {
   record->victim_wanted = 1;
   record->wanted_since = since;
   record->wanted_done = 0;
+  record->victim_read = 0;
 }
 
 /* UNKNOWN PRESENCE */
@@ -1083,6 +1089,32 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
        (unsigned long long)single->line, __builtin_ctz(single->entry.presence), since);
 }
 
+/* A read issues its memory read once it has taken its victim, so a view of the victim line taken after that
+ * read must show the evicting flag while the entry has holders. The read is known to be the one that took the
+ * victim only when it is the only read of the set that wants one, no other request of the set is open on a line
+ * without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started lately. */
+static void check_victim_flag(trk_t *t, home_line_t *victim, home_line_t *read, int set) {
+  if (!read->victim_read || victim->last_view_cycle <= read->victim_read) return;
+  if (maint_quarantined_ways(set) || maint_state_error(victim->line)) return;
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (r == victim || maint_set_of(r->line) != set) continue;
+    if (r->dma_pending[0] || r->dma_pending[1] || r->dma_pending[2]) return;
+    if (r == read) continue;
+    if (r->victim_wanted) return;
+    if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
+    if (r->back_inval_start && home.cycle - r->back_inval_start <= VICTIM_LAG) return;
+  }
+  home.flag_checks++;
+  if (!holders_of(&victim->last_view) || victim->last_view.evicting) return;
+  char text[64];
+  entry_text(&victim->last_view, text, sizeof(text));
+  fail(t, "victim line 0x%011llx showed %s without the evicting flag at cycle %lld, after the memory read of the "
+       "read of line 0x%011llx that took it at cycle %lld",
+       (unsigned long long)victim->line, text, victim->last_view_cycle, (unsigned long long)read->line,
+       read->victim_read);
+}
+
 /* Outside a flush and a removal walk, a back-invalidation serves one read that found no entry in a full
  * set, and its victim is a held way. The ports do not show when the read chose it, so the set counts as
  * full when every way may have been in use at some point since the read's REQ flit. */
@@ -1115,6 +1147,7 @@ static void check_victim(trk_t *t, home_line_t *victim) {
     fail(t, "no read without an entry waits in set %d, so no victim is due", set);
     return;
   }
+  check_victim_flag(t, victim, read, set);
   read->victim_wanted = 0;
   home.victims_checked++;
   {
@@ -1215,6 +1248,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     cover(COV_BACK_INVAL_SNOOP);
     if (!t->start.evicting) cover(COV_VICTIM_MARKED);
     check_victim(t, record);
+    record->back_inval_start = home.cycle;
     /* The snoop pass writes the reading transaction's entry into the way. */
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     record->entry = gone;
@@ -1920,6 +1954,12 @@ void lhn_home_mem_read(int id, long long line) {
   /* A read that found the entry gone after its REQ flit may need a victim too. */
   if (!t->reads && !t->back_inval && !holders_of(&t->start)) want_victim(get_line(t->line), home.cycle);
   dma_first(t, FIRST_MEM_READ);
+  {
+    home_line_t *record = get_line(t->line);
+    if (!t->reads && !t->back_inval && !holders_of(&t->start) && !t->dma && t->dma_maybe == DMA_NONE &&
+        record->victim_wanted && !record->victim_read)
+      record->victim_read = home.cycle;
+  }
   if (t->dma_maybe == DMA_READ_OR_PARTIAL) t->dma_maybe = DMA_READ;
   if (!t->reads) t->answered_at_read = t->answered;
   t->reads++;
@@ -2070,6 +2110,8 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
     seen.evicting = evicting;
   }
   home.filter_checks++;
+  record->last_view = seen;
+  record->last_view_cycle = home.cycle;
 
   /* The victim choice is left to the policy, so a flag set by another line's read is learned here. A
    * transaction that started on a tombstone may have found the way handed over or not. */
@@ -2167,6 +2209,8 @@ int lhn_home_final_check(void) {
          home.entries_at_data,
          home.errors - start);
   printf("LHN-HOME atomics: %lld CompData flits after the release of their line\n", home.late_atomic_data);
+  printf("LHN-HOME victim flags: %lld views of a victim line after its read's memory read checked\n",
+         home.flag_checks);
   fflush(stdout);
   return home.errors - start;
 }

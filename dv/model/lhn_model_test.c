@@ -1094,6 +1094,28 @@ static void home_victim_legal(void) {
   expect("home: victim of a full set, CompData after its pass", 0);
 }
 
+/* Line 5 is viewed between the read's memory read and the back-invalidation's snoop, with or without its flag. */
+static void home_victim_flag(int evicting) {
+  victim_start(16);
+  for (int i = 0; i < 4100; i++) port();
+  port();
+  lhn_home_request(1, 40, LHN_REQ_READ_SHARED, set0_line(17));
+  port();
+  lhn_home_mem_read(read_trk, set0_line(17));
+  port();
+  lhn_home_filter(set0_line(5), 1, evicting, LHN_FS_UNIQUE, 1, 0x2);
+  port();
+  lhn_home_snoop(victim_trk, 1, LHN_SNP_UNIQUE, set0_line(5), 0, 0, 0);
+  port();
+  lhn_home_answer(1, victim_trk, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_installed(1, 40, 1);
+  comp_data(1, 40, read_trk, LHN_ST_E);
+  lhn_home_final_check();
+  expect(evicting ? "home: victim viewed with its flag after the read's memory read"
+                  : "home: victim viewed without its flag after the read's memory read",
+         !evicting);
+}
+
 static void home_victim_not_full(void) {
   victim_start(3);
   victim_read(2, 1, 0);
@@ -1902,6 +1924,8 @@ int main(void) {
   home_victim_trackers(28, "home: victim by tracker 28 of 32", 0);
   home_victim_trackers(124, "home: tracker 124 with 32 trackers", 3);
   home_victim_trackers(27, "home: victim by general tracker 27 of 32", 1);
+  home_victim_flag(1);
+  home_victim_flag(0);
   home_victim_policy(0, 3, 0x8, "home: policy 0 takes the single sharer", 0);
   home_victim_policy(0, 5, 0x6, "home: policy 0 takes two sharers over one", 1);
   home_victim_policy(2, 5, 0x6, "home: policy 2 takes two sharers over one", 1);
