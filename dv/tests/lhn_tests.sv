@@ -866,6 +866,7 @@ task automatic run_test(string name);
     "registers": t_registers();
     "axi_error": t_axi_error();
     "random": t_random();
+    "random_quiet": t_random_quiet();
     "hr1_request": t_hr1_request();
     "hr1_backinval": t_hr1_backinval();
     "hr1_backinval_wait": t_hr1_backinval_wait();

@@ -114,28 +114,21 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
 endtask
 
 // EXPECTED VICTIMS
-// Policy 0 prefers an entry with a single sharer, and 2 and 3 act as 0. Shared with one agent
-// is a single sharer under any reading. Whether Unique, or Owned with the owner alone, counts
-// as one is not stated, so such a line is allowed beside the single sharers and, when there
-// is none, the choice is left open. Policy 1 may take any way that is not evicting.
+// Policy 0 prefers a single sharer, an entry with exactly one presence bit whatever its state,
+// and 2 and 3 act as 0. Unique and Owned with no other sharer count, and Owned with a sharer
+// does not. Policy 1 may take any way that is not evicting.
 function automatic void vp_allowed(int policy, bit evicting[16], ref line_t allowed[$]);
   line_t singles[$];
-  line_t alone[$];
   line_t any[$];
   for (int k = 0; k < 16; k++) begin
     int count = $countones(vp_presence[k]);
     if (evicting[k] || count == 0) continue;
     any.push_back(vp_lines[k]);
-    if (count == 1 && vp_shared[k]) singles.push_back(vp_lines[k]);
-    else if (count == 1) alone.push_back(vp_lines[k]);
+    if (count == 1) singles.push_back(vp_lines[k]);
   end
   allowed.delete();
-  if (policy == 1 || singles.size() == 0) begin
-    allowed = any;
-  end else begin
-    allowed = singles;
-    foreach (alone[i]) allowed.push_back(alone[i]);
-  end
+  if (policy == 1 || singles.size() == 0) allowed = any;
+  else allowed = singles;
 endfunction
 
 function automatic bit vp_member(line_t line, ref line_t lines[$]);
@@ -444,8 +437,69 @@ task automatic t_victim_policy_switch();
     $display("victim policy switch: MODE written with policy %0d at cycle %0d", order[i], cycle);
     vp_single_trials(order[i], order[i] == 1 ? 4 : 2, $sformatf("after the change to %0d", order[i]
                      ));
+    begin
+      vp_kind_e kinds[16];
+      line_t victim;
+      vp_layout(kinds, 0, 1);
+      vp_trial(order[i], kinds, $sformatf(
+               "a Unique holder among several sharers after the change to %0d", order[i]), victim);
+    end
   end
   for (int a = 28; a < 32; a++) agents[a].random_on = 0;
   vp_background = 0;
   wait_idle();
+endtask
+
+// QUIET PHASES IN RANDOM TRAFFIC
+// Random traffic on three crowded sets stops now and then until the home model may take every
+// entry as settled. One agent then resumes alone at a low rate, so that the first read that
+// misses in a full set is the only read of the set that wants a victim, and the home model
+// checks that victim against the single-sharer preference.
+localparam int RQ_LONE_CYCLES = 2000;
+localparam int RQ_LONE_ACTIVITY = 2;
+
+task automatic t_random_quiet();
+  line_t pool[$];
+  int phases;
+  int cycles;
+  longint checks0 = lhn_home_policy_checks();
+  longint checks;
+  if (!$value$plusargs("phases=%d", phases)) phases = 6;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
+  randomize_agents(pool);
+  $display("random quiet: %0d lines, %0d phases, mesh delay %0d/%0d, memory latency %0d",
+           pool.size(), phases, u_mesh.in_delay_max, u_mesh.out_delay_max, u_mem.read_latency);
+
+  for (int p = 0; p < phases; p++) begin
+    int lone = $urandom_range(NUM_AGENTS - 1);
+    int activity = agents[lone].activity;
+    wait_cycles(cycles);
+
+    // quiet
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+    wait_idle();
+    wait_cycles(VP_QUIET);
+
+    // one agent alone
+    agents[lone].activity  = RQ_LONE_ACTIVITY;
+    agents[lone].random_on = 1;
+    wait_cycles(RQ_LONE_CYCLES);
+    agents[lone].activity = activity;
+    $display(
+        "random quiet: phase %0d with agent %0d alone ended at cycle %0d, %0d victims checked so far",
+        p, lone, cycle, lhn_home_policy_checks() - checks0);
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 1;
+  end
+
+  wait_cycles(cycles);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+  wait_idle();
+  checks = lhn_home_policy_checks() - checks0;
+  $display(
+      "random quiet: %0d requests completed by cycle %0d, %0d victims checked against the single-sharer preference",
+      completions, cycle, checks);
+  check(checks != 0,
+        "no victim of the random traffic was checked against the single-sharer preference");
 endtask
