@@ -949,6 +949,7 @@ Same filter set
 
 * Passes on one set are serialized in the pipeline and see each other's writes. This costs latency and has no other visible effect.
 * A read that allocates in a set with no free way takes a victim way when a back-invalidation tracker is free. The victim is never an evicting, tombstone or quarantined way. The victim entry is marked evicting, and it stays the victim line's entry until the way is handed over. The read starts its memory read at once, but it sends CompData only after its own entry is in the filter.
+* The victim is chosen at P4 by MODE.victim_policy among the ways that may be taken. Policy 0 takes a single sharer when one of those ways holds one, and which single sharer it takes is free. When none does, any of them can be the victim. A single sharer is an entry with exactly one presence bit set, whatever its state. Shared by one agent, Unique, and Owned with no other sharer all count, and Owned with any sharer does not. Policy 1 takes a pseudo-random way, and any way that may be taken can be the victim.
 * A read that finds no victim (no back-invalidation tracker free, or no way that may be taken) makes another pass later. It is not retried. At most four back-invalidations are in progress.
 * A free way is Invalid, not evicting and not quarantined. A tombstone is neither free nor a victim.
 * Transactions on the victim line that are already active, or wait ahead of the back-invalidation, proceed normally and keep the evicting flag.

@@ -42,15 +42,17 @@ From the entry at the start, the modes and the request, the model predicts:
 
 The agents' answers are applied as they arrive. A transaction is released in the model once every message the specification lists for its release has been seen. A new transaction on a line that is still active in the model, a response before the last answer, a missing or extra snoop, read or write, and a wrong opcode or grant are errors that name the transaction. The mode comes from the MODE writes on APB. A transaction that starts within 64 cycles of a MODE write may have been decided in the old modes, and its first snoop tells which, so the snoops seen before it was bound are checked before a differing view is compared with its first-pass entry. Plain snoops must send the Fwd fields as zero.
 
-When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. A removal walk or a flush marks the ways it takes in the same way, and its back-invalidation writes the entry without the mark. When an earlier transaction has already taken the copies of the walked agents, that back-invalidation sends no snoop. A flag learned while an agent was in removal or a flush was running is therefore dropped when a later view shows the same entry without it. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
+When a line has been idle for 32 cycles after its release, the inclusion checker reads its entry through the filter verification view and the model compares it. The view can differ for two legal reasons that the ports do not show. A corrective pass may land after the last message of its transaction, and a new pass writes the row before its first message leaves, which in the random tests, with link credits held back and many snoops queued, can take more than 400 cycles. A differing view is therefore read again every 400 cycles, and it is an error if it still differs when the test ends. When the line becomes active first, the differing view must be the first-pass entry of either the transaction before (its corrective pass was still to come) or the new one (the table entry, or no entry for a back-invalidation). Such views are counted in the final line. The victim choice is left to the policy, so an evicting flag seen in the view is taken over by the model. A removal walk or a flush marks the ways it takes in the same way, and its back-invalidation writes the entry without the mark. When an earlier transaction has already taken the copies of the walked agents, that back-invalidation sends no snoop. A flag learned while a flush was running, or on a line that an agent in removal held at some point since its removal began, is therefore dropped when a later view shows the same entry without it. A removal walk never marks any other line, so there the flag is a victim's, and it must stay until a back-invalidation starts on the line. A later view of the held entry without it is an error, at the end of the test or when the next transaction on the line starts, whichever comes first. A victim's flag lost during a flush, or on a line that an agent in removal held, is not caught. The order in which the walker visits the sets is free, so the ports do not show which entries the walk has marked, and a walk's back-invalidation may clear its mark without a message. The hand-over of a tombstone does not show at the ports either, so a tombstone may be missing from the view, and a transaction that starts on a tombstone leaves an entry whose evicting flag is taken from the next view.
 
 DMA transactions are described in `DMA checks`_, and removal and unknown presence in `Removal and filter errors`_. The model takes a Retry as the end of a request that never reached the pipeline, so that the resend opens it again, and counts Retry and CreditGrant as cover points. The retry rules themselves are checked by the port monitor (see `Retry checks`_). For an Atomic the model does not see the R data, so it checks only that GoWrite follows the memory read or a data answer, not that the read data has arrived. That the write covers the whole line is left to the port monitor's AXI rules (full-line bursts, all strobes set outside DMA writes). The model does not check which snoops a hand-over saves.
 
 Victims are checked when a back-invalidation starts, except during a flush (16 x FILTER_SETS + 10,000 cycles after the FLUSH_CTRL write), for a walk that snoops an agent in removal and for a line whose state word is broken. The victim entry must have a holder, because a free way or a tombstone is never taken. Each back-invalidation uses up one read of its set that found no entry, and there must be one. The set must also have been full: counting quarantined ways, every way is in use or may have been in use since the REQ flit of that read. A line counts when it holds an entry, is active, has a request or DMA burst waiting, or lost its entry after that REQ flit. The choice of a victim does not show at the ports, so this bound is loose. A read stays eligible for 4,000 cycles after its release, because a snoop may leave long after the pass that wrote the read's entry.
 
-The model follows victim_policy from the MODE writes and checks the preference of policies 0, 2 and 3 for a single sharer where the ports leave no doubt about the entries the read saw. The victim must not be an entry with several sharers (Shared with two agents or more, or Owned with two sharers besides the owner) while another line of the set was Shared by one agent. Both lines must have been settled since 400 cycles before the read's REQ flit: no transaction started or released, no entry change, no request or DMA burst open, no differing view and no broken state word. The policy must have been written before that REQ flit. No other read of the set may still be eligible, and no other request of the set may be open on a line without an entry, because such a read may have marked a way evicting, or its back-invalidation may have taken the single sharer with its snoops still queued, without the model knowing. A set that was filled by reads within 4,000 cycles is therefore not checked. Checks are also skipped while an agent is in removal and in a set with a quarantined way. The final line gives the number of victims checked this way, that is, settled victims of a set where the victim or another settled line was a single sharer. Only Shared entries count as single sharers, and Unique entries and Owned entries with at most one sharer besides the owner never count as several, because the interface specification does not say how such entries count. The random tests keep reading their crowded sets, and the check has not applied in any of them, so there the preference is still unchecked. The victim_policy tests wait for it (see their row below).
+A read issues its memory read only once it has taken its victim, so a view of the victim line taken after that memory read and before the back-invalidation's first snoop must show the evicting flag while the entry has holders. The model knows which read took the victim only when that read is the only one of the set that wants a victim, no other request of the set is open on a line without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started in the last 4,000 cycles, and only the memory read of an agent read counts. The check is made under these conditions when the back-invalidation starts, and the model's last line gives the number of views it checked. It is not made during a flush, for a walk that snoops an agent in removal, in a set with a quarantined way and for a line whose state word is broken. A view is taken only 32 cycles after a release and on a recheck, so the check sees a victim line only when its back-invalidation's first snoop leaves more than 32 cycles after the release of a transaction that was active on the line when the victim was taken.
 
-At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder and CompData sent before the read's entry is in the filter. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
+The model follows victim_policy from the MODE writes and checks the preference of policies 0, 2 and 3 for a single sharer where the ports leave no doubt about the entries the read saw. The victim must not be an entry with several presence bits while another line of the set, not evicting, was a single sharer, that is, had exactly one presence bit whatever its state (the interface specification, Same filter set). Both lines must have been settled since 400 cycles before the read's REQ flit: no transaction started or released, no entry change, no request or DMA burst open, no differing view and no broken state word. The policy must have been written before that REQ flit. No other read of the set may still be eligible, and no other request of the set may be open on a line without an entry, because such a read may have marked a way evicting, or its back-invalidation may have taken the single sharer with its snoops still queued, without the model knowing. A set that was filled by reads within 4,000 cycles is therefore not checked. Checks are also skipped while an agent is in removal and in a set with a quarantined way. The final line gives the number of victims checked this way, that is, settled victims of a set where the victim or another settled line was a single sharer. The ordinary random tests keep reading their crowded sets, so the check does not apply in them. The victim_policy tests and random_quiet wait for it (see their rows below).
+
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder, CompData sent before the read's entry is in the filter, and a view of the victim line without the evicting flag between the read's memory read and the back-invalidation's snoop. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. It builds the same set with Unique lines as the only single sharers, and it must flag the two-sharer victim under policies 0 and 3, and accept it under policy 1 and a Unique victim under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop from a line that the removed agent shared, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, and during a removal on a line that no agent in removal held (found by the final view, and by a view taken just before the next transaction starts), a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
 
 Removal and filter errors
 -------------------------
@@ -207,9 +209,11 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - dr4_handover_writeback, victim_handover_*
      - the way handed over by a WriteBack or Evict of the victim's last holder
    * - victim_policy_0 to victim_policy_3, victim_policy_0_moesi_dct, victim_policy_1_moesi
-     - one test per value of the victim policy field, in MESI, MOESI and MOESI with direct transfer. Each case fills a new filter set with 16 lines whose holders the test chooses (Shared by two or three agents, Owned by one of three in MOESI, Shared by one agent after an Evict, Unique in M), and a ReadShared of a 17th line of the set takes a victim. The victim is the line that gets SnpUnique from one of the last four trackers. Its snoops must go to exactly the holders of its entry, which must lose the line, memory must hold its data, the read must fill in E, and a later ReadShared of the new line must snoop the requester and take no victim. The allowed victims are computed from the entries that the decision tables give. Under policies 0, 2 and 3 the victim must be the only single sharer (three sets), one of two single sharers, and the single sharer or the Unique line when the set has both. The interface specification does not say whether a Unique entry, or an Owned one whose owner is its only holder, has a single sharer, so with a Unique line among lines of several sharers the choice is open and only printed. Every case uses a new set. Under policies 0, 2 and 3 each case waits 4,100 cycles after its fill, so that the home model's single-sharer check applies as well. Under policy 1 any line may be taken, and in at least one of six sets the victim must not be the single sharer. In a last set every line has a transaction in flight: DMA reads held by memory R on four single sharers, whose entries stay as they are, and ReadShared with held CompAcks on the twelve others, whose first-pass entries have two and three sharers. Four reads of new lines follow one another, each once the previous one has issued its memory read, that is, taken its victim. Policy 0 must take the four single sharers, and policy 1 four distinct resident lines, because an evicting way is never taken
+     - one test per value of the victim policy field, in MESI, MOESI and MOESI with direct transfer. Each case fills a new filter set with 16 lines whose holders the test chooses (Shared by two or three agents, Owned by one of three in MOESI, Shared by one agent after an Evict, Unique in M), and a ReadShared of a 17th line of the set takes a victim. The victim is the line that gets SnpUnique from one of the last four trackers. Its snoops must go to exactly the holders of its entry, which must lose the line, memory must hold its data, the read must fill in E, and a later ReadShared of the new line must snoop the requester and take no victim. The allowed victims are computed from the entries that the decision tables give. Under policies 0, 2 and 3 the victim must be a single sharer, an entry with one presence bit whatever its state: the only Shared one (three sets), one of two, the Shared or the Unique line when the set has both, and the Unique line when it is the only one among lines of several sharers. Every case uses a new set. Under policies 0, 2 and 3 each case waits 4,100 cycles after its fill, so that the home model's single-sharer check applies as well. Under policy 1 any line may be taken, and in at least one of six sets the victim must not be the single sharer. In a last set every line has a transaction in flight: DMA reads held by memory R on four single sharers, whose entries stay as they are, and ReadShared with held CompAcks on the twelve others, whose first-pass entries have two and three sharers. Four reads of new lines follow one another, each once the previous one has issued its memory read, that is, taken its victim. Policy 0 must take the four single sharers, and policy 1 four distinct resident lines, because an evicting way is never taken
    * - victim_policy_switch, victim_policy_switch_moesi_dct
-     - agents 28 to 31 run random traffic on other sets while MODE is written with policies 1, 0, 3, 1 and 2 in turn, each write made while a background request is outstanding. After each write come trials with one single sharer as in victim_policy: two under policies 0, 2 and 3, where the victim must be the single sharer, and four under policy 1, where it must not be in at least one
+     - agents 28 to 31 run random traffic on other sets while MODE is written with policies 1, 0, 3, 1 and 2 in turn, each write made while a background request is outstanding. After each write come trials with one single sharer as in victim_policy: two under policies 0, 2 and 3, where the victim must be the single sharer, and four under policy 1, where it must not be in at least one. Each write is also followed by a set with one Unique line among lines of several sharers, where policies 0, 2 and 3 must take the Unique line and policy 1 any line
+   * - random_quiet_mesi, random_quiet_moesi_dct
+     - random traffic of all 32 agents on three crowded sets of a 16-set filter and 16 other lines, under policies 0 and 2, stopped six times. After each stop the slice goes idle and stays quiet for 4,100 cycles, and then one agent runs alone for 2,000 cycles at 2% activity, so that a read that misses in a full set is usually the only read of its set that wants a victim. The home model's single-sharer check then applies, and the test prints how many victims it checked and fails when there were none
    * - hr1_request_*
      - a ReadShared or ReadUnique waiting behind an active ReadShared or ReadUnique whose CompAck reaches the port from 6 cycles before to 12 cycles after the waiter's REQ flit, so that the release meets every stage of the waiter's pass, in MESI and MOESI with direct transfer on and off. The waiter gets one CompData and no snoop, and the holder one snoop.
    * - hr1_backinval_*, hr1_backinval_wait_*
