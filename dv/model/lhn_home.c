@@ -2228,6 +2228,8 @@ int lhn_home_errors(void) { return home.errors; }
 
 long long lhn_home_policy_checks(void) { return home.policy_checks; }
 
+long long lhn_home_flag_checks(void) { return home.flag_checks; }
+
 /* FOR THE MAINTENANCE PART */
 /* A WriteBack or Evict that reaches the home after the agent drained is served during the walk, and the agent can
  * be out before it completes. */

@@ -125,6 +125,7 @@ int lhn_home_final_check(void);
 void lhn_home_cover_report(void);
 int lhn_home_errors(void);
 long long lhn_home_policy_checks(void);
+long long lhn_home_flag_checks(void);
 
 /* AGENT REMOVAL AND FILTER ERRORS, FOR THE HOME MODEL */
 void lhn_home_agent_enable(long long mask);

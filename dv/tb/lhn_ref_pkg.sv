@@ -175,6 +175,7 @@ package lhn_ref_pkg;
   import "DPI-C" function int lhn_home_final_check();
   import "DPI-C" function void lhn_home_cover_report();
   import "DPI-C" function longint lhn_home_policy_checks();
+  import "DPI-C" function longint lhn_home_flag_checks();
 
   // AGENT REMOVAL AND FILTER ERRORS
   import "DPI-C" function void lhn_home_agent_enable(longint mask);

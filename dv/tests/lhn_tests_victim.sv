@@ -503,3 +503,120 @@ task automatic t_random_quiet();
   check(checks != 0,
         "no victim of the random traffic was checked against the single-sharer preference");
 endtask
+
+// VICTIM FLAG IN THE VIEW
+// Every resident line has a DMA read held by memory R when a read of a new line takes its
+// victim, so the back-invalidation waits behind the victim's DMA read. SNP link credits are
+// withheld, and the back-invalidation cannot snoop after that DMA read ends. The home model
+// views the idle victim line in that time, after the read's memory read, and must find the
+// evicting flag there. With +removal=1 agent 31, which holds no line, is in removal
+// meanwhile, and its walk marks no entry.
+localparam int VF_SNP = 0;  // mesh channel of the SNP link credits
+localparam int VF_LINK_CREDITS = 2;
+localparam int VF_HOLD = 400;
+
+task automatic t_victim_flag_view();
+  int group = vp_group++;
+  vp_kind_e kinds[16];
+  lhn_dma_burst reads[16];
+  line_t incoming = set_line(group, 16);
+  line_t owned[VF_LINK_CREDITS];
+  line_t seen[$];
+  logic [31:0] targets[$];
+  longint flags0;
+  longint reads0;
+  int snoops0;
+  int mark;
+  int waited;
+  int removal;
+  logic [31:0] removing;
+  string what = "victim flag in the view";
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("victim_flag_view needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+  if (!$value$plusargs("removal=%d", removal)) removal = 0;
+  u_mesh.init_credits = VF_LINK_CREDITS;
+  reset_all();
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+  vp_background = 0;
+
+  // Shared lines only, so that no DMA read needs a snoop
+  for (int k = 0; k < 16; k++) kinds[k] = (k < 4) ? VP_SINGLE : VP_TWO;
+  vp_fill(group, kinds);
+  for (int i = 0; i < VF_LINK_CREDITS; i++) begin
+    owned[i] = plain_line(1800 + i);
+    make_dirty(26, owned[i]);
+  end
+  wait_idle();
+
+  // The home model takes a read of the fill as the one that may have taken a victim for
+  // 4,000 cycles after it.
+  wait_cycles(VP_QUIET);
+
+  // use up the SNP link credits
+  u_mesh.lcrd_stop[VF_SNP] = 1;
+  snoops0 = snoop_total();
+  for (int i = 0; i < VF_LINK_CREDITS; i++) agents[27].request(REQ_READ_SHARED, owned[i]);
+  waited = 0;
+  while (snoop_total() - snoops0 < VF_LINK_CREDITS && waited++ < 2000) @(posedge clk);
+  check(snoop_total() - snoops0 == VF_LINK_CREDITS, $sformatf(
+        "%s: %0d snoops sent on %0d link credits", what, snoop_total() - snoops0, VF_LINK_CREDITS));
+
+  if (removal) remove_agents(32'h1 << 31);
+
+  // DMA reads of every resident line, held by memory R
+  reads0 = u_mem.ar_count;
+  u_mem.stall_r = 1;
+  for (int k = 0; k < 16; k++) reads[k] = u_dma.read_line(0, 8'(k + 1), vp_lines[k]);
+  waited = 0;
+  while (u_mem.ar_count - reads0 < 16 && waited++ < 2000) @(posedge clk);
+  check(u_mem.ar_count - reads0 == 16, $sformatf(
+        "%s: %0d memory reads for 16 DMA reads", what, u_mem.ar_count - reads0));
+
+  // the new line takes its victim and issues its memory read
+  flags0 = lhn_home_flag_checks();
+  mark   = walk_snoops.size();
+  reads0 = u_mem.ar_count;
+  agents[24].request(REQ_READ_SHARED, incoming);
+  waited = 0;
+  while (u_mem.ar_count == reads0 && waited++ < 2000) @(posedge clk);
+  check(u_mem.ar_count != reads0, $sformatf(
+        "%s: the read of the new line issued no memory read, so it took no victim", what));
+
+  // the DMA reads end, and the back-invalidation waits for a link credit
+  u_mem.stall_r = 0;
+  wait_cycles(VF_HOLD);
+  check(walk_snoops.size() == mark, $sformatf(
+        "%s: a back-invalidation snooped while the SNP link credits were withheld", what));
+  if (removal) begin
+    apb_read(REG_AGENT_REMOVING, removing);
+    check(removing[31], $sformatf("%s: agent 31 no longer in removal when the snoops resume", what
+          ));
+  end
+  u_mesh.lcrd_stop[VF_SNP] = 0;
+  wait_idle();
+  if (removal) begin
+    wait_agent_out(31);
+    enable_agents(32'h1 << 31);
+    wait_returned_credits(31);
+  end
+
+  for (int k = 0; k < 16; k++) begin
+    check(reads[k].done_cycle >= 0, $sformatf("%s: DMA read of line %0d not answered", what, k));
+    expect_dma_data(reads[k], expected_value(vp_lines[k]), what);
+  end
+  vp_victims(mark, group, seen, targets);
+  if (seen.size() != 1) begin
+    tb_error($sformatf("%s: %0d lines back-invalidated, one due", what, seen.size()));
+  end else begin
+    $display("%s: victim %0d (%s)", what, vp_index(seen[0]), vp_entry_text(vp_index(seen[0])));
+    vp_check_victim(seen[0], targets[0], what);
+  end
+  vp_check_new_line(24, 25, incoming, what);
+  $display("%s: %0d views of the victim line checked for the evicting flag", what,
+           lhn_home_flag_checks() - flags0);
+  check(lhn_home_flag_checks() != flags0, $sformatf(
+        "%s: the home model viewed no victim line after its read's memory read", what));
+endtask
