@@ -215,7 +215,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - victim_flag_view, victim_flag_view_removal
      - a set of 16 Shared lines in MESI, each with a DMA read held by memory R, and the SNP link credits used up and withheld. A ReadShared of a 17th line of the set takes a victim and issues its memory read, and memory R is then released, so the back-invalidation waits for a link credit after the victim's DMA read ends. After 400 cycles the credits return. The DMA reads must return memory data, exactly one line must be back-invalidated with its holders snooped, and the new line must be filled. The home model must have viewed the victim line after the read's memory read (the test fails when it did not), and it flags the view when the evicting flag is missing. In the removal variant agent 31, which holds no line, is in removal from before the DMA reads until after the snoops, and it must then go out and get its credits back
    * - random_quiet_mesi, random_quiet_moesi_dct
-     - random traffic of all 32 agents on three crowded sets of a 16-set filter and 16 other lines, under policies 0 and 2, stopped six times. After each stop the slice goes idle and stays quiet for 4,100 cycles, and then one agent runs alone for 2,000 cycles at 2% activity, so that a read that misses in a full set is usually the only read of its set that wants a victim. The home model's single-sharer check then applies, and the test prints how many victims it checked and fails when there were none
+     - random traffic of all 32 agents on three crowded sets of a 16-set filter and 16 other lines, under policies 0 and 2, stopped six times. After each stop the slice goes idle and stays quiet for 4,100 cycles, and then one agent runs alone for 2,000 cycles at 2% activity, so that a read that misses in a full set is usually the only read of its set that wants a victim. The home model's single-sharer check then applies, and the test prints how many victims it checked and fails when there were none. It checked 9 victims in random_quiet_mesi and 14 in random_quiet_moesi_dct (make test)
    * - hr1_request_*
      - a ReadShared or ReadUnique waiting behind an active ReadShared or ReadUnique whose CompAck reaches the port from 6 cycles before to 12 cycles after the waiter's REQ flit, so that the release meets every stage of the waiter's pass, in MESI and MOESI with direct transfer on and off. The waiter gets one CompData and no snoop, and the holder one snoop.
    * - hr1_backinval_*, hr1_backinval_wait_*
