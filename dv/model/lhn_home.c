@@ -49,6 +49,11 @@ typedef struct {
   long long wanted_since; /* REQ flit of that read */
   long long wanted_done;  /* release of that read with its entry, or 0 */
   int walk_mark;          /* the evicting flag was learned while a walk may have been running */
+  uint32_t removal_held;  /* agents in removal that held the line since their removal began */
+  long long victim_read;  /* first memory read of the agent read that wants a victim, or 0 */
+  long long back_inval_start; /* last start of a back-invalidation on the line */
+  entry_t last_view;      /* last view compared, and its cycle */
+  long long last_view_cycle;
   long long touched;      /* last start, release or entry change */
 } home_line_t;
 
@@ -137,6 +142,7 @@ typedef struct {
   int ahead;         /* the view differed just before the start */
   entry_t ahead_view;
   entry_t ahead_prior; /* first-pass entry of the transaction before */
+  int ahead_victim;    /* the entry carried a victim's evicting flag that no walk can have set */
   int unknown;         /* the entry was unknown presence at the start */
   uint32_t walk_agents; /* holders being removed, which a removal back-invalidation snoops alone */
   long long last_answer;
@@ -297,6 +303,7 @@ typedef struct {
   long long views_ahead; /* differing views taken after the next transaction's pass */
   long long victims_checked;
   long long policy_checks; /* victims checked against a settled single sharer */
+  long long flag_checks;   /* views of a victim line taken after its read's memory read */
   long long entries_at_data; /* CompData flits checked against the filter view */
   long long late_atomic_data; /* Atomic CompData flits after the release of their line */
   int draining;
@@ -466,6 +473,7 @@ static void want_victim(home_line_t *record, long long since) {
   record->victim_wanted = 1;
   record->wanted_since = since;
   record->wanted_done = 0;
+  record->victim_read = 0;
 }
 
 /* UNKNOWN PRESENCE */
@@ -980,6 +988,19 @@ static void check_ahead(trk_t *t) {
   if (!t->ahead) return;
   entry_t planned = t->back_inval ? final_entry(t) : table_entry(t);
   entry_t seen = t->ahead_view;
+
+  /* A victim keeps its flag until its back-invalidation writes the way, so a held view without it is wrong. */
+  if (t->ahead_victim && holders_of(&seen) && !seen.evicting) {
+    char text[64];
+    char before[64];
+    entry_text(&seen, text, sizeof(text));
+    entry_text(&t->start, before, sizeof(before));
+    fail(t, "filter entry was %s before the first message, and the victim entry %s lost its evicting flag", text,
+         before);
+    t->ahead = 0;
+    return;
+  }
+
   entry_t prior = t->ahead_prior;
   uint32_t gone = holders_of(&t->start) & ~holders_of(&seen);
   entry_t walked = entry_without(&t->start, gone);
@@ -1007,6 +1028,7 @@ static void check_ahead(trk_t *t) {
 
 static void take_view(trk_t *t, home_line_t *record) {
   t->ahead = record->recheck;
+  t->ahead_victim = record->entry.evicting && !record->walk_mark && holders_of(&record->entry);
   t->ahead_view = record->view;
   t->ahead_prior = record->first_pass;
   record->recheck = 0;
@@ -1033,17 +1055,11 @@ static int settled_since(const home_line_t *r, long long since, int victim) {
   return !open_request_on(r->line, NULL);
 }
 
-/* A single sharer under every reading of the policy: Shared with one agent. */
-static int single_sharer(const entry_t *e) {
-  return e->fstate == LHN_FS_SHARED && !e->evicting && __builtin_popcount(e->presence) == 1;
-}
+/* A single sharer is an entry with exactly one presence bit, whatever its state: Shared by one agent, Unique,
+ * or Owned with no other sharer. */
+static int single_sharer(const entry_t *e) { return __builtin_popcount(holders_of(e)) == 1; }
 
-/* Several sharers under every reading: Shared with two agents or more, or Owned with two sharers besides the
- * owner. Unique and an Owned entry with one sharer may or may not count as a single sharer. */
-static int several_sharers(const entry_t *e) {
-  int count = __builtin_popcount(e->presence);
-  return (e->fstate == LHN_FS_SHARED && count >= 2) || (e->fstate == LHN_FS_OWNED && count >= 3);
-}
+static int several_sharers(const entry_t *e) { return __builtin_popcount(holders_of(e)) >= 2; }
 
 /* Victim policy 0 (2 and 3 act as 0) prefers an entry with a single sharer. The ports do not show when the
  * read chose, so the check is made only where nothing could have changed in between: the policy was written
@@ -1060,7 +1076,7 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
     if (r == victim || r == read || maint_set_of(r->line) != set) continue;
     if (r->victim_wanted) return;
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
-    if (!single && single_sharer(&r->entry) && settled_since(r, since, 0)) single = r;
+    if (!single && single_sharer(&r->entry) && !r->entry.evicting && settled_since(r, since, 0)) single = r;
   }
   if (!settled_since(victim, since, 1) || (!single && !single_sharer(&t->start))) return;
   home.policy_checks++;
@@ -1071,6 +1087,32 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
        "single sharer (agent %d) from before the read's REQ flit at cycle %lld",
        home.policy, (unsigned long long)victim->line, text, (unsigned long long)read->line,
        (unsigned long long)single->line, __builtin_ctz(single->entry.presence), since);
+}
+
+/* A read issues its memory read once it has taken its victim, so a view of the victim line taken after that
+ * read must show the evicting flag while the entry has holders. The read is known to be the one that took the
+ * victim only when it is the only read of the set that wants one, no other request of the set is open on a line
+ * without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started lately. */
+static void check_victim_flag(trk_t *t, home_line_t *victim, home_line_t *read, int set) {
+  if (!read->victim_read || victim->last_view_cycle <= read->victim_read) return;
+  if (maint_quarantined_ways(set) || maint_state_error(victim->line)) return;
+  for (int i = 0; i < home.line_count; i++) {
+    const home_line_t *r = home.lines[i];
+    if (r == victim || maint_set_of(r->line) != set) continue;
+    if (r->dma_pending[0] || r->dma_pending[1] || r->dma_pending[2]) return;
+    if (r == read) continue;
+    if (r->victim_wanted) return;
+    if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
+    if (r->back_inval_start && home.cycle - r->back_inval_start <= VICTIM_LAG) return;
+  }
+  home.flag_checks++;
+  if (!holders_of(&victim->last_view) || victim->last_view.evicting) return;
+  char text[64];
+  entry_text(&victim->last_view, text, sizeof(text));
+  fail(t, "victim line 0x%011llx showed %s without the evicting flag at cycle %lld, after the memory read of the "
+       "read of line 0x%011llx that took it at cycle %lld",
+       (unsigned long long)victim->line, text, victim->last_view_cycle, (unsigned long long)read->line,
+       read->victim_read);
 }
 
 /* Outside a flush and a removal walk, a back-invalidation serves one read that found no entry in a full
@@ -1105,6 +1147,7 @@ static void check_victim(trk_t *t, home_line_t *victim) {
     fail(t, "no read without an entry waits in set %d, so no victim is due", set);
     return;
   }
+  check_victim_flag(t, victim, read, set);
   read->victim_wanted = 0;
   home.victims_checked++;
   {
@@ -1182,6 +1225,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
   t->start_cycle = home.cycle;
   t->start = record->entry;
   t->back_inval = htrk >= home.num_trackers - RESERVED_TRACKERS;
+  record->removal_held = maint_removing() ? record->removal_held | (holders_of(&record->entry) & maint_removing()) : 0;
   record->active = htrk;
   record->generation++;
   take_view(t, record);
@@ -1204,6 +1248,7 @@ static trk_t *touch(int htrk, uint64_t line, const char *what) {
     cover(COV_BACK_INVAL_SNOOP);
     if (!t->start.evicting) cover(COV_VICTIM_MARKED);
     check_victim(t, record);
+    record->back_inval_start = home.cycle;
     /* The snoop pass writes the reading transaction's entry into the way. */
     entry_t gone = {LHN_FS_INVALID, 0, 0, 0};
     record->entry = gone;
@@ -1909,6 +1954,12 @@ void lhn_home_mem_read(int id, long long line) {
   /* A read that found the entry gone after its REQ flit may need a victim too. */
   if (!t->reads && !t->back_inval && !holders_of(&t->start)) want_victim(get_line(t->line), home.cycle);
   dma_first(t, FIRST_MEM_READ);
+  {
+    home_line_t *record = get_line(t->line);
+    if (!t->reads && !t->back_inval && !holders_of(&t->start) && !t->dma && t->dma_maybe == DMA_NONE &&
+        record->victim_wanted && !record->victim_read)
+      record->victim_read = home.cycle;
+  }
   if (t->dma_maybe == DMA_READ_OR_PARTIAL) t->dma_maybe = DMA_READ;
   if (!t->reads) t->answered_at_read = t->answered;
   t->reads++;
@@ -2059,6 +2110,8 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
     seen.evicting = evicting;
   }
   home.filter_checks++;
+  record->last_view = seen;
+  record->last_view_cycle = home.cycle;
 
   /* The victim choice is left to the policy, so a flag set by another line's read is learned here. A
    * transaction that started on a tombstone may have found the way handed over or not. */
@@ -2066,9 +2119,12 @@ void lhn_home_filter(long long line, int found, int evicting, int fstate, int ow
     record->entry.evicting = seen.evicting;
     record->evicting_open = 0;
   }
+  /* A removal walk marks only entries that hold an agent in removal, so a flag on a line that no such agent held
+   * since its removal began is a victim's. A flush may mark any held entry. */
   if (seen.evicting && !record->entry.evicting) {
     record->entry.evicting = 1;
-    record->walk_mark = maint_removing() != 0 || flush_running();
+    record->walk_mark = flush_running() ||
+                        ((record->removal_held | holders_of(&record->entry) | holders_of(&seen)) & maint_removing());
     cover(COV_VICTIM_MARKED);
   }
 
@@ -2153,6 +2209,8 @@ int lhn_home_final_check(void) {
          home.entries_at_data,
          home.errors - start);
   printf("LHN-HOME atomics: %lld CompData flits after the release of their line\n", home.late_atomic_data);
+  printf("LHN-HOME victim flags: %lld views of a victim line after its read's memory read checked\n",
+         home.flag_checks);
   fflush(stdout);
   return home.errors - start;
 }
@@ -2167,6 +2225,10 @@ void lhn_home_cover_report(void) {
 }
 
 int lhn_home_errors(void) { return home.errors; }
+
+long long lhn_home_policy_checks(void) { return home.policy_checks; }
+
+long long lhn_home_flag_checks(void) { return home.flag_checks; }
 
 /* FOR THE MAINTENANCE PART */
 /* A WriteBack or Evict that reaches the home after the agent drained is served during the walk, and the agent can

@@ -114,28 +114,21 @@ task automatic vp_fill(int group, vp_kind_e kinds[16]);
 endtask
 
 // EXPECTED VICTIMS
-// Policy 0 prefers an entry with a single sharer, and 2 and 3 act as 0. Shared with one agent
-// is a single sharer under any reading. Whether Unique, or Owned with the owner alone, counts
-// as one is not stated, so such a line is allowed beside the single sharers and, when there
-// is none, the choice is left open. Policy 1 may take any way that is not evicting.
+// Policy 0 prefers a single sharer, an entry with exactly one presence bit whatever its state,
+// and 2 and 3 act as 0. Unique and Owned with no other sharer count, and Owned with a sharer
+// does not. Policy 1 may take any way that is not evicting.
 function automatic void vp_allowed(int policy, bit evicting[16], ref line_t allowed[$]);
   line_t singles[$];
-  line_t alone[$];
   line_t any[$];
   for (int k = 0; k < 16; k++) begin
     int count = $countones(vp_presence[k]);
     if (evicting[k] || count == 0) continue;
     any.push_back(vp_lines[k]);
-    if (count == 1 && vp_shared[k]) singles.push_back(vp_lines[k]);
-    else if (count == 1) alone.push_back(vp_lines[k]);
+    if (count == 1) singles.push_back(vp_lines[k]);
   end
   allowed.delete();
-  if (policy == 1 || singles.size() == 0) begin
-    allowed = any;
-  end else begin
-    allowed = singles;
-    foreach (alone[i]) allowed.push_back(alone[i]);
-  end
+  if (policy == 1 || singles.size() == 0) allowed = any;
+  else allowed = singles;
 endfunction
 
 function automatic bit vp_member(line_t line, ref line_t lines[$]);
@@ -444,8 +437,186 @@ task automatic t_victim_policy_switch();
     $display("victim policy switch: MODE written with policy %0d at cycle %0d", order[i], cycle);
     vp_single_trials(order[i], order[i] == 1 ? 4 : 2, $sformatf("after the change to %0d", order[i]
                      ));
+    begin
+      vp_kind_e kinds[16];
+      line_t victim;
+      vp_layout(kinds, 0, 1);
+      vp_trial(order[i], kinds, $sformatf(
+               "a Unique holder among several sharers after the change to %0d", order[i]), victim);
+    end
   end
   for (int a = 28; a < 32; a++) agents[a].random_on = 0;
   vp_background = 0;
   wait_idle();
+endtask
+
+// QUIET PHASES IN RANDOM TRAFFIC
+// Random traffic on three crowded sets stops now and then until the home model may take every
+// entry as settled. One agent then resumes alone at a low rate, so that the first read that
+// misses in a full set is the only read of the set that wants a victim, and the home model
+// checks that victim against the single-sharer preference.
+localparam int RQ_LONE_CYCLES = 2000;
+localparam int RQ_LONE_ACTIVITY = 2;
+
+task automatic t_random_quiet();
+  line_t pool[$];
+  int phases;
+  int cycles;
+  longint checks0 = lhn_home_policy_checks();
+  longint checks;
+  if (!$value$plusargs("phases=%d", phases)) phases = 6;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
+  for (int g = 0; g < 3; g++) for (int k = 0; k < 24; k++) pool.push_back(set_line(g, k));
+  for (int k = 0; k < 16; k++) pool.push_back(plain_line(100 + k));
+  randomize_agents(pool);
+  $display("random quiet: %0d lines, %0d phases, mesh delay %0d/%0d, memory latency %0d",
+           pool.size(), phases, u_mesh.in_delay_max, u_mesh.out_delay_max, u_mem.read_latency);
+
+  for (int p = 0; p < phases; p++) begin
+    int lone = $urandom_range(NUM_AGENTS - 1);
+    int activity = agents[lone].activity;
+    wait_cycles(cycles);
+
+    // quiet
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+    wait_idle();
+    wait_cycles(VP_QUIET);
+
+    // one agent alone
+    agents[lone].activity  = RQ_LONE_ACTIVITY;
+    agents[lone].random_on = 1;
+    wait_cycles(RQ_LONE_CYCLES);
+    agents[lone].activity = activity;
+    $display(
+        "random quiet: phase %0d with agent %0d alone ended at cycle %0d, %0d victims checked so far",
+        p, lone, cycle, lhn_home_policy_checks() - checks0);
+    for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 1;
+  end
+
+  wait_cycles(cycles);
+  for (int a = 0; a < NUM_AGENTS; a++) agents[a].random_on = 0;
+  wait_idle();
+  checks = lhn_home_policy_checks() - checks0;
+  $display(
+      "random quiet: %0d requests completed by cycle %0d, %0d victims checked against the single-sharer preference",
+      completions, cycle, checks);
+  check(checks != 0,
+        "no victim of the random traffic was checked against the single-sharer preference");
+endtask
+
+// VICTIM FLAG IN THE VIEW
+// Every resident line has a DMA read held by memory R when a read of a new line takes its
+// victim, so the back-invalidation waits behind the victim's DMA read. SNP link credits are
+// withheld, and the back-invalidation cannot snoop after that DMA read ends. The home model
+// views the idle victim line in that time, after the read's memory read, and must find the
+// evicting flag there. With +removal=1 agent 31, which holds no line, is in removal
+// meanwhile, and its walk marks no entry.
+localparam int VF_SNP = 0;  // mesh channel of the SNP link credits
+localparam int VF_LINK_CREDITS = 2;
+localparam int VF_HOLD = 400;
+
+task automatic t_victim_flag_view();
+  int group = vp_group++;
+  vp_kind_e kinds[16];
+  lhn_dma_burst reads[16];
+  line_t incoming = set_line(group, 16);
+  line_t owned[VF_LINK_CREDITS];
+  line_t seen[$];
+  logic [31:0] targets[$];
+  longint flags0;
+  longint reads0;
+  int snoops0;
+  int mark;
+  int waited;
+  int removal;
+  logic [31:0] removing;
+  string what = "victim flag in the view";
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("victim_flag_view needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+  if (!$value$plusargs("removal=%d", removal)) removal = 0;
+  u_mesh.init_credits = VF_LINK_CREDITS;
+  reset_all();
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+  vp_background = 0;
+
+  // Shared lines only, so that no DMA read needs a snoop
+  for (int k = 0; k < 16; k++) kinds[k] = (k < 4) ? VP_SINGLE : VP_TWO;
+  vp_fill(group, kinds);
+  for (int i = 0; i < VF_LINK_CREDITS; i++) begin
+    owned[i] = plain_line(1800 + i);
+    make_dirty(26, owned[i]);
+  end
+  wait_idle();
+
+  // The home model takes a read of the fill as the one that may have taken a victim for
+  // 4,000 cycles after it.
+  wait_cycles(VP_QUIET);
+
+  // use up the SNP link credits
+  u_mesh.lcrd_stop[VF_SNP] = 1;
+  snoops0 = snoop_total();
+  for (int i = 0; i < VF_LINK_CREDITS; i++) agents[27].request(REQ_READ_SHARED, owned[i]);
+  waited = 0;
+  while (snoop_total() - snoops0 < VF_LINK_CREDITS && waited++ < 2000) @(posedge clk);
+  check(snoop_total() - snoops0 == VF_LINK_CREDITS, $sformatf(
+        "%s: %0d snoops sent on %0d link credits", what, snoop_total() - snoops0, VF_LINK_CREDITS));
+
+  if (removal) remove_agents(32'h1 << 31);
+
+  // DMA reads of every resident line, held by memory R
+  reads0 = u_mem.ar_count;
+  u_mem.stall_r = 1;
+  for (int k = 0; k < 16; k++) reads[k] = u_dma.read_line(0, 8'(k + 1), vp_lines[k]);
+  waited = 0;
+  while (u_mem.ar_count - reads0 < 16 && waited++ < 2000) @(posedge clk);
+  check(u_mem.ar_count - reads0 == 16, $sformatf(
+        "%s: %0d memory reads for 16 DMA reads", what, u_mem.ar_count - reads0));
+
+  // the new line takes its victim and issues its memory read
+  flags0 = lhn_home_flag_checks();
+  mark   = walk_snoops.size();
+  reads0 = u_mem.ar_count;
+  agents[24].request(REQ_READ_SHARED, incoming);
+  waited = 0;
+  while (u_mem.ar_count == reads0 && waited++ < 2000) @(posedge clk);
+  check(u_mem.ar_count != reads0, $sformatf(
+        "%s: the read of the new line issued no memory read, so it took no victim", what));
+
+  // the DMA reads end, and the back-invalidation waits for a link credit
+  u_mem.stall_r = 0;
+  wait_cycles(VF_HOLD);
+  check(walk_snoops.size() == mark, $sformatf(
+        "%s: a back-invalidation snooped while the SNP link credits were withheld", what));
+  if (removal) begin
+    apb_read(REG_AGENT_REMOVING, removing);
+    check(removing[31], $sformatf("%s: agent 31 no longer in removal when the snoops resume", what
+          ));
+  end
+  u_mesh.lcrd_stop[VF_SNP] = 0;
+  wait_idle();
+  if (removal) begin
+    wait_agent_out(31);
+    enable_agents(32'h1 << 31);
+    wait_returned_credits(31);
+  end
+
+  for (int k = 0; k < 16; k++) begin
+    check(reads[k].done_cycle >= 0, $sformatf("%s: DMA read of line %0d not answered", what, k));
+    expect_dma_data(reads[k], expected_value(vp_lines[k]), what);
+  end
+  vp_victims(mark, group, seen, targets);
+  if (seen.size() != 1) begin
+    tb_error($sformatf("%s: %0d lines back-invalidated, one due", what, seen.size()));
+  end else begin
+    $display("%s: victim %0d (%s)", what, vp_index(seen[0]), vp_entry_text(vp_index(seen[0])));
+    vp_check_victim(seen[0], targets[0], what);
+  end
+  vp_check_new_line(24, 25, incoming, what);
+  $display("%s: %0d views of the victim line checked for the evicting flag", what,
+           lhn_home_flag_checks() - flags0);
+  check(lhn_home_flag_checks() != flags0, $sformatf(
+        "%s: the home model viewed no victim line after its read's memory read", what));
 endtask
