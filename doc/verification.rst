@@ -295,7 +295,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - atomic_dat_out_starved
      - the mesh returns no DAT-out link credit for 3,000 cycles from the point at which eight read misses have used up the home's credits. Meanwhile eight agents send legal Atomics of random kind to eight lines (two of them held M by other agents), six agents write back M lines, and two agents read M lines of others with ReadShared and ReadUnique, so that snoop data arrives on DAT in. At least nine DAT-in flits must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory before the credits resume. After they resume every Atomic completes with the old value of the reference model, every line in memory holds its latest value, and every read is filled in its granted state
    * - atomic_rsp_out_starved
-     - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and every message completes after it resumes
+     - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and the GoWrites of the Atomics and the WriteBacks wait. Eight read misses then use up the DAT-out credits, which stay withheld, and RSP out resumes, so every GoWrite that the slice lets go leaves at once. Within the next 1,500 cycles at least nine DAT-in flits, atomic operands among them, must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory. Every message completes after DAT out resumes
    * - atomic_both_out_starved
      - the same traffic with DAT-out credits withheld first and RSP-out credits withheld from 1,000 cycles later, after the WriteBacks got GoWrite. Every WriteBack must be in memory at the end of the 3,000 cycles, DAT out resumes 500 cycles before RSP out, and every message completes
    * - atomic_random_dat_hold_*

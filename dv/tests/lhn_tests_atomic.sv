@@ -506,6 +506,10 @@ endtask
 // WriteBacks get GoWrite, RSP out stops later, and DAT out resumes 500 cycles before RSP out.
 // DAT in has no backpressure, so every WriteData that got GoWrite must reach memory while
 // DAT out is withheld, and every read that needs no RSP flit completes while RSP out is.
+// With RSP out alone, the GoWrites of the atomics and the WriteBacks queue up during the
+// hold. DAT out then stops as well, and RSP out resumes while it stays stopped, so every
+// GoWrite that the slice lets go leaves at once and its operand or WriteData arrives while
+// no old value can leave.
 task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
   string what = hold_dat && hold_rsp ? "DAT and RSP out withheld" :
       hold_dat ? "DAT out withheld" : "RSP out withheld";
@@ -519,6 +523,7 @@ task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
   longint stop_cycle;
   longint release_cycle;
   longint issued;
+  bit rsp_first = hold_rsp && !hold_dat;  // RSP out resumes while DAT out is withheld
   if (NUM_AGENTS < 32) begin
     tb_error($sformatf("atomic_out_starved needs 32 agents, built with %0d", NUM_AGENTS));
     return;
@@ -599,6 +604,36 @@ task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
     expect_state(18, miss, ST_E, $sformatf("%s: read miss by cycle %0d", what, cycle));
   end
 
+  // DAT OUT STOPS, THEN RSP OUT RESUMES
+  if (rsp_first) begin
+    starve_watch = 0;
+    u_mesh.lcrd_stop[LINK_DAT] = 1;
+    for (int k = 0; k < 8; k++) agents[24+k].request(REQ_READ_SHARED, drain_reads[k]);
+    wait_link_credits_used(LINK_DAT, what);
+    starve_channel = LINK_DAT;
+    starved_cycles = 0;
+    starved_dat_in = 0;
+    starved_operands = 0;
+    starve_watch = 1;
+    stop_cycle = cycle;
+    u_mesh.lcrd_stop[LINK_RSP] = 0;
+    while (cycle < stop_cycle + STARVE_CYCLES / 2) @(posedge clk);
+    $display(
+        "%s: RSP out resumed at cycle %0d with DAT out withheld until cycle %0d, %0d DAT-in flits (%0d atomic operands) while the home held no DAT-out credit",
+        what, stop_cycle, cycle, starved_dat_in, starved_operands);
+    check(starved_dat_in >= 9, $sformatf(
+          "%s: only %0d DAT-in flits after RSP out resumed with DAT out withheld", what,
+          starved_dat_in));
+    check(starved_operands >= 1, $sformatf(
+          "%s: no atomic operand after RSP out resumed with DAT out withheld", what));
+    for (int k = 0; k < 6; k++) begin
+      check(agents[8+k].outstanding() == 0, $sformatf(
+            "%s: WriteBack of agent %0d still outstanding at cycle %0d", what, 8 + k, cycle));
+      check(u_mem.peek(written[k]) == expected_value(written[k]), $sformatf(
+            "%s: WriteBack of agent %0d not in memory at cycle %0d", what, 8 + k, cycle));
+    end
+  end
+
   // CREDITS RESUME
   u_mesh.lcrd_stop[LINK_DAT] = 0;
   if (hold_dat && hold_rsp) wait_cycles(500);
@@ -622,7 +657,8 @@ task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
   expect_state(22, dirty_lines[1], ST_I, what);
   expect_state(23, dirty_lines[1], ST_M, what);
   expect_state(18, miss, ST_E, what);
-  if (hold_dat) for (int k = 0; k < 8; k++) expect_state(24 + k, drain_reads[k], ST_E, what);
+  if (hold_dat || rsp_first)
+    for (int k = 0; k < 8; k++) expect_state(24 + k, drain_reads[k], ST_E, what);
 endtask
 
 // RANDOM ATOMIC TRAFFIC WITH LONG DAT-OUT HOLDS
