@@ -622,8 +622,10 @@ task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
         "%s: RSP out resumed at cycle %0d with DAT out withheld until cycle %0d, %0d DAT-in flits (%0d atomic operands) while the home held no DAT-out credit",
         what, stop_cycle, cycle, starved_dat_in, starved_operands);
     check(starved_dat_in >= 9, $sformatf(
-          "%s: only %0d DAT-in flits after RSP out resumed with DAT out withheld", what,
-          starved_dat_in));
+          "%s: only %0d DAT-in flits after RSP out resumed with DAT out withheld",
+          what,
+          starved_dat_in
+          ));
     check(starved_operands >= 1, $sformatf(
           "%s: no atomic operand after RSP out resumed with DAT out withheld", what));
     for (int k = 0; k < 6; k++) begin
