@@ -546,6 +546,42 @@ The same counters showed 2.8 trackers on average waiting for the release arbiter
 
 The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. At 115.5 trackers and 0.442 lines a cycle a line holds trackers for 261 cycles, so about 16 cycles a line are part of the hold that the ports do not show. They include the cycles from P1 to the AR, the pass of each Evict up to its Comp and the turn at the release arbiter, none of which the interface specification gives, and the fill is 7 points below the bound. In 2.5% of the reads with a request waiting, fewer than 117 trackers were held after the reuse latency. A waiting request may lose its turn in the pipeline, which the specification allows, but we have not placed these reads cycle by cycle. Both checks still fail and the test stays a known issue (make test, sr3_retry_bandwidth). These figures are from the RTL with the two fixes alone. With the atomic credits merged as well, the CI run gives a fill of 87.8% against a bound of 94.8% (reads held at least 243.8 cycles), and the share held in 96.7% of the reads.
 
+Planted faults in the tests
+===========================
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
+
+M87 to M90 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 16 36
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M87
+     - the CreditGrant names the pair behind the head of the retry queue, so the head's agent is skipped
+     - retry_recovery
+     - killed by a_grant_msg_retried at about cycle 4,287. Run on with a raised error limit, the port monitor reports a CreditGrant to a pair with no retry queued at cycle 4,288 and one that passes the head of the queue at cycle 4,310, and the cycle watchdog stops the test at cycle 27,027
+   * - M88
+     - a grant fires only in a cycle with a Retry, so no CreditGrant is sent once the hold ends and the heads stop being retried
+     - retry_recovery
+     - killed by the cycle watchdog at cycle 42,795, no assertion before it
+   * - M89
+     - policies 0, 2 and 3 ignore the single-sharer preference
+     - victim_policy_0
+     - killed. The first trial with one single sharer takes a line Shared by three agents, which the home model reports at cycle 6,038 and the test's own check at the end of the trial. The home model counts only Shared entries as single sharers, and the test checks the victim itself, so the kill does not rest on how a Unique entry counts
+   * - M90
+     - the random policy takes the single-sharer preference
+     - victim_policy_1
+     - killed by the test's check that policy 1 does not take the single sharer in all six trials
+
+A further fault was tried and is not in the table, because it survived: grants that fire only while fewer than eight trackers are free (``short_low`` added to the grant condition). retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota all passed on it. We did not trace why. Our reading is that a queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are not free while a pair waits unless its grant is held back (by an earlier grant on its set or by the DMA turn) while they free. No test builds that case, which leaves the grant condition weakly tested.
+
+atomic_rsp_out_starved passed on the RTL before the atomic credits (commit f808610). DAT out ran throughout, so the old values left the ALU and an operand never waited long at the DAT-in head. Its stimulus now resumes RSP out while DAT out is withheld, so the GoWrites held during the hold leave together and their operands meet an ALU whose old values cannot leave. On that RTL, with the present testbench, it fails at a_din_no_overflow at about cycle 6,430, 25 cycles after RSP out resumed. Run on with a raised error limit, the six WriteBacks are not in memory when DAT out resumes, and the cycle watchdog stops the test at cycle 27,925. On the present RTL it passes, with 20 DAT-in flits (8 of them atomic operands) while the home held no DAT-out credit.
+
 Formal proofs
 =============
 
