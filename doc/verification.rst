@@ -301,7 +301,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - atomic_dat_out_starved
      - the mesh returns no DAT-out link credit for 3,000 cycles from the point at which eight read misses have used up the home's credits. Meanwhile eight agents send legal Atomics of random kind to eight lines (two of them held M by other agents), six agents write back M lines, and two agents read M lines of others with ReadShared and ReadUnique, so that snoop data arrives on DAT in. At least nine DAT-in flits must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory before the credits resume. After they resume every Atomic completes with the old value of the reference model, every line in memory holds its latest value, and every read is filled in its granted state
    * - atomic_rsp_out_starved
-     - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and every message completes after it resumes
+     - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and the GoWrites of the Atomics and the WriteBacks wait. Eight read misses then use up the DAT-out credits, which stay withheld, and RSP out resumes, so every GoWrite that the slice lets go leaves at once. Within the next 1,500 cycles at least nine DAT-in flits, atomic operands among them, must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory. Every message completes after DAT out resumes
    * - atomic_both_out_starved
      - the same traffic with DAT-out credits withheld first and RSP-out credits withheld from 1,000 cycles later, after the WriteBacks got GoWrite. Every WriteBack must be in memory at the end of the 3,000 cycles, DAT out resumes 500 cycles before RSP out, and every message completes
    * - atomic_random_dat_hold_*
@@ -610,6 +610,42 @@ Results of make test (atomic_throughput, seed 226, MESI):
      - 0.553 and 0.283
 
 The four credits set the rate. In 71% of the window's cycles all four were held while a GoWrite was due, and the rate is 95% of 4 / *h*. The round trip averages 0.9 cycles above the agent model's 7 and reaches 55 cycles. We take the excess to be the wait in the mesh for DAT in, which carries one flit a cycle in round-robin order over the agents and keeps each agent's flits in order, but we have not traced it flit by flit. Run by hand on the same build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle with mean holds of 13.36 to 13.75 cycles.
+
+Planted faults in the tests
+===========================
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
+
+M87 to M90 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 16 36
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M87
+     - the CreditGrant names the pair behind the head of the retry queue, so the head's agent is skipped
+     - retry_recovery
+     - killed by a_grant_msg_retried at about cycle 4,287. Run on with a raised error limit, the port monitor reports a CreditGrant to a pair with no retry queued at cycle 4,288 and one that passes the head of the queue at cycle 4,310, and the cycle watchdog stops the test at cycle 27,027
+   * - M88
+     - a grant fires only in a cycle with a Retry, so no CreditGrant is sent once the hold ends and the heads stop being retried
+     - retry_recovery
+     - killed by the cycle watchdog at cycle 42,795, no assertion before it
+   * - M89
+     - policies 0, 2 and 3 ignore the single-sharer preference
+     - victim_policy_0
+     - killed. The first trial with one single sharer takes a line Shared by three agents, which the home model reports at cycle 6,038 and the test's own check at the end of the trial. The home model counts only Shared entries as single sharers, and the test checks the victim itself, so the kill does not rest on how a Unique entry counts
+   * - M90
+     - the random policy takes the single-sharer preference
+     - victim_policy_1
+     - killed by the test's check that policy 1 does not take the single sharer in all six trials
+
+A further fault was tried and is not in the table, because it survived: grants that fire only while fewer than eight trackers are free (``short_low`` added to the grant condition). retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota all passed on it. We did not trace why. Our reading is that a queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are not free while a pair waits unless its grant is held back (by an earlier grant on its set or by the DMA turn) while they free. No test builds that case, which leaves the grant condition weakly tested.
+
+atomic_rsp_out_starved passed on the RTL before the atomic credits (commit f808610). DAT out ran throughout, so the old values left the ALU and an operand never waited long at the DAT-in head. Its stimulus now resumes RSP out while DAT out is withheld, so the GoWrites held during the hold leave together and their operands meet an ALU whose old values cannot leave. On that RTL, with the present testbench, it fails at a_din_no_overflow at about cycle 6,430, 25 cycles after RSP out resumed. Run on with a raised error limit, the six WriteBacks are not in memory when DAT out resumes, and the cycle watchdog stops the test at cycle 27,925. On the present RTL it passes, with 20 DAT-in flits (8 of them atomic operands) while the home held no DAT-out credit.
 
 Formal proofs
 =============
