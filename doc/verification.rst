@@ -616,7 +616,7 @@ Planted faults in the tests
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
 
-M87 to M90 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
+M88 to M91 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -626,19 +626,19 @@ M87 to M90 were written by hand for checks that had not yet been shown to fail: 
      - Fault
      - Test
      - Result
-   * - M87
+   * - M88
      - the CreditGrant names the pair behind the head of the retry queue, so the head's agent is skipped
      - retry_recovery
      - killed by a_grant_msg_retried at about cycle 4,287. Run on with a raised error limit, the port monitor reports a CreditGrant to a pair with no retry queued at cycle 4,288 and one that passes the head of the queue at cycle 4,310, and the cycle watchdog stops the test at cycle 27,027
-   * - M88
+   * - M89
      - a grant fires only in a cycle with a Retry, so no CreditGrant is sent once the hold ends and the heads stop being retried
      - retry_recovery
      - killed by the cycle watchdog at cycle 42,795, no assertion before it
-   * - M89
+   * - M90
      - policies 0, 2 and 3 ignore the single-sharer preference
      - victim_policy_0
      - killed. The first trial with one single sharer takes a line Shared by three agents, which the home model reports at cycle 6,038 and the test's own check at the end of the trial. The home model counts only Shared entries as single sharers, and the test checks the victim itself, so the kill does not rest on how a Unique entry counts
-   * - M90
+   * - M91
      - the random policy takes the single-sharer preference
      - victim_policy_1
      - killed by the test's check that policy 1 does not take the single sharer in all six trials
