@@ -21,7 +21,7 @@ interface lhn_ingress_if;
   // RETRY AND CREDITGRANT TO RSP OUT
   logic msg_valid;
   lhn_rsp_flit_t msg;
-  logic msg_take;
+  logic msg_take;  // RSP out can send a message, taken with msg_valid
 
   modport ingress(
       output cand_valid,

@@ -20,7 +20,7 @@ interface lhn_walk_if;
 
   // RESERVED TRACKERS IN USE
   logic           [RSVD_TRACKERS-1:0] rsvd_alloc;
-  logic           [RSVD_TRACKERS-1:0] rsvd_free;  // freed this cycle
+  logic           [RSVD_TRACKERS-1:0] rsvd_free;  // freed in the cycle before
 
   modport walker(
       output cand_valid,

@@ -461,9 +461,6 @@ module lhn_ingress_chk
   a_msg_known_agent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> 32'(msg.tgt) < NUM_AGENTS);
 
-  a_msg_take :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_take |-> msg_valid);
-
   a_msg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       msg_valid && !msg_take |=> msg_valid && $stable(

@@ -85,6 +85,7 @@ module lhn_ingress_reject
   // while RSP out waits, even when the other source becomes valid.
   logic reject_turn_q;
   logic reject_sel;
+  logic msg_fire;
   logic offer_held_q;
   logic offer_reject_q;
 
@@ -93,8 +94,9 @@ module lhn_ingress_reject
     else reject_sel = reject_valid && (!retry_msg_valid || reject_turn_q);
     msg_valid      = retry_msg_valid || reject_valid;
     msg            = reject_sel ? reject_out : retry_msg;
-    retry_msg_take = msg_take && !reject_sel;
-    reject_take    = msg_take && reject_sel;
+    msg_fire       = msg_valid && msg_take;
+    retry_msg_take = msg_fire && !reject_sel;
+    reject_take    = msg_fire && reject_sel;
   end
 
   always_ff @(posedge clk) begin
@@ -103,7 +105,7 @@ module lhn_ingress_reject
       offer_held_q   <= 1'b0;
       offer_reject_q <= 1'b0;
     end else begin
-      if (msg_take && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
+      if (msg_fire && retry_msg_valid && reject_valid) reject_turn_q <= !reject_sel;
       offer_held_q   <= msg_valid && !msg_take;
       offer_reject_q <= reject_sel;
     end

@@ -192,7 +192,8 @@ module lhn_walker
       // The last pass may have taken a reserved tracker at P6, which the
       // table shows a cycle later, so the snapshot waits one cycle. A tracker
       // counts as done at its free event, because it may be taken again in the
-      // same cycle and then never shows free.
+      // same cycle and then never shows free. The free event arrives registered,
+      // a cycle after the table cleared the tracker, and is then still applied.
       if (round_end) begin
         tail_q      <= 1'b1;
         tail_snap_q <= 1'b1;

@@ -49,6 +49,7 @@ module lhn_tracker
   // TABLE STATE
   logic            [ NUM_TRACKERS-1:0]                 alloc;
   logic            [ GEN_TRACKERS-1:0]                 gen_freeing;
+  logic            [ GEN_TRACKERS-1:0]                 gen_rd_freeable;
   logic            [ NUM_TRACKERS-1:0]                 pend;
   logic            [ NUM_TRACKERS-1:0]                 pend_correct;
   logic            [ NUM_TRACKERS-1:0]                 corr_drop;
@@ -236,9 +237,27 @@ module lhn_tracker
   // Counted after the frees of this cycle, so a tracker freed now is in the
   // count of the next cycle, the first in which P1 can allocate it. The take
   // of this cycle is not in it, and ingress subtracts that one.
+  // The read-done event of the I/O port arrives late in the cycle, so its free
+  // only selects between the count and the count plus one.
+  logic [GEN_TRACKERS-1:0] gen_free_early;
+  logic [GEN_TRACKERS-1:0] rd_done_sel;
+  logic [       TRK_W-1:0] free_base;
+  logic                    rd_done_frees;
+
+  always_comb begin
+    for (int t = 0; t < int'(GEN_TRACKERS); t++) begin
+      rd_done_sel[t] = dma.rd_done_trk == TRK_W'(t);
+    end
+  end
+
+  assign gen_free_early = ~(alloc[GEN_TRACKERS-1:0] & ~gen_freeing);
+  assign free_base = TRK_W'($countones(gen_free_early));
+  assign rd_done_frees = dma.rd_done_valid && |(rd_done_sel & gen_rd_freeable & ~gen_free_early);
+
   always_ff @(posedge clk) begin
     if (!rst_n) p1.free_count <= '0;
-    else p1.free_count <= TRK_W'($countones(~(alloc[GEN_TRACKERS-1:0] & ~gen_freeing)));
+    else if (rd_done_frees) p1.free_count <= free_base + TRK_W'(1);
+    else p1.free_count <= free_base;
   end
 
   // DMA QUOTA
@@ -263,7 +282,12 @@ module lhn_tracker
   assign dma.blk_set       = p1.blk_set;
   // RESERVED TRACKERS AND AGENTS WITH A TRACKER
   assign walk.rsvd_alloc   = rsvd_alloc;
-  assign walk.rsvd_free    = rsvd_free;
+
+  // Registered so that no input event reaches the walker in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk.rsvd_free <= '0;
+    else walk.rsvd_free <= rsvd_free;
+  end
 
   logic [MAX_AGENTS-1:0] agent_held;
 
@@ -402,6 +426,7 @@ module lhn_tracker
       .w_mwr            (w_mwr),
       .inst_ok          (inst_ok),
       .gen_freeing      (gen_freeing),
+      .gen_rd_freeable  (gen_rd_freeable),
       .trk_busy         (csr.trk_busy),
       .err              (csr.err_tracker)
   );
@@ -515,7 +540,7 @@ module lhn_tracker
       .grant_trk    (rsp_grant_trk),
       .msg_valid    (p1.msg_valid),
       .msg          (p1.msg),
-      .msg_take     (p1.msg_take),
+      .msg_ready    (p1.msg_take),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit (rsp_out_flit),
       .rsp_out_lcrd (rsp_out_lcrd),

@@ -329,20 +329,25 @@ module lhn_tracker_chk
   assert property (cd_valid && !cd_ready |=> cd_valid && $stable(cd_trk));
 
   // RSP LINK CREDITS
+  // msg_take is a ready, and ingress hands a message over when it is set with msg_valid
+  logic msg_fire;
+
+  assign msg_fire = msg_valid && msg_take;
+
   a_crd_never_negative :
-  assert property (rsp_send || msg_take |-> rsp_credits != '0);
+  assert property (rsp_send || msg_fire |-> rsp_credits != '0);
   a_crd_at_most_31 :
-  assert property (rsp_out_lcrd && !rsp_send && !msg_take |-> rsp_credits != CRD_MAX);
+  assert property (rsp_out_lcrd && !rsp_send && !msg_fire |-> rsp_credits != CRD_MAX);
   a_one_rsp_a_cycle :
-  assert property (!(rsp_send && msg_take));
-  a_msg_take_valid :
-  assert property (msg_take |-> msg_valid);
+  assert property (!(rsp_send && msg_fire));
+  a_msg_ready_credit :
+  assert property (msg_take |-> rsp_credits != '0);
 
   // TURNS ON RSP OUT
   a_msg_turn :
-  assert property (rsp_send && msg_valid ##1 msg_valid && rsp_credits != '0 |-> msg_take);
+  assert property (rsp_send && msg_valid ##1 msg_valid && rsp_credits != '0 |-> msg_fire);
   a_trk_turn :
-  assert property (msg_take ##1 rsp_go_any && rsp_credits != '0 |-> rsp_send);
+  assert property (msg_fire ##1 rsp_go_any && rsp_credits != '0 |-> rsp_send);
 
   // MESSAGES FROM ANOTHER AGENT
   logic               stray_ack;

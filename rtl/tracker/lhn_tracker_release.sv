@@ -38,10 +38,12 @@ module lhn_tracker_release
     input  logic [TRK_W-1:0] rd_done_trk,
 
     // TRACKER STATE
-    output logic [ NUM_TRACKERS-1:0] free,
+    output logic [NUM_TRACKERS-1:0] free,
+    output logic [NUM_TRACKERS-1:0] free_early,  // without the read-done frees
+    output logic [NUM_TRACKERS-1:0] rd_freeable,  // freed by a read-done event
     output logic [RSVD_TRACKERS-1:0] rsvd_rel_sent,
-    output logic [ NUM_TRACKERS-1:0] dma_read,
-    output logic [ NUM_TRACKERS-1:0] dma_write
+    output logic [NUM_TRACKERS-1:0] dma_read,
+    output logic [NUM_TRACKERS-1:0] dma_write
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
@@ -159,11 +161,13 @@ module lhn_tracker_release
 
   // A tracker frees in the cycle its release or unlink is presented. A DMA
   // read keeps its buffer line after the release until the port has read it.
-  assign free = onehot(
+  assign free_early = onehot(
       rel_q_valid && !dma_read[IDX_W'(rel_q_trk)], rel_q_trk
   ) | onehot(
       unl_q_valid, unl_q_trk
-  ) | free_now | (rd_done_v & dma_read & rel_sent);
+  ) | free_now;
+  assign rd_freeable = dma_read & rel_sent;
+  assign free = free_early | (rd_done_v & rd_freeable);
 
   assign rsvd_rel_sent = rel_sent[NUM_TRACKERS-1:GEN_TRACKERS];
 

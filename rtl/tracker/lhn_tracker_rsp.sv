@@ -19,7 +19,7 @@ module lhn_tracker_rsp
     // RETRY AND CREDITGRANT FROM INGRESS
     input  logic          msg_valid,
     input  lhn_rsp_flit_t msg,
-    output logic          msg_take,
+    output logic          msg_ready,
 
     output logic                           rsp_out_valid,
     output lhn_rsp_flit_t                  rsp_out_flit,
@@ -33,6 +33,7 @@ module lhn_tracker_rsp
   logic [NUM_TRACKERS-1:0] arb_grant;
   logic [       IDX_W-1:0] arb_idx;
   logic                    send;
+  logic                    msg_take;
   logic                    msg_turn_q;  // ingress goes first when both wait
 
   lhn_rr_arb #(
@@ -49,8 +50,11 @@ module lhn_tracker_rsp
 
   // TURNS
   // Tracker responses and ingress messages alternate while both wait, so
-  // neither side can hold the other off for more than one flit.
-  assign msg_take    = msg_valid && (credits != '0) && (msg_turn_q || !arb_valid);
+  // neither side can hold the other off for more than one flit. The ready to
+  // ingress does not look at msg_valid, so that no path runs from the ingress
+  // message queue through this unit and back.
+  assign msg_ready   = (credits != '0) && (msg_turn_q || !arb_valid);
+  assign msg_take    = msg_valid && msg_ready;
   assign send        = arb_valid && (credits != '0) && !msg_take;
   assign grant_valid = send;
   assign grant_trk   = TRK_W'(arb_idx);

@@ -122,7 +122,8 @@ module lhn_tracker_table
     output logic [NUM_TRACKERS-1:0] inst_ok,
 
     // FREES FOR THE FREE COUNT
-    output logic [NUM_TRACKERS-RSVD_TRACKERS-1:0] gen_freeing,
+    output logic [NUM_TRACKERS-RSVD_TRACKERS-1:0] gen_freeing,  // without the read-done frees
+    output logic [NUM_TRACKERS-RSVD_TRACKERS-1:0] gen_rd_freeable,
 
     // STATUS
     output logic [TRK_W:0]  trk_busy,
@@ -188,6 +189,8 @@ module lhn_tracker_table
   vec_t                                rsp_grant_v;
   vec_t                                wake_v;
   vec_t                                free_v;
+  vec_t                                free_early_v;
+  vec_t                                rd_freeable_v;
   vec_t                                inst_set_v;
 
   logic                                done_ok;
@@ -374,13 +377,16 @@ module lhn_tracker_table
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
       .free            (free_v),
+      .free_early      (free_early_v),
+      .rd_freeable     (rd_freeable_v),
       .rsvd_rel_sent   (rsvd_rel_sent),
       .dma_read        (dma_read),
       .dma_write       (dma_write)
   );
 
-  assign rsvd_free   = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
-  assign gen_freeing = free_v[GEN_TRACKERS-1:0];
+  assign rsvd_free = free_v[NUM_TRACKERS-1:GEN_TRACKERS];
+  assign gen_freeing = free_early_v[GEN_TRACKERS-1:0];
+  assign gen_rd_freeable = rd_freeable_v[GEN_TRACKERS-1:0];
 
   // ENTRY FLAG UPDATE
   always_ff @(posedge clk) begin
@@ -537,5 +543,10 @@ module lhn_tracker_table
                            act.snp_targets, act.snp_keep_dirty, act.fwd_agent, act.fwd_txn,
                            act.kind, act.binv_alloc, act.atomic_req, act.merge_take,
                            act.merge_park};
+
+  // Reserved trackers are never DMA trackers and are not counted
+  logic unused_rsvd_frees;
+  assign unused_rsvd_frees = ^{free_early_v[NUM_TRACKERS-1:GEN_TRACKERS],
+                               rd_freeable_v[NUM_TRACKERS-1:GEN_TRACKERS]};
 
 endmodule
