@@ -89,6 +89,9 @@ if {$design eq "lhn_regs"} {
   # The window registers drive the walker's candidate mux directly. The 15% covers
   # the clock tree latency at the launching flop, which took 162 ps of a 10% share.
   output_share 0.15 {maint.win_set* maint.win_way*}
+
+  # Scrub controls straight from their register to the walker's pass choice
+  output_share 0.15 {maint.scrub_en maint.scrub_interval*}
 }
 
 if {$design eq "lhn_walker"} {
@@ -98,7 +101,12 @@ if {$design eq "lhn_walker"} {
 
   input_share 0.15 {maint.flush_start maint.flush_done_wr* maint.win_start}
   output_share 0.15 {maint.agent_removing* maint.agent_out* maint.agent_flush_wait*}
+  output_share 0.15 {csr.agent_removing* csr.agent_out*}
   input_share 0.20 csr.agent_snp_owed*
+
+  # Scrub enable through the pass choice to the walk candidate: register block
+  # 15%, wire 10%, candidate mux 20%, wire 10%, tracker P1 45%.
+  input_share 0.75 {maint.scrub_en maint.scrub_interval*}
 }
 
 if {$design eq "lhn_memport"} {
@@ -144,8 +152,23 @@ if {$design eq "lhn_ioport"} {
 }
 
 if {$design eq "lhn_tracker"} {
+  # Stage registers and the free count, straight to the ports
   output_share 0.15 {dma.blk_bank* dma.blk_set_valid* dma.blk_set*}
+  output_share 0.15 {p1.blk_bank* p1.blk_set_valid* p1.blk_set* p1.free_count*}
   input_share 0.25 {dma.rd_done_valid dma.rd_done_trk*}
+
+  # The I/O port's DMA candidate valid to the retry turn of ingress, a wire
+  # here: I/O port 45% (its own path from the blocked sets), wire 10%, 5% here,
+  # wire 10%, ingress 30%.
+  through_unit 0.05 dma.cand_valid p1.dma_wait
+}
+
+if {$design eq "lhn_ingress"} {
+  input_share 0.30 p1.dma_wait
+
+  # Registers of the tracker, the walker and the filter 15%, wire 10%
+  input_share 0.75 {p1.blk_bank* p1.blk_set_valid* p1.blk_set* p1.free_count*}
+  input_share 0.75 {csr.agent_removing* csr.agent_out* csr.init_done}
 }
 
 if {$design eq "lhn_snoop"} {
