@@ -613,7 +613,7 @@ A walker pass (PASS_WALK) uses no tracker and makes no hazard insert. It reads i
 * When the way no longer holds the line, or holds a tombstone, it clears the tombstone and frees itself.
 * When the entry's state word is uncorrectable, it snoops every agent in U and writes the entry empty.
 
-The walker steps through a set way by way: after a way was taken the next pass starts one way higher, and a way that found no free reserved tracker is tried again. When no way is left the walker moves to the next set. A walk round visits every set once. It starts when the walker is idle and a flush is requested or some agent in removal has drained, and it covers every agent when it is a flush and the drained agents otherwise. Agents that drain during a round wait for the next one. At the end of the round the walker waits until every reserved tracker that was in use has been freed once, because victim back-invalidations of ways that the walk skipped as evicting may still hold one of the agents' lines.
+The walker steps through a set way by way: after a way was taken the next pass starts one way higher, and a way that found no free reserved tracker is tried again. When no way is left the walker moves to the next set. A walk round visits every set once. It starts when the walker is idle and a flush is requested or some agent in removal has drained, and it covers every agent when it is a flush and the drained agents otherwise. Agents that drain during a round wait for the next one. At the end of the round the walker waits until every reserved tracker that was in use has been freed once, because victim back-invalidations of ways that the walk skipped as evicting may still hold one of the agents' lines. The tracker registers the free events that it sends to the walker (the read-done event of the I/O port reaches them in its own cycle), so the round ends one cycle after the last of these frees.
 
 Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
 
@@ -936,16 +936,29 @@ A path from an input to an output of one unit, with no register between, would h
      - snoop
      - 15%
      - tracker P6 45%, two wires of 10%, walker 20% (input delay 80%)
+   * - DMA candidate valid to the DMA wait of the retry turn (a wire)
+     - tracker
+     - 5%
+     - I/O port 45% (its own path from the blocked sets), two wires of 10%, ingress 30% (input delay 70%)
+   * - Scrub enable to the walk candidate
+     - walker
+     - 20%
+     - scrub registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%, which P1 does not hold (see below)
 
-Each unit of the layout configuration is synthesized alone and timed at the slow corner against these budgets by make synth-layout LAYOUT_UNIT=<unit>, which lists the worst path at every port. The paths through the tracker have no budget yet, and they miss:
+A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, written bank and free count towards ingress and the I/O port, the walker's removal and out flags, the filter's init_done and the scrub registers of the register block.
 
-* P1 takes the candidates of ingress, the walker and the I/O port and drives the filter read, the hazard insert, the takes and the data-out allocation in the same cycle (731 ps in the tracker alone). The window set reaches P1 through the register block and the walker mux, so that path crosses four units in one cycle.
-* The read-done event of the I/O port (from RREADY) frees reserved trackers towards the walker through the tracker (walk.rsvd_free), so RREADY crosses three units to reach the walker.
-* The ingress message valid to the message take, and the DMA candidate valid to the P1 wait, go straight through the tracker.
+Each unit of the layout configuration is synthesized alone and timed at the slow corner against these budgets by make synth-layout LAYOUT_UNIT=<unit>, which lists the worst path at every port. Three paths through the tracker are cut in the RTL, with no change of function:
 
-Ingress also misses on its own. The tracker's free count enters its admission rule and reaches the candidate it offers to P1 in the same cycle (about 750 ps), and it also reaches the read data register of the payload register file, which misses its own 45% by 113 ps. Each of these paths needs a register or a budget split over all the units it crosses, and the per-unit layouts cannot show them.
+* The frees of reserved trackers reach the walker (walk.rsvd_free) through a register. The read-done event of the I/O port, which comes from RREADY, frees a tracker in its own cycle, so before the register RREADY crossed three units in one cycle. The walker now sees a free one cycle later, and a walk round ends one cycle after its last reserved tracker is freed instead of in the same cycle. The interface specification gives no cycle for the end of a flush or a removal walk, so no figure stated there changes.
+* RSP out offers its turn to the ingress messages as a ready (msg_take) that does not look at msg_valid, and ingress hands a message over in a cycle with both set. The order and timing of the flits on RSP out are unchanged.
+* The free count is formed without the read-done event, which then only selects the count or the count plus one. The count is the same in every cycle.
 
-The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
+Two groups still miss, and both come from the P1 handshake, where a candidate is offered and taken in one cycle:
+
+* P1 takes the candidates of ingress, the walker and the I/O port and drives the filter read, the hazard insert, the data-out allocation and the three takes in the same cycle (about 630 ps in the tracker alone, worst from the walker's candidate set). A register at the filter read would move every filter and hazard stage by a cycle, and each take would still run from its candidate's valid through the tracker and back. The fix needs a candidate register per source in the tracker, loaded by a ready that depends only on the tracker's own state, with P1 checking the interlock and the free trackers itself, and an admission rule in ingress that counts a candidate held in that register as taken. This is not done.
+* Ingress checks its candidate against the interlock, the admission rule (with the free count) and the removal flags in the cycle it offers it. The paths from these inputs into ingress registers meet, and those to the offered candidate (p1.cand and cand_valid, 780 ps in ingress) miss by 176 ps. In the slice they end in the P1 handshake above.
+
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The rows of the tracker, ingress, walker and register block are from the RTL of commit 40d77e6 and the SDC of commit 7b91769. The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
 
 .. list-table::
    :header-rows: 1
@@ -970,11 +983,11 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - buffer read ready into the read order queue
    * - tracker
-     - 58,685
-     - 8,400
-     - -1,224.1 ps
-     - 126
-     - read done to the walker's reserved-tracker free (-1,224.1 ps), walk candidate set through P1 to the filter read set (-1,031.0 ps)
+     - 59,381
+     - 8,446
+     - -929.3 ps
+     - 120
+     - walk candidate set through P1 to the filter read line and the hazard insert line, all in the P1 handshake (before the RTL change: -1,224.0 ps and 131 on the RTL of commit 1bbdba7)
    * - filter
      - 44,780 (24 macros)
      - 5,806
@@ -988,11 +1001,11 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - job valid to the agents owed an answer
    * - ingress
-     - 36,981
+     - 36,837
      - 5,350
-     - -1,049.9 ps
-     - 147
-     - tracker free count through the admission rule to the P1 candidate
+     - -176.0 ps
+     - 88
+     - tracker free count through the admission rule to the P1 candidate (before: -1,076.0 ps and 147 on the RTL and SDC of commit 1bbdba7)
    * - memory port
      - 20,954
      - 3,901
@@ -1012,13 +1025,13 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - APB address to the flush controls
    * - walker
-     - 2,554
+     - 2,661
      - 463
-     - +203.8 ps
+     - +155.8 ps
      - 0
-     - window start to the window entry register
+     - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
-The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the same RTL and SDC gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Storage outside the RAM macros
 ------------------------------
