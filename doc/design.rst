@@ -1031,7 +1031,7 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
-The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Storage outside the RAM macros
 ------------------------------
