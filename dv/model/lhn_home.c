@@ -303,7 +303,9 @@ typedef struct {
   long long views_ahead; /* differing views taken after the next transaction's pass */
   long long victims_checked;
   long long policy_checks; /* victims checked against a settled single sharer */
-  long long flag_checks;   /* views of a victim line taken after its read's memory read */
+  long long flag_checks;   /* views of a victim set or victim line after its read's memory read */
+  uint64_t set_views[CHECK_QUEUE]; /* reads whose set is viewed at their memory read */
+  int set_view_count;
   long long entries_at_data; /* CompData flits checked against the filter view */
   long long late_atomic_data; /* Atomic CompData flits after the release of their line */
   int draining;
@@ -1105,8 +1107,9 @@ static void check_victim_flag(trk_t *t, home_line_t *victim, home_line_t *read, 
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
     if (r->back_inval_start && home.cycle - r->back_inval_start <= VICTIM_LAG) return;
   }
+  if (!holders_of(&victim->last_view)) return;
   home.flag_checks++;
-  if (!holders_of(&victim->last_view) || victim->last_view.evicting) return;
+  if (victim->last_view.evicting) return;
   char text[64];
   entry_text(&victim->last_view, text, sizeof(text));
   fail(t, "victim line 0x%011llx showed %s without the evicting flag at cycle %lld, after the memory read of the "
@@ -1543,6 +1546,7 @@ void lhn_home_reset(void) {
   /* Queued checks point at the line records just freed. */
   memset(&home.checks, 0, sizeof(home.checks));
   memset(&home.rechecks, 0, sizeof(home.rechecks));
+  home.set_view_count = 0;
   maint_reset();
 }
 
@@ -1957,8 +1961,10 @@ void lhn_home_mem_read(int id, long long line) {
   {
     home_line_t *record = get_line(t->line);
     if (!t->reads && !t->back_inval && !holders_of(&t->start) && !t->dma && t->dma_maybe == DMA_NONE &&
-        record->victim_wanted && !record->victim_read)
+        record->victim_wanted && !record->victim_read) {
       record->victim_read = home.cycle;
+      if (home.set_view_count < CHECK_QUEUE) home.set_views[home.set_view_count++] = record->line;
+    }
   }
   if (t->dma_maybe == DMA_READ_OR_PARTIAL) t->dma_maybe = DMA_READ;
   if (!t->reads) t->answered_at_read = t->answered;
@@ -2095,6 +2101,26 @@ int lhn_home_check_due(long long *line, int all) {
   return 0;
 }
 
+/* A read that wants a victim issues its memory read once P6 has marked its victim, so at that read some way of
+ * the set is evicting or already holds the read's line. The victim line itself is often active then, and its
+ * back-invalidation installs the read's entry as soon as it becomes active, so the set is viewed instead. */
+int lhn_home_set_view_due(long long *line) {
+  if (!home.set_view_count) return 0;
+  *line = (long long)home.set_views[--home.set_view_count];
+  return 1;
+}
+
+void lhn_home_set_view(long long line, int marked) {
+  int set = maint_set_of((uint64_t)line);
+  if (flush_running() || maint_quarantined_ways(set)) return;
+  for (int i = 0; i < home.line_count; i++)
+    if (maint_set_of(home.lines[i]->line) == set && maint_state_error(home.lines[i]->line)) return;
+  home.flag_checks++;
+  if (!marked)
+    fail(NULL, "no way of set %d is evicting or holds line 0x%011llx at the memory read of its read, which took a "
+         "victim", set, (unsigned long long)line);
+}
+
 /* Compare the view of one idle line with the model's entry. found is 0 when no way holds the line. */
 void lhn_home_filter(long long line, int found, int evicting, int fstate, int owner, long long presence) {
   home_line_t *record = get_line((uint64_t)line);
@@ -2209,7 +2235,7 @@ int lhn_home_final_check(void) {
          home.entries_at_data,
          home.errors - start);
   printf("LHN-HOME atomics: %lld CompData flits after the release of their line\n", home.late_atomic_data);
-  printf("LHN-HOME victim flags: %lld views of a victim line after its read's memory read checked\n",
+  printf("LHN-HOME victim flags: %lld views of a victim's set or held victim line after its read's memory read checked\n",
          home.flag_checks);
   fflush(stdout);
   return home.errors - start;

@@ -126,6 +126,8 @@ void lhn_home_cover_report(void);
 int lhn_home_errors(void);
 long long lhn_home_policy_checks(void);
 long long lhn_home_flag_checks(void);
+int lhn_home_set_view_due(long long *line);
+void lhn_home_set_view(long long line, int marked);
 
 /* AGENT REMOVAL AND FILTER ERRORS, FOR THE HOME MODEL */
 void lhn_home_agent_enable(long long mask);

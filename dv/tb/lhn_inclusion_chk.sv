@@ -179,10 +179,42 @@ module lhn_inclusion_chk
     end
   endfunction
 
+  // A way of the set is evicting or holds the line
+  function automatic bit set_marked(logic [LINE_W-1:0] line);
+    logic [SET_W_MAX-1:0] set;
+    logic [ROW_W-1:0] row_word;
+    set = set_index(line, SET_W);
+    row_word = peek(int'(set_bank(set)), int'(set >> BANK_W));
+    for (int way = 0; way < WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      lhn_fword_t way_word;
+      entry = row_word[way*ENTRY_W+:ENTRY_W];
+      way_word = entry[TAG_CW+:FWORD_W];
+      if (bad_way(int'(set), way, way_word)) continue;
+      if (way_word.evicting) return 1'b1;
+      if (way_word.fstate != FS_INVALID && LINE_W'(entry[TAG_W-1:0]) == (line >> SET_W))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Sets of the reads that took a victim, at their memory read
+  function automatic void view_sets();
+    longint line;
+    int due;
+    due = lhn_home_set_view_due(line);
+    while (due != 0) begin
+      lhn_home_set_view(line, int'(set_marked(LINE_W'(line))));
+      due = lhn_home_set_view_due(line);
+    end
+  endfunction
+
   // Quarantine marks last until reset
   always @(posedge clk) begin
-    if (rst_n) compare_due(1'b0);
-    else begin
+    if (rst_n) begin
+      view_sets();
+      compare_due(1'b0);
+    end else begin
       quarantined_ways.delete();
       bad_state_words.delete();
     end

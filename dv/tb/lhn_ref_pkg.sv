@@ -176,6 +176,11 @@ package lhn_ref_pkg;
   import "DPI-C" function void lhn_home_cover_report();
   import "DPI-C" function longint lhn_home_policy_checks();
   import "DPI-C" function longint lhn_home_flag_checks();
+  import "DPI-C" function int lhn_home_set_view_due(output longint line);
+  import "DPI-C" function void lhn_home_set_view(
+    longint line,
+    int marked
+  );
 
   // AGENT REMOVAL AND FILTER ERRORS
   import "DPI-C" function void lhn_home_agent_enable(longint mask);

@@ -506,11 +506,11 @@ endtask
 
 // VICTIM FLAG IN THE VIEW
 // Every resident line has a DMA read held by memory R when a read of a new line takes its
-// victim, so the back-invalidation waits behind the victim's DMA read. SNP link credits are
-// withheld, and the back-invalidation cannot snoop after that DMA read ends. The home model
-// views the idle victim line in that time, after the read's memory read, and must find the
-// evicting flag there. With +removal=1 agent 31, which holds no line, is in removal
-// meanwhile, and its walk marks no entry.
+// victim, so the back-invalidation waits behind the victim's DMA read, and SNP link credits
+// are withheld so that it cannot snoop after that DMA read ends. At the read's memory read the
+// testbench views the read's set, and a way must be evicting or hold the read's line. The
+// victim line itself is viewed only where it is still held. With +removal=1 agent 31, which
+// holds no line, is in removal meanwhile, and its walk marks no entry.
 localparam int VF_SNP = 0;  // mesh channel of the SNP link credits
 localparam int VF_LINK_CREDITS = 2;
 localparam int VF_HOLD = 400;
@@ -615,8 +615,8 @@ task automatic t_victim_flag_view();
     vp_check_victim(seen[0], targets[0], what);
   end
   vp_check_new_line(24, 25, incoming, what);
-  $display("%s: %0d views of the victim line checked for the evicting flag", what,
+  $display("%s: %0d views checked for the victim's evicting flag", what,
            lhn_home_flag_checks() - flags0);
   check(lhn_home_flag_checks() != flags0, $sformatf(
-        "%s: the home model viewed no victim line after its read's memory read", what));
+        "%s: no view was checked for the victim's evicting flag", what));
 endtask
