@@ -2,7 +2,7 @@
 module lhn_tracker_atomic_fv
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_TRACKERS = 8
+    parameter int unsigned NUM_TRACKERS = 16
 ) (
     input logic                                          clk,
     input logic                                          rst_n,

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top lhn_tracker_atomic_fv lhn_pkg.sv lhn_rr_arb.sv lhn_tracker_rsp.sv lhn_tracker_atomic.sv lhn_tracker_atomic_fv.sv

@@ -16,7 +16,7 @@ package lhn_pkg;
   localparam int unsigned RSVD_TRACKERS = 4;  // back-invalidations only
   localparam int unsigned REQ_CREDITS = 2;  // per agent
   localparam int unsigned DMA_MERGE_LINES = 4;  // DMA partial writes snooping an owner at once
-  localparam int unsigned ATOMIC_CREDITS = 4;  // Atomics between GoWrite and the ALU
+  localparam int unsigned ATOMIC_CREDITS = 13;  // Atomics between GoWrite and the ALU
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned MAX_OUTSTANDING = 4;  // per agent, at this slice
   /* verilator lint_on UNUSEDPARAM */
