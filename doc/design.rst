@@ -277,7 +277,7 @@ GoWrite waits until the line is in the buffer, that is, until the answers and th
 Atomic credits
 ^^^^^^^^^^^^^^
 
-The ALU cannot stall, and its old values leave only with DAT-out link credits. An operand that found the ALU full would therefore wait on the mesh, and DAT in would wait with it. We reserve the room before the agent may send the operand, in the way the merge credits reserve the merge queue. lhn_tracker_atomic keeps ATOMIC_CREDITS (4) credits. An Atomic takes one when its GoWrite wins the RSP-out arbiter, and the credit returns when the ALU takes the operand from the buffer's operand queue (``at_take``). The buffer moves an operand off the DAT-in head into that queue in the cycle it reaches the head. The queue has one entry a credit, so it never refuses an operand, and the operand waits there for the ALU instead of at the head.
+The ALU cannot stall, and its old values leave only with DAT-out link credits. An operand that found the ALU full would therefore wait on the mesh, and DAT in would wait with it. We reserve the room before the agent may send the operand, in the way the merge credits reserve the merge queue. lhn_tracker_atomic keeps ATOMIC_CREDITS (13) credits. An Atomic takes one when its GoWrite wins the RSP-out arbiter, and the credit returns when the ALU takes the operand from the buffer's operand queue (``at_take``). The buffer moves an operand off the DAT-in head into that queue in the cycle it reaches the head. The queue has one entry a credit, so it never refuses an operand, and the operand waits there for the ALU instead of at the head.
 
 While no credit is free, the GoWrite requests of Atomics are masked out of the RSP-out arbiter, and every other tracker response and the ingress messages are offered as before. A returned credit unmasks them, and the arbiter picks one of the waiting Atomics in its round-robin turn. Such an Atomic is parked without a flag of its own. Its decision is made and only its response waits, so it needs no pass and no wake. RSP out sends one flit a cycle, so at most one credit is taken a cycle, and the mask is a single AND on the request vector in front of the arbiter.
 
@@ -286,9 +286,34 @@ We chose credits over the two alternatives:
 * A deeper operand queue without credits. Every general tracker can hold an Atomic with GoWrite sent, so only a queue of 124 operands would be safe.
 * Holding the GoWrite until the ALU has room. The room is taken when the operand arrives, a mesh round trip later, and other operands can take it first.
 
-A credit covers the GoWrite on RSP out, the agent's WriteData and the wait in the operand queue. Four credits let four Atomics be in that window at once. When DAT out is held, four old values fill their queue, four operands wait in the operand queue, and later GoWrites wait for a credit, while DAT in keeps flowing.
+A credit covers the GoWrite on RSP out, the agent's WriteData and the wait in the operand queue. When DAT out is held, four old values fill their queue, up to 13 operands wait in the operand queue, and later GoWrites wait for a credit, while DAT in keeps flowing.
 
-The buffer arms a tracker for its operand at the GoWrite rather than at the decision (the decision still sends the operation, size and offset at P6), so only a tracker that holds a credit can send an operand to the queue. The arm is registered and reaches the buffer in the cycle in which the GoWrite is on the RSP-out port, a cycle before the agent can answer it, which keeps the RSP-out arbiter off the path into the buffer. lhn_tracker_atomic_chk asserts that free and held credits add up to four, that a GoWrite of an Atomic leaves only with a free credit and takes it once, that only a held credit returns, that a freed tracker holds none, and that the offer masks Atomics only, and only while no credit is free. The tracker_atomic proof of make formal holds the count, the GoWrite only with a credit, the arm a cycle later and the offers of other responses at eight trackers, with the RSP-out arbiter of lhn_tracker_rsp and a free operand take.
+We size the credits to the time a credit is held, so that they do not hold Atomics back below the rate that the rest of the slice allows. Every Atomic writes its whole line to memory in two W beats, so no mix of Atomics completes faster than 0.5 a cycle. The operand queue's bank port and the ALU take at most one operand a cycle, and the ALU's room in its two queues of four, held for at least six cycles from the target read to the write-back, allows two in three cycles. DAT in carries one flit a cycle, which is two flits an Atomic when half of them bring snoop data. With no wait for a link, a credit is held for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - RSP-out grant to GoWrite on the port
+     - 1
+   * - GoWrite to the operand on DAT in, with the testbench's agent model (0 to 6 cycles through the mesh each way, the operand sent in the cycle GoWrite arrives, one register)
+     - 1 to 13, 7 on average
+   * - DAT in to the ALU's take (input register, DAT-in FIFO, operand queue, target read)
+     - 4
+   * - the target read's wait for its bank, a round-robin over nine ports
+     - 0 to 8
+   * - hold
+     - 6 to 26, about 12 on average
+
+At 0.5 Atomics a cycle and a hold of *h* cycles, 0.5 *h* credits are in use on average (Little's law). The mean hold of 12 cycles needs 6, but holds spread from 6 to 26 cycles, and with 6 or 7 credits a run of long round trips can take all of them while further GoWrites are due. We size to the longest hold, 0.5 x 26 = 13 credits, so that Atomics at the memory port's rate find a free credit as long as the mesh keeps to those delays. A longer wait on the mesh, for example behind snoop data on DAT in, lengthens the hold and can still use up the credits.
+
+atomic_throughput (make test) measures the result. With 13 credits the slice completes 0.444 Atomics a cycle, against 0.284 with four, and DAT in carries 0.83 flits a cycle. A credit is now held 26.2 cycles on average, because the operand waits 14.9 cycles from DAT in to the ALU's take, at the target read's bank port and for room behind the ALU, instead of waiting for a credit before its GoWrite. More room does not raise the rate. Runs by hand of the same test with 20 credits, and with 13 credits and eight entries in the write-back and old-value queues, gave 0.435 and 0.436 Atomics a cycle.
+
+The cost is in the operand queue, which holds one operand of 281 bits a credit: 3,653 bits of flops for 13 entries against 1,124 for four. The credit count and the queue's count grow from three bits to four. The tracker's held vector and the buffer's armed vector have a bit a tracker whatever the count. make synth-layout LAYOUT_UNIT=databuf gives 2,536 more flops in the buffer's atomic path (9,192 against 6,656), and LAYOUT_UNIT=tracker one more flop. The worst setup slack of both units is unchanged.
+
+The buffer arms a tracker for its operand at the GoWrite rather than at the decision (the decision still sends the operation, size and offset at P6), so only a tracker that holds a credit can send an operand to the queue. The arm is registered and reaches the buffer in the cycle in which the GoWrite is on the RSP-out port, a cycle before the agent can answer it, which keeps the RSP-out arbiter off the path into the buffer. lhn_tracker_atomic_chk asserts that free and held credits add up to ATOMIC_CREDITS, that a GoWrite of an Atomic leaves only with a free credit and takes it once, that only a held credit returns, that a freed tracker holds none, and that the offer masks Atomics only, and only while no credit is free. The tracker_atomic proof of make formal holds the count, the GoWrite only with a credit, the arm a cycle later and the offers of other responses at 16 trackers, more than the credits so that every credit can be held while an Atomic waits, with the RSP-out arbiter of lhn_tracker_rsp and a free operand take.
 
 Victims and back-invalidation
 -----------------------------
@@ -425,7 +450,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - Checked by
    * - ALU room for an atomic operand
      - 0 cycles
-     - The operand leaves at once for the operand queue. Every operand in that queue or on its way belongs to a tracker that holds one of the four atomic credits, and the queue has four entries.
+     - The operand leaves at once for the operand queue. Every operand in that queue or on its way belongs to a tracker that holds one of the ATOMIC_CREDITS (13) atomic credits, and the queue has one entry a credit.
      - a_din_atomic_leaves, a_operand_no_overflow, a_armed_within_credits, the tracker_atomic proof of the credit count
    * - Merge queue
      - 0 cycles
@@ -1035,7 +1060,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Access
    * - lhn_databuf
      - 22,057
-     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), atomic operand queue 4 x 281 (1,124, added after this count), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), atomic operand queue 13 x 281 (3,653, added after this count), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
      - 12,317

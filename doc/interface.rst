@@ -834,7 +834,7 @@ Neither sends a snoop. A WriteBack that gets GoWrite releases its line after the
 Atomic
 ------
 
-An Atomic first takes exclusive ownership at the home. When the entry has holders, SnpUnique goes to every holder, the requester included. The line data is the snooped data when any came, and otherwise a memory read issued after the last answer. On a miss the slice reads memory. Once the line is in the data buffer, the slice sends GoWrite, receives the operand flit, computes, returns the old value in one CompData flit (state I), and writes the whole line to memory, with its poison bits. The slice reserves room for the operand before it sends GoWrite, and it reserves room for at most four Atomics whose operand it has not started to compute. While their old values wait for DAT-out link credits, the GoWrite of a further Atomic therefore waits as well. No other message waits for it, and DAT in is never held for an operand. The entry is cleared (Invalid, or a tombstone when evicting) and no entry is allocated on a miss. The line is released after the B response of that write, and the CompData of the old value can leave later, for example while DAT-out link credits are withheld, so a later request on the line can become active before it. A misaligned or unsupported Atomic gets CompErr when it becomes active, sends nothing else and changes nothing.
+An Atomic first takes exclusive ownership at the home. When the entry has holders, SnpUnique goes to every holder, the requester included. The line data is the snooped data when any came, and otherwise a memory read issued after the last answer. On a miss the slice reads memory. Once the line is in the data buffer, the slice sends GoWrite, receives the operand flit, computes, returns the old value in one CompData flit (state I), and writes the whole line to memory, with its poison bits. The slice reserves room for the operand before it sends GoWrite, and it reserves room for at most 13 Atomics whose operand it has not started to compute. While their old values wait for DAT-out link credits, the GoWrite of a further Atomic therefore waits as well. No other message waits for it, and DAT in is never held for an operand. The entry is cleared (Invalid, or a tombstone when evicting) and no entry is allocated on a miss. The line is released after the B response of that write, and the CompData of the old value can leave later, for example while DAT-out link credits are withheld, so a later request on the line can become active before it. A misaligned or unsupported Atomic gets CompErr when it becomes active, sends nothing else and changes nothing.
 
 DMA requests
 ------------
