@@ -48,4 +48,8 @@ module lhn_tracker_atomic_chk
   a_atomic_take_held :
   assert property (take_valid |-> held[take_trk]);
 
+  // COVER
+  c_atomic_credits_out :
+  cover property (count == '0 && |(rsp_go & atomic));
+
 endmodule
