@@ -187,5 +187,5 @@ The data buffer was found to hold the head of the DAT-in FIFO behind DAT-out lin
    * - DI1
      - The mesh withholds DAT-out credits for a long time. Four Atomics get GoWrite, send their operands and compute, and their old values wait for DAT out. A fifth Atomic's operand reaches the DAT-in head and waits there for room in the ALU. WriteData of WriteBacks that already had GoWrite and snoop data pile up behind it in the eight-flit FIFO, and the ninth flit overflows it.
      - data corruption
-     - The tracker holds an atomic credit for each Atomic from its GoWrite until the ALU takes its operand, and offers the GoWrite of an Atomic to RSP out only while one of the four credits is free. The operand leaves the DAT-in head at once for an operand queue with one entry a credit. Every other wait of the head is bounded without link credits or AXI ports (design description, DAT in and RSP in), and each bound is asserted.
+     - The tracker holds an atomic credit for each Atomic from its GoWrite until the ALU takes its operand, and offers the GoWrite of an Atomic to RSP out only while one of the ATOMIC_CREDITS (13) credits is free. The operand leaves the DAT-in head at once for an operand queue with one entry a credit. Every other wait of the head is bounded without link credits or AXI ports (design description, DAT in and RSP in), and each bound is asserted.
      - atomic_dat_out_starved, atomic_rsp_out_starved, atomic_both_out_starved, atomic_random_dat_hold_1, atomic_random_dat_hold_2, unit_databuf (atomic operands with DAT out held), make formal (tracker, databuf_evt)

@@ -557,7 +557,7 @@ The pool bound from the ports is 95.3%, with reads held at least 242.6 cycles. A
 Atomic throughput
 =================
 
-atomic_throughput measures how fast the slice completes Atomics when nothing but the atomic credits holds them back. Its 512 Atomics go to distinct lines, half of them misses and half held M by another agent, so the home snoops that agent first. The rate is taken over the completions from the 65th to the 448th, which leaves out the start and the drain. A probe on lhn_tracker_atomic gives the cycle in which a credit is taken (the GoWrite winning RSP out), the cycles with all four credits held while an Atomic's GoWrite is due, and the ALU's take of each operand. GoWrite and the operand are taken from the ports. The interface specification gives no target for Atomics (Targets and invariants), so the figures are printed and not asserted.
+atomic_throughput measures how fast the slice completes Atomics when nothing but the atomic credits holds them back. Its 512 Atomics go to distinct lines, half of them misses and half held M by another agent, so the home snoops that agent first. The rate is taken over the completions from the 65th to the 448th, which leaves out the start and the drain. A probe on lhn_tracker_atomic gives the cycle in which a credit is taken (the GoWrite winning RSP out), the cycles with every credit held while an Atomic's GoWrite is due, and the ALU's take of each operand. GoWrite and the operand are taken from the ports. The interface specification gives no target for Atomics (Targets and invariants), so the figures are printed and not asserted.
 
 Without the credits the rate is bounded by the ports and the ALU. Per Atomic of this mix:
 
@@ -584,32 +584,37 @@ Without the credits the rate is bounded by the ports and the ALU. Per Atomic of 
      - one operation a cycle
      - 1
 
-The bound is therefore 0.5 Atomics a cycle. With the credits, Little's law gives at most 4 / *h* Atomics a cycle, where *h* is the mean number of cycles a credit is held. A credit is held for one cycle from the RSP-out grant to GoWrite on the port, then the round trip to the operand on DAT in, then the wait from DAT in to the ALU's take. In the agent model the mesh delivers GoWrite after 0 to 6 cycles, the agent sends the operand in the cycle it gets GoWrite, and the mesh drives it on DAT in after another 0 to 6 cycles and one register. The round trip is therefore 1 to 13 cycles, 7 on average, when DAT in is free. The design notes do not give the cycles from DAT in to the take, and the test saw at least 4. That makes *h* at least 12 cycles on average and the credits bound at most 0.33 Atomics a cycle, below the 0.5 of the ports. The credits would have to number at least 0.5 x *h*, 6 at the uncontended mean hold and 7 at the measured one, before the ports set the rate.
+The bound is therefore 0.5 Atomics a cycle. With ATOMIC_CREDITS credits, Little's law gives at most ATOMIC_CREDITS / *h* Atomics a cycle, where *h* is the mean number of cycles a credit is held. A credit is held for one cycle from the RSP-out grant to GoWrite on the port, then the round trip to the operand on DAT in, then the wait from DAT in to the ALU's take. In the agent model the mesh delivers GoWrite after 0 to 6 cycles, the agent sends the operand in the cycle it gets GoWrite, and the mesh drives it on DAT in after another 0 to 6 cycles and one register. The round trip is therefore 1 to 13 cycles, 7 on average, when DAT in is free. With the test's least wait of 4 cycles from DAT in to the take, *h* is at least 12 cycles on average, so four credits would bound the rate at 0.33 Atomics a cycle, below the 0.5 of the ports. The design notes (Atomic credits) size the credits to the longest hold without a wait on a link, 26 cycles, which gives 13.
 
-Results of make test (atomic_throughput, seed 226, MESI):
+Results of make test (atomic_throughput, seed 226, MESI), with the four credits of the first design and with the 13 of the release:
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 52 24 24
 
    * - Figure
-     - Measured
+     - 4 credits
+     - 13 credits
    * - Atomics a cycle over the window
      - 0.284
+     - 0.444
    * - credit hold, mean and worst (least)
      - 13.43 and 63 (6) cycles
+     - 26.20 and 90 (6) cycles
    * - GoWrite on RSP out to the operand on DAT in, mean and range
      - 7.88, 1 to 55 cycles
+     - 10.26, 1 to 81 cycles
    * - operand on DAT in to the ALU's take, mean and range
      - 4.56, 4 to 8 cycles
-   * - cycles with every credit held and a GoWrite due, in the window of 1,353 cycles
-     - 960
-   * - 4 / mean hold
-     - 0.298
+     - 14.94, 4 to 31 cycles
+   * - cycles with every credit held and a GoWrite due, in the window
+     - 960 of 1,353
+     - 367 of 865
    * - DAT-in flits and memory line writes a cycle, in the window
      - 0.553 and 0.283
+     - 0.828 and 0.393
 
-The four credits set the rate. In 71% of the window's cycles all four were held while a GoWrite was due, and the rate is 95% of 4 / *h*. The round trip averages 0.9 cycles above the agent model's 7 and reaches 55 cycles. We take the excess to be the wait in the mesh for DAT in, which carries one flit a cycle in round-robin order over the agents and keeps each agent's flits in order, but we have not traced it flit by flit. Run by hand on the same build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle with mean holds of 13.36 to 13.75 cycles.
+With four credits the credits set the rate: in 71% of the window's cycles all four were held while a GoWrite was due, and the rate was 95% of 4 / *h*. Run by hand on that build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle. With 13 credits the rate is 0.444, 88% of the 0.5 of the ports, and the hold has doubled because the operand now waits at the operand queue's bank port and for room behind the ALU instead of before its GoWrite. Two runs by hand on copies of the RTL show that the credits no longer set the rate: 20 credits gave 0.435, and 13 credits with the ALU's output queues at eight entries instead of four gave 0.436. We have not traced what holds the rate at 0.44. The round trip reaches 81 cycles against the agent model's 13, which we take to be the wait in the mesh for DAT in (one flit a cycle, round-robin over the agents, each agent's flits in order), but we have not traced it flit by flit.
 
 Planted faults in the tests
 ===========================

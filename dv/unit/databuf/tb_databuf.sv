@@ -613,7 +613,7 @@ module tb_databuf;
   // The bench plays the tracker: it sends the job of each Atomic, and its
   // GoWrite only while it holds one of the ATOMIC_CREDITS credits, which the
   // buffer returns when the ALU takes the operand. DAT out gets no credit for
-  // DAT_OUT_HOLD cycles, so four old values fill their queue, four operands
+  // DAT_OUT_HOLD cycles, so four old values fill their queue, the other operands
   // wait in the operand queue, and WriteData and snoop data of other lines
   // keep DAT in busy on three cycles in four. The DAT-in head may wait only for
   // its bank, at most DIN_HEAD_BOUND cycles, and the FIFO stays at or below
