@@ -26,6 +26,40 @@ Every test ends at quiescence with the monitor's end checks, the inclusion check
 
 The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, unless the home model holds the line under unknown presence (a set with a quarantined way, or a state word broken by the test and not yet rewritten), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
 
+Testbench build
+---------------
+
+The testbench figures below were taken while the -O1 build was introduced, on a shared 8-core host under a load average of 5 to 30, with LHN_JOBS=2 and without ccache. They are given for comparison only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 28 20
+
+   * - figure
+     - testbench at -O0, test tasks inlined
+     - testbench at -O1, tests as class methods
+     - measured by
+   * - generated C++ at 4,096 sets
+     - 435,771 lines, one function of 135,574
+     - 322,513 lines, largest file 14,531
+     - dv/run_tests.sh build folder
+   * - build at 4,096 sets, Verilator files grouped
+     - 128 s wall, 196 s user (load 5)
+     - 126 s wall, 219 s user (load 8)
+     - dv/run_tests.sh, one test in the list
+   * - build at 4,096 sets, Verilator files ungrouped
+     - not measured
+     - 417 s wall, 379 s user (load 26 to 29)
+     - dv/run_tests.sh, one test in the list
+   * - miss_mesi, dr8_bandwidth, fairness, random_big_filter_8
+     - 15.5, 151.0, 67.0, 122.8 s
+     - 3.9, 30.4, 11.5, 27.7 s
+     - both binaries run side by side, one pair at a time
+   * - all 99 top-level tests
+     - not measured
+     - 862 s summed, longest 60 s (atomic_counter_moesi)
+     - dv/run_tests.sh, two at a time
+
 Home model
 ==========
 
@@ -621,7 +655,18 @@ Planted faults in the tests
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
 
-M88 to M91 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
+How the rows came in
+--------------------
+
+Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M68 to M78 were drawn on the admission order in ingress (age vectors, candidate register, retry choice, grant records) and M79 on the tracker's RSP-out turn, and M06 left the table with the shifting ingress slots. The free-count register in the tracker has no new row, because its one logic line already carries M36 and draw.sh leaves out reset conditions. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
+
+M80 to M87 were drawn with draw.sh -f on the atomic credits of the tracker, the operand queue and the DAT-in head of the data buffer. M87, on the head's stall for line-event room, survived unit_databuf. The databuf_evt proof shows that the line-event FIFO never holds more than two of its four events, so that stall could never act. It was taken out of the RTL, a_din_evt_room still checks the room, and M87 left the table with its line. M32 moved with the arming of an atomic operand to the GoWrite, and M36 with the free count to its new line that counts the frees of the cycle. After the atomic credits and the free-count change were merged, M79 (the tracker's RSP-out turn) survived random_retry_mesi_9 and dr7_fairness_classes, and M83 (the credit return) survived atomic_dat_out_starved and atomic_random_dat_hold_1. They now run against fairness_retry and atomic_cas_mesi, which kill them through a_msg_turn and a_atomic_take_held. M80, M81 and M79 are killed by assertions that restate the rule they break, which is weaker evidence than a failure at the ports.
+
+M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
+
+M36 and M38 moved again when the tracker's free count and its RSP-out ready were reworked for the port budgets (doc/design.rst, Port budgets of the unit layouts). They now sit on the lines that hold the early free count and the ready, and run against retry_headroom and random_retry_mesi_9, which kill them through a_free_count and a_msg_ready_credit. M88 to M92 came with the release checks below.
+
+M88 to M91 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. M92 (the victim way written without its evicting flag) came with the set view of the home model (see `Home model`_) and is killed by victim_flag_view. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +692,10 @@ M88 to M91 were written by hand for checks that had not yet been shown to fail: 
      - the random policy takes the single-sharer preference
      - victim_policy_1
      - killed by the test's check that policy 1 does not take the single sharer in all six trials
+   * - M92
+     - a read writes its victim way back without the evicting flag
+     - victim_flag_view
+     - killed by the home model's set view at the read's memory read (cycle 7,504, "no way of set 151 is evicting or holds line"), and victim_flag_view_removal fails the same way
 
 A further fault was tried and is not in the table, because it survived: grants that fire only while fewer than eight trackers are free (``short_low`` added to the grant condition). retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota all passed on it. We did not trace why. Our reading is that a queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are not free while a pair waits unless its grant is held back (by an earlier grant on its set or by the DMA turn) while they free. No test builds that case, which leaves the grant condition weakly tested.
 
