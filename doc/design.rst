@@ -1058,6 +1058,105 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
 
 The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
+Earlier layout runs
+~~~~~~~~~~~~~~~~~~~
+
+The first make pnr runs, before the release. Those under the 30% budget let a path between two units take 140% of a period, so their slack says nothing about the paths between units. Every run shared the 8-core host with other builds (load average 8 to 55), and the slack after global routing comes from the flow's metrics with estimated wires, at the WC corner only. The snoop run was stopped at the start of detailed routing, when three detailed routers and the other work of the host came near its 24 GB, and the ingress run in its second routing iteration, for time. The first regs run under the 55% budgets (commit 53f8b3d) showed -4.7 ps after global routing on the window way output, because 162 ps of clock latency sat inside its 10% share, so those registers now have 15%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - port budget
+     - cells (synthesis / finish)
+     - result
+     - router DRC
+     - WC setup / hold slack
+     - BC setup / hold slack
+     - wall time, cores
+     - peak memory
+   * - regs
+     - 4ca3b62
+     - 30%
+     - 3,689
+     - passed
+     - 0
+     - +425.3 / +49.0 ps
+     - +865.0 / +52.4 ps
+     - 1 h 48 min, 4
+     - 3.9 GB
+   * - hazard
+     - 756a7a0
+     - 30%
+     - 14,093 placed
+     - passed
+     - 0
+     - +670.3 / +24.4 ps
+     - +1,461.5 / +49.4 ps
+     - 1 h 08 min, 2
+     - 5.8 GB
+   * - walker
+     - bf3af68
+     - 30%
+     - 2,554 / 3,228
+     - passed
+     - 0
+     - +1,043.4 / +46.6 ps
+     - +1,128.3 / +44.4 ps
+     - 27 min, 2
+     - 1.8 GB
+   * - memport
+     - bf3af68
+     - 30%
+     - 20,954 / 23,010
+     - passed
+     - 0
+     - +1,042.0 / +43.0 ps
+     - +1,124.6 / +50.0 ps
+     - 1 h 48 min, 2
+     - 7.5 GB
+   * - snoop
+     - bf3af68
+     - 30%
+     - 39,417 / 40,492 after clock tree
+     - stopped in detailed routing
+     - not reached
+     - +623.0 / +49.6 ps after global routing
+     - not reached
+     - stopped at 1 h 06 min, 2
+     - 0.8 GB when stopped
+   * - ingress
+     - bf3af68
+     - 30%
+     - 36,981 / 38,879 after clock tree
+     - stopped in detailed routing
+     - 6,562 after the first iteration, 1,827 at 80% of the second
+     - +85.1 / +42.1 ps after global routing
+     - not reached
+     - stopped at 2 h 13 min, 2
+     - 11.4 GB when stopped
+   * - walker
+     - 53f8b3d
+     - 55%
+     - 2,554 / 3,231
+     - passed
+     - 0
+     - +133.6 / +45.2 ps
+     - +298.2 / +44.6 ps
+     - 1 h 02 min, 2
+     - 1.8 GB
+   * - regs
+     - 644b9e5
+     - 55%
+     - 3,745 / 4,584 after clock tree
+     - stopped in detailed routing
+     - 121 after the second optimization pass
+     - +85.4 / +39.3 ps after global routing
+     - not reached
+     - stopped at 1 h 09 min, 2
+     - 2.2 GB when stopped
+
 Storage outside the RAM macros
 ------------------------------
 
