@@ -1059,7 +1059,7 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
 The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Earlier layout runs
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 The first make pnr runs, before the release. Those under the 30% budget let a path between two units take 140% of a period, so their slack says nothing about the paths between units. Every run shared the 8-core host with other builds (load average 8 to 55), and the slack after global routing comes from the flow's metrics with estimated wires, at the WC corner only. The snoop run was stopped at the start of detailed routing, when three detailed routers and the other work of the host came near its 24 GB, and the ingress run in its second routing iteration, for time. The first regs run under the 55% budgets (commit 53f8b3d) showed -4.7 ps after global routing on the window way output, because 162 ps of clock latency sat inside its 10% share, so those registers now have 15%.
 
