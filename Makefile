@@ -18,7 +18,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top coverage elab model synth synth-layout pnr \
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top coverage elab model synth synth-layout pnr place-slice \
         netlist-test netlist-xprop mutants formal clean
 
 all: lint test elab
@@ -77,6 +77,10 @@ synth-layout:
 # LAYOUT AND NETLIST TESTS (outside CI)
 pnr:
 	bash syn/pnr.sh $(BUILD)/pnr $(LAYOUT_FLOW) $(PNR_FLOW_ARGS)
+
+# The whole slice through global placement, timed at WC with wires estimated from placement.
+place-slice:
+	bash syn/place.sh $(BUILD)/place $(LAYOUT_FLOW) LAYOUT_UNIT= $(PLACE_FLOW_ARGS)
 
 netlist-test: $(LAYOUT_NETLIST)
 	bash dv/gate/run_netlist.sh test $(LAYOUT_NETLIST) $(BUILD)/gate $(LAYOUT_FLOW)

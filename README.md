@@ -75,6 +75,7 @@ make mutants
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make synth-layout | the same for the layout configuration (outside CI) |
 | make pnr | placement and routing of one unit of the layout configuration, checked by syn/pnr_check.sh (outside CI) |
+| make place-slice | the whole layout configuration through global placement, timed at WC with wires estimated from placement, checked by syn/place_check.sh (outside CI) |
 | make netlist-test | the synthesized netlist of the layout configuration in the top-level testbench, one mixed random test (outside CI) |
 | make netlist-xprop | the same netlist in Icarus from unknown state, control outputs checked through and after reset (outside CI) |
 | make mutants | planted faults against their tests, on copies built like make test. A named test that passed in make test on the same sources is its baseline |
