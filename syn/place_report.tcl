@@ -41,6 +41,9 @@ if {[catch {
   lappend lines [format "utilization %.1f %%" [expr {100.0 * $cell_area / $core_area}]]
 
   # SETUP AT WC
+  # The reset net gets its buffer tree after global placement, so its paths are
+  # left for the routed unit runs, as in synthesis.
+  set_false_path -from [get_ports rst_n]
   estimate_parasitics -placement
   lappend lines [format "corner WC setup %.1f" [worst_slack -corner WC -max]]
 
