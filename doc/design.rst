@@ -1020,6 +1020,8 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
 
 The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the same RTL and SDC gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
+make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement and global placement, from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement. We turn timing-driven and routability-driven placement off to keep the run short. The flow stops before resizing, so a long net between units has no repeaters and its wire delay is pessimistic. The clock is ideal, and the reset net is left out as in synthesis. The report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory. syn/place_check.sh fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
+
 Storage outside the RAM macros
 ------------------------------
 
