@@ -54,7 +54,8 @@ if {[catch {
   lappend lines "path end [get_full_name [get_property $path endpoint]]"
 
   # Each step into a cell input or an output port is wire, and each step to a
-  # cell output is cell delay. The input delay of a start port is left out.
+  # cell output is cell delay. The input delay and driving cell of a start port
+  # are left out.
   set insts {}
   set units {}
   set wire 0.0
@@ -82,6 +83,8 @@ if {[catch {
       } else {
         set wire [expr {$wire + $step}]
       }
+    } elseif {[get_property $pin direction] eq "input"} {
+      set external [expr {$external + $step}]
     } else {
       set wire [expr {$wire + $step}]
     }
