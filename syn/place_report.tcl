@@ -22,7 +22,7 @@ if {[catch {
     set area [expr {[$master getWidth] * [$master getHeight]}]
     if {[$master isBlock]} {
       incr macros
-    } elseif {[$inst isPhysicalOnly]} {
+    } elseif {[$master getType] in {CORE_WELLTAP CORE_SPACER} || [$master isEndCap]} {
       incr physical
       continue
     } else {
@@ -67,8 +67,7 @@ if {[catch {
     set name [get_full_name $pin]
     set arrival [get_property $point arrival]
     if {$previous eq ""} {
-      set external $arrival
-      set step 0.0
+      set step $arrival
     } else {
       set step [expr {$arrival - $previous}]
     }
