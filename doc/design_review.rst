@@ -104,6 +104,11 @@ Second review
      - data corruption
      - While any quarantined way may hold one of its lines, the agent keeps being snooped and is not shown as out until it has written back its whole cache and software has confirmed this through the AGENT_FLUSH_DONE handshake of the removal rules.
      - sr5_removal_quarantine
+   * - SR6
+     - Every unit port had 30% of the period as its maximum input and output delay. A unit may then spend 70% of the period from a register to an output and the next unit 70% from that input to a register, so a path between two units can need 140% of a period while both unit runs pass.
+     - target missed
+     - Every port carries 55%, which leaves 45% to each side and 10% to the wire between them, and a path from an input to an output of one unit gets its own share with set_max_delay (Port budgets of the unit layouts in the design notes). The whole slice is also placed and timed with wires estimated from placement, which no unit run sees.
+     - make pnr LAYOUT_UNIT=<unit> under the 55% budgets (the walker passed on commit 53f8b3d, the register block was stopped in detailed routing), make synth-layout LAYOUT_UNIT=<unit>, and make place-slice. make place-slice fails on the RTL of commit 1bbdba7: after global placement the worst setup slack at WC is -2,345.4 ps, from the data buffer's merge queue into the I/O port's read order queue (65 cells, 9% of the path delay in wires and 91% in cells), with no resizing or repeaters after placement
 
 Hazard pipeline review
 ======================
