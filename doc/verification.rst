@@ -82,7 +82,7 @@ DMA transactions are described in `DMA checks`_, and removal and unknown presenc
 
 Victims are checked when a back-invalidation starts, except during a flush (16 x FILTER_SETS + 10,000 cycles after the FLUSH_CTRL write), for a walk that snoops an agent in removal and for a line whose state word is broken. The victim entry must have a holder, because a free way or a tombstone is never taken. Each back-invalidation uses up one read of its set that found no entry, and there must be one. The set must also have been full: counting quarantined ways, every way is in use or may have been in use since the REQ flit of that read. A line counts when it holds an entry, is active, has a request or DMA burst waiting, or lost its entry after that REQ flit. The choice of a victim does not show at the ports, so this bound is loose. A read stays eligible for 4,000 cycles after its release, because a snoop may leave long after the pass that wrote the read's entry.
 
-A read issues its memory read only once it has taken its victim, and its victim way is marked evicting in the same pass, so at that memory read some way of the read's set is evicting or already holds the read's line (the back-invalidation installs the read's entry as soon as it becomes active, which can be before the memory read shows). At every such memory read the inclusion checker reads the set through the verification view in the next cycle and the model flags a set in which no good way is evicting or holds the line. The check is not made during a flush, in a set with a quarantined way or with a broken state word. The model knows which read took the victim only when that read is the only one of the set that wants a victim, no other request of the set is open on a line without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started in the last 4,000 cycles, and only the memory read of an agent read counts. Under the same conditions a view of the victim line itself, taken after the read's memory read while the line is still held, must show the flag. The model's last line gives the number of set views and held-victim views checked. A first form of this check looked only at the victim line, and M92 (the victim way written without its flag) survived it, because by the time the victim line was viewed the back-invalidation had already replaced its entry, and an empty view was counted as checked. The set view kills M92 in victim_flag_view and victim_flag_view_removal.
+A read issues its memory read only once it has taken its victim, and its victim way is marked evicting in the same pass, so at that memory read some way of the read's set is evicting or already holds the read's line (the back-invalidation installs the read's entry as soon as it becomes active, which can be before the memory read shows). At every memory read of a request that found no entry the inclusion checker reads the set through the verification view in the next cycle. The request may then still be an Atomic, which takes no victim, so the model keeps the view and judges it when a back-invalidation is matched to the read: the set must have had a good way that was evicting or held the read's line. The view is not taken during a flush, in a set with a quarantined way or with a broken state word. The model knows which read took the victim only when that read is the only one of the set that wants a victim, no other request of the set is open on a line without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started in the last 4,000 cycles, and only the memory read of an agent read counts. Under the same conditions a view of the victim line itself, taken after the read's memory read while the line is still held, must show the flag. The model's last line gives the number of set views and held-victim views checked. A first form of this check looked only at the victim line, and M92 (the victim way written without its flag) survived it, because by the time the victim line was viewed the back-invalidation had already replaced its entry, and an empty view was counted as checked. The set view kills M92 in victim_flag_view and victim_flag_view_removal.
 
 The model follows victim_policy from the MODE writes and checks the preference of policies 0, 2 and 3 for a single sharer where the ports leave no doubt about the entries the read saw. The victim must not be an entry with several presence bits while another line of the set, not evicting, was a single sharer, that is, had exactly one presence bit whatever its state (the interface specification, Same filter set). Both lines must have been settled since 400 cycles before the read's REQ flit: no transaction started or released, no entry change, no request or DMA burst open, no differing view and no broken state word. The policy must have been written before that REQ flit. No other read of the set may still be eligible, and no other request of the set may be open on a line without an entry, because such a read may have marked a way evicting, or its back-invalidation may have taken the single sharer with its snoops still queued, without the model knowing. A set that was filled by reads within 4,000 cycles is therefore not checked. Checks are also skipped while an agent is in removal and in a set with a quarantined way. The final line gives the number of victims checked this way, that is, settled victims of a set where the victim or another settled line was a single sharer. The ordinary random tests keep reading their crowded sets, so the check does not apply in them. The victim_policy tests and random_quiet wait for it (see their rows below).
 

@@ -30,7 +30,7 @@ module lhn_tracker_atomic_fv
   logic          [       CRD_W-1:0] count;
   logic          [NUM_TRACKERS-1:0] held;
   logic                             ret;
-  logic                             msg_take;
+  logic                             msg_ready;
   logic                             rsp_out_valid;
   lhn_rsp_flit_t                    rsp_out_flit;
   logic          [  LINK_CRD_W-1:0] credits;
@@ -69,7 +69,7 @@ module lhn_tracker_atomic_fv
       .grant_trk    (grant_trk),
       .msg_valid    (msg_valid),
       .msg          (msg),
-      .msg_take     (msg_take),
+      .msg_ready    (msg_ready),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit (rsp_out_flit),
       .rsp_out_lcrd (rsp_out_lcrd),
@@ -119,6 +119,6 @@ module lhn_tracker_atomic_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{ret, msg_take, rsp_out_valid, rsp_out_flit, credits};
+  assign unused_outputs = ^{ret, msg_ready, rsp_out_valid, rsp_out_flit, credits};
 
 endmodule

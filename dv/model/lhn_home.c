@@ -51,6 +51,8 @@ typedef struct {
   int walk_mark;          /* the evicting flag was learned while a walk may have been running */
   uint32_t removal_held;  /* agents in removal that held the line since their removal began */
   long long victim_read;  /* first memory read of the agent read that wants a victim, or 0 */
+  long long set_view;     /* cycle of the view of its set at that memory read, or 0 */
+  int set_marked;         /* that view had an evicting way or the read's own line */
   long long back_inval_start; /* last start of a back-invalidation on the line */
   entry_t last_view;      /* last view compared, and its cycle */
   long long last_view_cycle;
@@ -476,6 +478,7 @@ static void want_victim(home_line_t *record, long long since) {
   record->wanted_since = since;
   record->wanted_done = 0;
   record->victim_read = 0;
+  record->set_view = 0;
 }
 
 /* UNKNOWN PRESENCE */
@@ -1096,7 +1099,7 @@ static void check_victim_policy(trk_t *t, home_line_t *victim, home_line_t *read
  * victim only when it is the only read of the set that wants one, no other request of the set is open on a line
  * without an entry, no DMA burst of the set waits, and no other back-invalidation of the set started lately. */
 static void check_victim_flag(trk_t *t, home_line_t *victim, home_line_t *read, int set) {
-  if (!read->victim_read || victim->last_view_cycle <= read->victim_read) return;
+  if (!read->victim_read) return;
   if (maint_quarantined_ways(set) || maint_state_error(victim->line)) return;
   for (int i = 0; i < home.line_count; i++) {
     const home_line_t *r = home.lines[i];
@@ -1107,7 +1110,14 @@ static void check_victim_flag(trk_t *t, home_line_t *victim, home_line_t *read, 
     if (!holders_of(&r->entry) && open_request_on(r->line, NULL)) return;
     if (r->back_inval_start && home.cycle - r->back_inval_start <= VICTIM_LAG) return;
   }
-  if (!holders_of(&victim->last_view)) return;
+  if (read->set_view >= read->victim_read) {
+    home.flag_checks++;
+    if (!read->set_marked)
+      fail(t, "no way of set %d was evicting or held line 0x%011llx at cycle %lld, the memory read of the read "
+           "whose victim line 0x%011llx is now back-invalidated", set, (unsigned long long)read->line,
+           read->set_view, (unsigned long long)victim->line);
+  }
+  if (victim->last_view_cycle <= read->victim_read || !holders_of(&victim->last_view)) return;
   home.flag_checks++;
   if (victim->last_view.evicting) return;
   char text[64];
@@ -2101,9 +2111,11 @@ int lhn_home_check_due(long long *line, int all) {
   return 0;
 }
 
-/* A read that wants a victim issues its memory read once P6 has marked its victim, so at that read some way of
+/* A read that takes a victim issues its memory read once P6 has marked the victim, so at that read some way of
  * the set is evicting or already holds the read's line. The victim line itself is often active then, and its
- * back-invalidation installs the read's entry as soon as it becomes active, so the set is viewed instead. */
+ * back-invalidation installs the read's entry as soon as it becomes active, so the set is viewed instead. At the
+ * memory read the request may still be an Atomic, which takes no victim, so the view is judged only when a
+ * back-invalidation is matched to the read (check_victim_flag). */
 int lhn_home_set_view_due(long long *line) {
   if (!home.set_view_count) return 0;
   *line = (long long)home.set_views[--home.set_view_count];
@@ -2115,10 +2127,9 @@ void lhn_home_set_view(long long line, int marked) {
   if (flush_running() || maint_quarantined_ways(set)) return;
   for (int i = 0; i < home.line_count; i++)
     if (maint_set_of(home.lines[i]->line) == set && maint_state_error(home.lines[i]->line)) return;
-  home.flag_checks++;
-  if (!marked)
-    fail(NULL, "no way of set %d is evicting or holds line 0x%011llx at the memory read of its read, which took a "
-         "victim", set, (unsigned long long)line);
+  home_line_t *record = get_line((uint64_t)line);
+  record->set_view = home.cycle;
+  record->set_marked = marked;
 }
 
 /* Compare the view of one idle line with the model's entry. found is 0 when no way holds the line. */
