@@ -309,7 +309,7 @@ We size the credits to the time a credit is held, so that they do not hold Atomi
 
 At 0.5 Atomics a cycle and a hold of *h* cycles, 0.5 *h* credits are in use on average (Little's law). The mean hold of 12 cycles needs 6, but holds spread from 6 to 26 cycles, and with 6 or 7 credits a run of long round trips can take all of them while further GoWrites are due. We size to the longest hold, 0.5 x 26 = 13 credits, so that Atomics at the memory port's rate find a free credit as long as the mesh keeps to those delays. A longer wait on the mesh, for example behind snoop data on DAT in, lengthens the hold and can still use up the credits.
 
-atomic_throughput (make test) measures the result. With 13 credits the slice completes 0.444 Atomics a cycle, against 0.284 with four, and DAT in carries 0.83 flits a cycle. A credit is now held 26.2 cycles on average, because the operand waits 14.9 cycles from DAT in to the ALU's take, at the target read's bank port and for room behind the ALU, instead of waiting for a credit before its GoWrite. More room does not raise the rate. Runs by hand of the same test with 20 credits, and with 13 credits and eight entries in the write-back and old-value queues, gave 0.435 and 0.436 Atomics a cycle.
+atomic_throughput (make test) measures the result. With 13 credits the slice completes 0.443 Atomics a cycle in the CI run of the release (0.444 in the run that sized them), against 0.284 with four, and DAT in carries 0.82 flits a cycle. A credit is now held 26.4 cycles on average, because the operand waits 15.4 cycles from DAT in to the ALU's take, at the target read's bank port and for room behind the ALU, instead of waiting for a credit before its GoWrite. More room does not raise the rate. Runs by hand of the same test with 20 credits, and with 13 credits and eight entries in the write-back and old-value queues, gave 0.435 and 0.436 Atomics a cycle.
 
 The cost is in the operand queue, which holds one operand of 281 bits a credit: 3,653 bits of flops for 13 entries against 1,124 for four. The credit count and the queue's count grow from three bits to four. The tracker's held vector and the buffer's armed vector have a bit a tracker whatever the count. make synth-layout LAYOUT_UNIT=databuf gives 2,536 more flops in the buffer's atomic path (9,192 against 6,656), and LAYOUT_UNIT=tracker one more flop. The worst setup slack of both units is unchanged.
 
@@ -1158,6 +1158,8 @@ The first make pnr runs, before the release. Those under the 30% budget let a pa
      - 2.2 GB when stopped
 
 make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement and global placement, from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement. We turn timing-driven and routability-driven placement off to keep the run short. The flow stops before resizing, so a long net between units has no repeaters and its wire delay is pessimistic. The clock is ideal, and the reset net is left out as in synthesis. The report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory. syn/place_check.sh fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
+
+On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. Closing it needs a register on that crossing, which the release does not have.
 
 Storage outside the RAM macros
 ------------------------------

@@ -620,7 +620,7 @@ Without the credits the rate is bounded by the ports and the ALU. Per Atomic of 
 
 The bound is therefore 0.5 Atomics a cycle. With ATOMIC_CREDITS credits, Little's law gives at most ATOMIC_CREDITS / *h* Atomics a cycle, where *h* is the mean number of cycles a credit is held. A credit is held for one cycle from the RSP-out grant to GoWrite on the port, then the round trip to the operand on DAT in, then the wait from DAT in to the ALU's take. In the agent model the mesh delivers GoWrite after 0 to 6 cycles, the agent sends the operand in the cycle it gets GoWrite, and the mesh drives it on DAT in after another 0 to 6 cycles and one register. The round trip is therefore 1 to 13 cycles, 7 on average, when DAT in is free. With the test's least wait of 4 cycles from DAT in to the take, *h* is at least 12 cycles on average, so four credits would bound the rate at 0.33 Atomics a cycle, below the 0.5 of the ports. The design notes (Atomic credits) size the credits to the longest hold without a wait on a link, 26 cycles, which gives 13.
 
-Results of make test (atomic_throughput, seed 226, MESI), with the four credits of the first design and with the 13 of the release:
+Results of make test (atomic_throughput, seed 226, MESI), with the four credits of the first design and with the 13 of the release (the 8-core .ci/run of commit 115a23d):
 
 .. list-table::
    :header-rows: 1
@@ -631,24 +631,24 @@ Results of make test (atomic_throughput, seed 226, MESI), with the four credits 
      - 13 credits
    * - Atomics a cycle over the window
      - 0.284
-     - 0.444
+     - 0.443
    * - credit hold, mean and worst (least)
      - 13.43 and 63 (6) cycles
-     - 26.20 and 90 (6) cycles
+     - 26.42 and 72 (7) cycles
    * - GoWrite on RSP out to the operand on DAT in, mean and range
      - 7.88, 1 to 55 cycles
-     - 10.26, 1 to 81 cycles
+     - 10.01, 1 to 64 cycles
    * - operand on DAT in to the ALU's take, mean and range
      - 4.56, 4 to 8 cycles
-     - 14.94, 4 to 31 cycles
+     - 15.42, 4 to 27 cycles
    * - cycles with every credit held and a GoWrite due, in the window
      - 960 of 1,353
-     - 367 of 865
+     - 379 of 866
    * - DAT-in flits and memory line writes a cycle, in the window
      - 0.553 and 0.283
-     - 0.828 and 0.393
+     - 0.821 and 0.396
 
-With four credits the credits set the rate: in 71% of the window's cycles all four were held while a GoWrite was due, and the rate was 95% of 4 / *h*. Run by hand on that build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle. With 13 credits the rate is 0.444, 88% of the 0.5 of the ports, and the hold has doubled because the operand now waits at the operand queue's bank port and for room behind the ALU instead of before its GoWrite. Two runs by hand on copies of the RTL show that the credits no longer set the rate: 20 credits gave 0.435, and 13 credits with the ALU's output queues at eight entries instead of four gave 0.436. We have not traced what holds the rate at 0.44. The round trip reaches 81 cycles against the agent model's 13, which we take to be the wait in the mesh for DAT in (one flit a cycle, round-robin over the agents, each agent's flits in order), but we have not traced it flit by flit.
+With four credits the credits set the rate: in 71% of the window's cycles all four were held while a GoWrite was due, and the rate was 95% of 4 / *h*. Run by hand on that build, seeds 227 to 229, and seed 230 in MOESI with direct transfer, gave 0.277 to 0.287 Atomics a cycle. With 13 credits the rate is 0.443, 89% of the 0.5 of the ports, and the hold has doubled because the operand now waits at the operand queue's bank port and for room behind the ALU instead of before its GoWrite. Two runs by hand on copies of the RTL show that the credits no longer set the rate: 20 credits gave 0.435, and 13 credits with the ALU's output queues at eight entries instead of four gave 0.436. We have not traced what holds the rate at 0.44. The round trip reaches 64 cycles against the agent model's 13, which we take to be the wait in the mesh for DAT in (one flit a cycle, round-robin over the agents, each agent's flits in order), but we have not traced it flit by flit.
 
 Planted faults in the tests
 ===========================
@@ -985,7 +985,7 @@ The testbench, the bound checkers (``*_chk.sv``, ``*_bind.sv``) and Verilator's 
 
 The run prints the line and branch figures of every unit folder and of the slice, and it fails when either slice figure is below 90% or when a passing test leaves no data file. It writes annotated copies of the sources into its build folder, with every missed point marked ``%000000``. rtl/top holds only instances and continuous assignments, which have no line points. A test that fails and is not a known issue stops make test, and make coverage then gives no figures.
 
-The figures below are from the make test coverage stage of one .ci/run on a clean clone (commit 781f4c4), over the 17 unit benches and the 274 top-level tests, with the one known failure (`Tests`_) left out. The stage took 1,137 s beside lint, elab and formal.
+The figures below are from the make test coverage stage of the 8-core .ci/run of the release commit (115a23d) on a clean clone, over the 17 unit benches and the 284 top-level tests, with the one known failure (`Tests`_) left out. The stage took 577 s beside lint, elab and formal.
 
 .. list-table::
    :header-rows: 1
@@ -1022,16 +1022,16 @@ The figures below are from the make test coverage stage of one .ci/run on a clea
      - 94.1% (16/17)
      - 94.4% (17/18)
    * - rtl/regs
-     - 100.0% (48/48)
+     - 100.0% (50/50)
      - 97.5% (39/40)
    * - rtl/snoop
      - 100.0% (27/27)
      - 97.0% (64/66)
    * - rtl/tracker
-     - 96.8% (152/157)
+     - 96.9% (158/163)
      - 97.6% (240/246)
    * - slice
-     - 99.0% (612/618)
+     - 99.0% (620/626)
      - 98.7% (938/950)
 
 The points still missed are:

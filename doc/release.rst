@@ -1,0 +1,78 @@
+==================
+Release notes, 1.0
+==================
+
+Release 1.0 is the first release of the Louiseville-HN slice. Every unit and feature of the requirements is in the RTL, and every one is exercised by the top-level tests at the slice's ports against the reference model. The VERSION register reads major 1, minor 0, and the CONFIG register gives the build's filter size, agent count and tracker count (doc/registers.rst).
+
+Contents
+========
+
+* The RTL of the slice (``rtl/``, file lists ``rtl/lhn.f`` and, for the bound assertion checkers, ``rtl/lhn_chk.f``), with the top module ``lhn_top`` and its parameters FILTER_SETS, NUM_AGENTS and NUM_TRACKERS.
+* The interface specification (doc/interface.rst), the register map (doc/registers.rst) and the register header (``sw/lhn_regs.h``).
+* The design notes (doc/design.rst), the design review (doc/design_review.rst), the protocol models (doc/protocol_check.rst) and the verification notes (doc/verification.rst).
+* The testbench, the C reference model, the unit benches, the formal proofs and the planted-fault table (``dv/``), and the synthesis and layout scripts (``syn/``).
+
+Changes in this release
+=======================
+
+* CONFIG and VERSION registers at 0x0C0 and 0x0C4.
+* The single-sharer rule of victim policy 0 is specified: an entry with exactly one presence bit set is a single sharer, whatever its state.
+* The data buffer's bank arbiters sit in a module of their own (lhn_databuf_arb), and their DAT-in bound is proved on that module, with the round-robin arbiter proved at nine ports.
+* The atomic credits are sized to the longest hold without a wait on a link, 13 instead of 4, which raises atomic_throughput from 0.284 to 0.443 Atomics a cycle (doc/design.rst, Atomic credits).
+* The unit layouts run under port budgets that add up across every boundary (55% of the period on each port, with shares for paths through a unit), three tracker crossings were cut in the RTL (the reserved-tracker free to the walker is registered, the RSP-out take towards ingress is a ready, and the read-done free enters the free count last), and make place-slice places and times the whole layout configuration.
+* The home model checks the single-sharer rule as specified and a victim's evicting flag in a view of the read's set, and five planted faults (M88 to M92) show the retry recovery, victim policy and evicting-flag checks failing.
+* Each testbench build gets its share of the compile jobs, where each had compiled one file at a time under a parallel make.
+
+Configurations
+==============
+
+The release was built and tested at these sizes. The top-level testbench is built once per size (``dv/run_tests.sh``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 16 46
+
+   * - Filter sets
+     - Agents
+     - Trackers
+     - Top-level tests
+     - Use
+   * - 4,096
+     - 32
+     - 128
+     - 157
+     - full size: every feature and target
+   * - 256
+     - 32
+     - 128
+     - 2
+     - the layout filter size with the full agent and tracker counts
+   * - 16
+     - 32
+     - 128
+     - 79
+     - full sets and victims under random traffic, admission stress
+   * - 256
+     - 8
+     - 32
+     - 38
+     - the layout configuration
+   * - 16
+     - 16
+     - 32
+     - 8
+     - a reduced configuration for admission stress
+
+make lint and make elab read the design at 4,096 sets, at 256 sets and in the layout configuration, make synth synthesizes it at full size and make synth-layout and make pnr at the layout configuration.
+
+Known issues
+============
+
+The known issues of the release are listed in the README, each with its reason. In short:
+
+* Layout: the registers, hazard, walker and memory port units are routed and meet their checks under the 55% port budgets. The snoop and ingress units have not been run under these budgets, and the filter, tracker, I/O port and data buffer, each above the 40,000-cell guide, have not been placed and routed, so about 9% of the layout configuration's cells are laid out.
+* Timing: under the port budgets the tracker's P1 handshake misses by 929.3 ps in make synth-layout LAYOUT_UNIT=tracker and the ingress candidate by 176.0 ps. The placed whole slice misses by 1,863.5 ps on the crossing from the data buffer's merge queue into the I/O port. The full-size netlist meets 333 MHz without wires (+405.2 ps).
+* Targets: sr3_retry_bandwidth fails its fill and share checks, and the CI time on two cores is given in the README with its stage times.
+* Verification: the gaps listed in the README's known issues (a victim's evicting flag lost during a flush, the grant condition weakly tested, the waived planted faults M23 and M25, and the proofs' bounds and assumptions).
+
+The release has no known data corruption or hang: every top-level test passes apart from sr3_retry_bandwidth, whose checks are bandwidth figures.
