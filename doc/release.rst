@@ -12,8 +12,8 @@ Contents
 * The design notes (doc/design.rst), the design review (doc/design_review.rst), the protocol models (doc/protocol_check.rst) and the verification notes (doc/verification.rst).
 * The testbench, the C reference model, the unit benches, the formal proofs and the planted-fault table (``dv/``), and the synthesis and layout scripts (``syn/``).
 
-Changes in this release
-=======================
+Last changes before the release
+==============================
 
 * CONFIG and VERSION registers at 0x0C0 and 0x0C4.
 * The single-sharer rule of victim policy 0 is specified: an entry with exactly one presence bit set is a single sharer, whatever its state.
