@@ -13,7 +13,7 @@ Contents
 * The testbench, the C reference model, the unit benches, the formal proofs and the planted-fault table (``dv/``), and the synthesis and layout scripts (``syn/``).
 
 Last changes before the release
-==============================
+===============================
 
 * CONFIG and VERSION registers at 0x0C0 and 0x0C4.
 * The single-sharer rule of victim policy 0 is specified: an entry with exactly one presence bit set is a single sharer, whatever its state.
