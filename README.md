@@ -166,7 +166,7 @@ The test figures are from the 8-core .ci/run of the release commit (115a23d). Th
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | after global placement and the flow's buffering and sizing step, 470,052 cells and 32 macros placed on a 605.3 by 605.3 um die at 30.8% utilization, worst setup slack -1,863.5 ps at WC: from the data buffer's DMA merge queue into the I/O port's read order queue, 74 cells, 4,853.4 ps of which 347.5 ps in wires. Right after global placement, before buffering, -2,345.4 ps on the same path. 33 min 20 s and 3.5 GB to global placement, 12 min 22 s and 3.6 GB for the buffering step, on commit 1bbdba7 (the RTL on that path is the same on the release commit) (known issue) | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout on the release RTL (commit 9e93914) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 701 requests by cycle 4,092, 221 Retry, 217 DMA writes, 148 reads of DMA data checked for same-ID order, 20 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the same netlist (13 min wall time with the cell mapping and the build) | make netlist-test |
-| CI time | half an hour on 8 cores, and within 100 minutes on 2 | @@CI@@ | .ci/run |
+| CI time | half an hour on 8 cores, and within 100 minutes on 2 | 21.8 minutes (1,306 s) on 8 cores for .ci/run from a clean clone with an empty HOME and a cold compiler cache, with no other work running: lint 35 s, elab 56 s, formal 75 s and make test coverage 577 s (unit tests 212 s, top-level tests 567 s) side by side, then make mutants in 729 s, 117.6 CPU minutes. On 2 cores (taskset -c 0,1 for the whole run, the other cores running the netlist tests for part of it) 61.5 minutes (3,693 s), passed: lint 108 s, elab 200 s, formal 220 s, make test coverage 2,158 s, make mutants 1,535 s, 122.2 CPU minutes. Both on commit 115a23d | .ci/run |
 | Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (620/626) of line points and 98.7% (938/950) of branch points over 17 unit benches and 284 top-level tests (per unit in doc/verification.rst) | make coverage (CI stage) |
 | Planted faults | every fault killed, at most two waived | 86 of 88 rows killed, M23 and M25 waived (commit 115a23d, in the CI run above) | make mutants |
 
@@ -183,7 +183,7 @@ Targets and layout:
 - make place-slice fails its check. With wires estimated from the placement of the whole layout configuration, the path from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue misses by 2,345.4 ps after global placement and by 1,863.5 ps after the flow's buffering step (run by hand), against +533.3 ps on the full-size netlist without wires. It needs a register on that crossing in the RTL, which was not made in this release, and the flow's timing repair was not run on the placed slice.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In the CI run of the release it reaches 87.8% (0.439 lines a cycle) against a bound of 94.8%, with the share held in 96.7% of the reads and no Retry. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.443 Atomics a cycle with the 13 atomic credits, against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it at 0.44 has not been traced. The interface specification gives no Atomic target.
-@@CI_KNOWN@@
+- CI on 2 cores took 61.5 minutes, within the 100-minute limit, and on 8 cores 21.8 minutes. The 2-core figure was taken with taskset on an 8-core host with 24 GB, so a 2-core machine with less memory may be slower.
 
 Verification gaps:
 
