@@ -83,12 +83,13 @@ export MACRO_PLACE_HALO = 2 2
 export POST_FINAL_REPORT_TCL = $(LHN_ROOT)/syn/pnr_report.tcl
 
 # WHOLE SLICE PLACEMENT
-# make place-slice stops after global placement and times the slice there with wires
-# estimated from placement. Timing-driven and routability-driven placement are off,
-# because each repeats timing or congestion passes over about 450,000 cells and the
-# run must fit between the unit runs. The report is written after global placement.
+# make place-slice stops after the buffering and sizing step that follows global
+# placement, and times the slice after each step with wires estimated from placement.
+# Timing-driven and routability-driven placement are off, because each repeats timing
+# or congestion passes over about 450,000 cells and the run must fit between the unit runs.
 ifeq ($(LHN_PLACE_SLICE),1)
   export GPL_TIMING_DRIVEN      = 0
   export GPL_ROUTABILITY_DRIVEN = 0
   export POST_GLOBAL_PLACE_TCL  = $(LHN_ROOT)/syn/place_report.tcl
+  export POST_RESIZE_TCL        = $(LHN_ROOT)/syn/place_report.tcl
 endif

@@ -25,25 +25,37 @@ fi
 results=results/asap7/$design/$variant
 reports=reports/asap7/$design/$variant
 
-# SYNTHESIS TO GLOBAL PLACEMENT
-# The report is written by the flow after global placement, so an old one is removed first.
+# SYNTHESIS TO PLACEMENT
+# The flow writes a report after global placement (placed) and after its buffering
+# and sizing step (resized). Old reports are removed first. The resized one is checked.
 echo "place.sh: $design, flow variant $variant, started $(date -u '+%Y-%m-%d %H:%M UTC')"
-rm -f "$reports/3_place_slice.rpt"
 flow_status=0
-/usr/bin/time -v -o "place_${design}_$variant.time" "${flow[@]}" "$results/3_3_place_gp.odb" \
-  > "place_${design}_$variant.log" 2>&1 || flow_status=$?
-if [[ $flow_status != 0 ]]; then
-  tail -n 30 "place_${design}_$variant.log"
-  echo "place.sh: flow failed with status $flow_status"
-fi
+for step in placed:3_3_place_gp resized:3_4_place_resized; do
+  stage=${step%%:*}
+  report=$reports/3_place_slice_$stage.rpt
+  rm -f "$report"
+  /usr/bin/time -v -o "place_${design}_${variant}_$stage.time" \
+    "${flow[@]}" LHN_PLACE_STAGE="$stage" "$results/${step#*:}.odb" \
+    > "place_${design}_${variant}_$stage.log" 2>&1 || flow_status=$?
+  if [[ $flow_status != 0 ]]; then
+    tail -n 30 "place_${design}_${variant}_$stage.log"
+    echo "place.sh: flow failed at $stage with status $flow_status"
+    break
+  fi
 
-# RUN TIME AND MEMORY
-if [[ -f "$reports/3_place_slice.rpt" ]]; then
-  sed -n -e 's/^.*Elapsed (wall clock) time.*: /wall time /p' \
-    -e 's/^.*Maximum resident set size (kbytes): /peak memory kB /p' \
-    "place_${design}_$variant.time" >> "$reports/3_place_slice.rpt"
-fi
+  # RUN TIME AND MEMORY OF THE STEP
+  if [[ -f "$report" ]]; then
+    sed -n -e 's/^.*Elapsed (wall clock) time.*: /wall time /p' \
+      -e 's/^.*Maximum resident set size (kbytes): /peak memory kB /p' \
+      "place_${design}_${variant}_$stage.time" >> "$report"
+  fi
+done
 
 # CHECKS
-bash "$root/syn/place_check.sh" "$reports/3_place_slice.rpt" || exit 1
+if [[ -f "$reports/3_place_slice_placed.rpt" ]]; then
+  echo "place.sh: after global placement (not checked)"
+  cat "$reports/3_place_slice_placed.rpt"
+  echo
+fi
+bash "$root/syn/place_check.sh" "$reports/3_place_slice_resized.rpt" || exit 1
 exit $flow_status

@@ -11,9 +11,9 @@ fi
 cat "$report"
 
 number='-?[0-9]+(\.[0-9]+)?'
-keys=(design cells macros physical die utilization corner 'path start' 'path end' 'path units' 'path cells'
+keys=(design stage cells macros physical die utilization corner 'path start' 'path end' 'path units' 'path cells'
       'path delay' 'wall time' 'peak memory')
-lines=('design [a-z_]+ [a-z0-9_]+' "cells [0-9]+ placed [0-9]+" "macros [0-9]+" "physical cells [0-9]+"
+lines=('design [a-z_]+ [a-z0-9_]+' 'stage (placed|resized)' "cells [0-9]+ placed [0-9]+" "macros [0-9]+" "physical cells [0-9]+"
        "die $number x $number um" "utilization $number %" "corner WC setup $number" 'path start [^ ]+'
        'path end [^ ]+' 'path units [^ ].*' 'path cells [0-9]+'
        "path delay $number wire $number cell $number start $number ps" 'wall time [0-9:.]+'

@@ -1,4 +1,4 @@
-# Run by the flow after global placement, with the placed design loaded.
+# Run by the flow after global placement and after its buffering step, with the placed design loaded.
 proc unit_of {inst} {
   set parts [split $inst /]
   if {[llength $parts] > 1} { return [lindex $parts 0] }
@@ -9,7 +9,9 @@ if {[catch {
   set block [ord::get_db_block]
   set micron [$block getDbUnitsPerMicron]
   set lines {}
+  set stage $::env(LHN_PLACE_STAGE)
   lappend lines "design $::env(DESIGN_NAME) $::env(FLOW_VARIANT)"
+  lappend lines "stage $stage"
 
   # CELLS AND FLOORPLAN
   set cells 0
@@ -94,12 +96,12 @@ if {[catch {
   lappend lines [format "path delay %.1f wire %.1f cell %.1f start %.1f ps" \
     [expr {$wire + $cell}] $wire $cell $external]
 
-  set report [open $::env(REPORTS_DIR)/3_place_slice.rpt w]
+  set report [open $::env(REPORTS_DIR)/3_place_slice_$stage.rpt w]
   puts $report [join $lines \n]
   close $report
 
   # WORST PATHS
-  set paths_file $::env(REPORTS_DIR)/3_place_slice_paths.rpt
+  set paths_file $::env(REPORTS_DIR)/3_place_slice_${stage}_paths.rpt
   file delete $paths_file
   report_checks -corner WC -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $paths_file
 } message]} {
