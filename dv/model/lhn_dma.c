@@ -46,6 +46,8 @@ static dma_tag_t *tags;
 static int tag_count;
 static int tag_cap;
 static long long checked_readers;
+static long long merges_checked;
+static long long merges_several; /* of them, with more than one partial write waiting on the line */
 static long long cycle_now;
 
 /* SETUP */
@@ -65,6 +67,8 @@ void lhn_dma_reset(void) {
   tag_count = 0;
   tag_cap = 0;
   checked_readers = 0;
+  merges_checked = 0;
+  merges_several = 0;
 }
 
 void lhn_dma_cycle(long long cycle) { cycle_now = cycle; }
@@ -194,6 +198,25 @@ void lhn_dma_strobes_merged(uint64_t line) {
   if (record) record->merged++;
 }
 
+/* MERGE POISON */
+/* A partial write merged over dirty data writes the whole line. A word keeps the poison of the
+ * dirty data unless the DMA wrote all eight of its bytes, which clears it. */
+void lhn_dma_merge_wuser(uint64_t line, uint64_t dma_strb, int waiting, int dirty_poison, int wuser) {
+  int expected = 0;
+  for (int w = 0; w < 8; w++)
+    if ((dma_strb >> (8 * w) & 0xFF) != 0xFF) expected |= dirty_poison & (1 << w);
+  merges_checked++;
+  if (waiting > 1) merges_several++;
+  if ((wuser & 0xFF) == expected) return;
+  char text[256];
+  snprintf(text, sizeof(text),
+           "merged memory write of line 0x%011llx carries WUSER 0x%02x, 0x%02x due (dirty data poison 0x%02x, DMA "
+           "strobes 0x%016llx, %d partial writes waiting)",
+           (unsigned long long)line, wuser & 0xFF, expected, dirty_poison & 0xFF, (unsigned long long)dma_strb,
+           waiting);
+  lhn_model_error(text);
+}
+
 /* RESULTS */
 int lhn_dma_final_check(void) {
   int writes = 0;
@@ -212,10 +235,11 @@ int lhn_dma_final_check(void) {
              left, (unsigned long long)partials[i].line);
     lhn_model_error(text);
   }
-  if (writes)
+  if (writes || merges_checked)
     printf("LHN-DMA final check: %d DMA writes, %d not in memory, %lld reads of DMA data checked for same-ID order, "
-           "%lld partial-write strobe patterns matched, %d never written\n",
-           writes, open, checked_readers, strobes_matched, unmatched);
+           "%lld partial-write strobe patterns matched, %d never written, %lld merged writes checked for WUSER "
+           "(%lld with several partial writes waiting)\n",
+           writes, open, checked_readers, strobes_matched, unmatched, merges_checked, merges_several);
   fflush(stdout);
   return open + unmatched;
 }

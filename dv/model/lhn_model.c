@@ -34,6 +34,7 @@ typedef struct {
   dma_write_t *dma;
   int dma_count;
   int dma_cap;
+  int dirty_poison; /* poison of the last dirty snoop data, -1 when none came since the last merge */
 } line_t;
 
 typedef struct {
@@ -169,6 +170,7 @@ static line_t *get_line(uint64_t line) {
   }
   initial_value(line, record->latest);
   memcpy(record->memory, record->latest, sizeof(record->latest));
+  record->dirty_poison = -1;
 
   if (model.line_count == model.line_cap) {
     model.line_cap = model.line_cap ? model.line_cap * 2 : 1024;
@@ -524,10 +526,24 @@ void lhn_model_home_store(long long line, const uint32_t *value) {
 
 /* MEMORY AND DMA EVENTS */
 void lhn_model_mem_write(long long line, const uint32_t *value, long long strb) {
+  lhn_model_mem_write_wuser(line, value, strb, -1);
+}
+
+/* Dirty data on DAT in, the base of a DMA partial write that merges over it. */
+void lhn_model_dirty_data(long long line, int poison) { get_line((uint64_t)line)->dirty_poison = poison & 0xFF; }
+
+/* A memory write that matches a waiting DMA write is that write. A partial one written with
+ * every strobe set was merged over dirty data, and its WUSER is then checked against the
+ * strobes of the write that the data identifies, however many partial writes wait on the line. */
+void lhn_model_mem_write_wuser(long long line, const uint32_t *value, long long strb, int poison) {
   line_t *record = get_line((uint64_t)line);
   uint64_t written[WORDS];
   uint64_t mask = (uint64_t)strb;
   unpack(value, written);
+
+  int waiting = 0;
+  for (int i = 0; i < record->dma_count; i++)
+    if (!record->dma[i].written && record->dma[i].strb != ~0ULL) waiting++;
 
   for (int i = 0; i < record->dma_count; i++) {
     dma_write_t *dma = &record->dma[i];
@@ -536,6 +552,13 @@ void lhn_model_mem_write(long long line, const uint32_t *value, long long strb) 
     memcpy(expected, record->latest, sizeof(expected));
     merge(expected, dma->data, dma->strb);
     if (first_difference(expected, written, mask) < 0) {
+      if (poison >= 0 && mask == ~0ULL && dma->strb != ~0ULL) {
+        if (record->dirty_poison < 0)
+          report(-1, record->line, "DMA partial write merged with every strobe set, but no dirty data came");
+        else
+          lhn_dma_merge_wuser(record->line, dma->strb, waiting, record->dirty_poison, poison);
+        record->dirty_poison = -1;
+      }
       dma->written = 1;
       merge(record->memory, written, mask);
       perform_dma_writes(record);

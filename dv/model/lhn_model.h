@@ -64,6 +64,8 @@ void lhn_model_home_store(long long line, const uint32_t *value);
 
 /* MEMORY AND DMA EVENTS */
 void lhn_model_mem_write(long long line, const uint32_t *value, long long strb);
+void lhn_model_mem_write_wuser(long long line, const uint32_t *value, long long strb, int poison);
+void lhn_model_dirty_data(long long line, int poison);
 void lhn_model_dma_write(long long line, const uint32_t *value, long long strb);
 void lhn_model_dma_read(long long line, const uint32_t *value, long long strb, long long issue_cycle);
 void lhn_model_dma_write_id(long long line, const uint32_t *value, long long strb, int id, int seq);
@@ -80,6 +82,7 @@ void lhn_home_dma_strobes(long long line, long long strb);
 int lhn_dma_strobes_take(uint64_t line, uint64_t strb);
 int lhn_dma_strobes_only(uint64_t line, uint64_t *strb);
 void lhn_dma_strobes_merged(uint64_t line);
+void lhn_dma_merge_wuser(uint64_t line, uint64_t dma_strb, int waiting, int dirty_poison, int wuser);
 
 /* RESULTS */
 void lhn_model_error(const char *what);

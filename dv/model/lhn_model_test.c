@@ -1828,6 +1828,42 @@ static void dma_partial_strobes(int variant, const char *name, int errors) {
   expect(name, errors);
 }
 
+/* MERGE POISON WITH SEVERAL PARTIAL WRITES */
+enum { MERGE_LEGAL, MERGE_POISON_WHOLE, MERGE_POISON_DROPPED, MERGE_NO_DIRTY };
+
+/* Three partial writes wait on a line held M whose snoop data has words 1, 2 and 5 poisoned.
+ * The second one is merged first, writing word 1 whole and word 2 in one byte, and the other
+ * two follow with their own strobes. */
+static void merge_several(int variant, const char *name, int errors) {
+  long long line = 0x9700;
+  long long strobes[3] = {0x00000000000000F0LL, 0x000000000001FF00LL, 0xFF00000000000000LL};
+  uint32_t parts[3][LHN_MODEL_LINE_WORDS];
+  uint32_t merged[LHN_MODEL_LINE_WORDS];
+  start(0);
+  read_line(0, line, LHN_REQ_READ_UNIQUE, LHN_ST_M);
+  store(0, line, 21);
+  for (int k = 0; k < 3; k++) {
+    value_of(30 + (unsigned)k, parts[k]);
+    tick();
+    lhn_model_dma_write(line, parts[k], strobes[k]);
+  }
+  tick();
+  if (variant != MERGE_NO_DIRTY) lhn_model_dirty_data(line, 0x26);
+  lhn_model_agent_state(0, line, LHN_ST_I);
+  latest(line, merged);
+  for (int b = 0; b < 64; b++)
+    if (strobes[1] >> b & 1) ((uint8_t *)merged)[b] = ((uint8_t *)parts[1])[b];
+  int wuser = variant == MERGE_POISON_WHOLE ? 0x26 : variant == MERGE_POISON_DROPPED ? 0x04 : 0x24;
+  tick();
+  lhn_model_mem_write_wuser(line, merged, -1, wuser);
+  for (int k = 0; k < 3; k += 2) {
+    tick();
+    lhn_model_mem_write_wuser(line, parts[k], strobes[k], 0);
+  }
+  lhn_model_final_check();
+  expect(name, errors);
+}
+
 /* A ReadShared open at a write from MOESI to MESI may still show KeepDirty, but not long after it. */
 static void mode_change_in_flight(int late, const char *name, int errors) {
   long long line = 0x7A00;
@@ -1985,6 +2021,10 @@ int main(void) {
   dma_partial_strobes(STROBES_FULL, "home: partial DMA write without dirty data, full", 1);
   dma_partial_strobes(STROBES_OTHER, "home: partial DMA write with other strobes", 1);
   dma_partial_strobes(STROBES_POISON, "home: poison on a word the DMA wrote whole", 1);
+  merge_several(MERGE_LEGAL, "merge with three partial writes waiting", 0);
+  merge_several(MERGE_POISON_WHOLE, "merge keeps poison on a word the DMA wrote whole", 1);
+  merge_several(MERGE_POISON_DROPPED, "merge drops the poison of a dirty word", 1);
+  merge_several(MERGE_NO_DIRTY, "merge with every strobe set and no dirty data", 1);
   mode_change_in_flight(0, "home: KeepDirty just after a change to MESI", 0);
   mode_change_in_flight(1, "home: KeepDirty long after a change to MESI", 1);
 

@@ -175,7 +175,7 @@ module lhn_axi_mem
     if (wb.strb[w*8+:8] == 8'hFF) poison[w] = wb.poison[w];
     poisoned[aw.line] = poison;
     strb64 = wb.strb;
-    lhn_ref::mem_write(aw.line, wb.data, strb64);
+    lhn_ref::mem_write(aw.line, wb.data, strb64, wb.poison);
     // A DMA write enters the store order at its memory write.
     if (dma_traffic) latest[aw.line] = lhn_ref::latest(aw.line);
   endfunction

@@ -184,13 +184,14 @@ module lhn_port_monitor
   } request_t;
 
   typedef struct packed {
-    logic               valid;
-    lhn_snp_op_e        op;
-    logic [LINE_W-1:0]  line;
-    logic               fwd;
-    logic [AGENT_W-1:0] fwd_agent;
-    logic [TXN_W-1:0]   fwd_txn;
-    logic               data_half;
+    logic                      valid;
+    lhn_snp_op_e               op;
+    logic [LINE_W-1:0]         line;
+    logic                      fwd;
+    logic [AGENT_W-1:0]        fwd_agent;
+    logic [TXN_W-1:0]          fwd_txn;
+    logic                      data_half;
+    logic [WORDS_PER_FLIT-1:0] half_poison;
   } snoop_t;
 
   request_t                requests         [  MAX_AGENTS]                        [        TXNS];
@@ -922,7 +923,8 @@ module lhn_port_monitor
         fwd: fwd,
         fwd_agent: snp_flit.fwd_agent,
         fwd_txn: snp_flit.fwd_txn,
-        data_half: 1'b0
+        data_half: 1'b0,
+        half_poison: '0
     };
 
     if (fwd) begin
@@ -1300,10 +1302,14 @@ module lhn_port_monitor
                     ));
           return;
         end
-        if (dat_in_flit.idx == 1'b0) snoops[x][h].data_half = 1'b1;
-        else if (!snoops[x][h].data_half)
+        if (dat_in_flit.idx == 1'b0) begin
+          snoops[x][h].data_half   = 1'b1;
+          snoops[x][h].half_poison = dat_in_flit.poison;
+        end else if (!snoops[x][h].data_half)
           bad_input($sformatf("SnpRespData second flit first, agent %0d", x));
         else begin
+          if (dat_in_flit.dirty)
+            lhn_ref::dirty_data(snoops[x][h].line, {dat_in_flit.poison, snoops[x][h].half_poison});
           lhn_home_answer(x, h, HOME_ANSWER_DATA, int'(dat_in_flit.state), int'(dat_in_flit.dirty),
                           int'(dat_in_flit.fwded));
           snoop_answer(x, h, dat_in_flit.fwded, dat_in_flit.state, "SnpRespData");

@@ -43,10 +43,15 @@ package lhn_ref_pkg;
     longint line,
     int granted
   );
-  import "DPI-C" function void lhn_model_mem_write(
+  import "DPI-C" function void lhn_model_mem_write_wuser(
     longint line,
     bit [511:0] value,
-    longint strb
+    longint strb,
+    int poison
+  );
+  import "DPI-C" function void lhn_model_dirty_data(
+    longint line,
+    int poison
   );
   import "DPI-C" function void lhn_model_dma_write(
     longint line,
@@ -326,11 +331,17 @@ package lhn_ref_pkg;
     endfunction
 
     // MEMORY AND DMA EVENTS
-    static function void mem_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb);
+    static function void mem_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb,
+                                   logic [7:0] poison);
       logic [511:0] strobed;
       for (int b = 0; b < 64; b++) strobed[b*8+:8] = strb[b] ? value[b*8+:8] : 8'h00;
       known(strobed, "mem_write", -1, line);
-      lhn_model_mem_write(longint'(line), value, longint'(strb));
+      lhn_model_mem_write_wuser(longint'(line), value, longint'(strb), int'(poison));
+    endfunction
+
+    // Dirty snoop data, which a DMA partial write may merge over
+    static function void dirty_data(logic [LINE_W-1:0] line, logic [7:0] poison);
+      lhn_model_dirty_data(longint'(line), int'(poison));
     endfunction
 
     static function void dma_write(logic [LINE_W-1:0] line, logic [511:0] value, logic [63:0] strb);
