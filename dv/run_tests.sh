@@ -218,7 +218,7 @@ while read -r name args; do
     echo "FAIL  $name: ${result#FAIL }"
   fi
   echo "$outcome $name" >>"$BUILD/results.tmp"
-  grep -E '^(snoop latency|read bandwidth|fairness|retries|dma throughput):' "$log" | sed 's/^/      /'
+  grep -E '^(snoop latency|read bandwidth|fairness|retries|dma throughput|dma stream stress):' "$log" | sed 's/^/      /'
 done < "$LIST"
 
 # COVER POINTS OF THE RANDOM TESTS

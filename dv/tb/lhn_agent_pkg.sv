@@ -153,6 +153,7 @@ package lhn_agent_pkg;
     int pct_atomic;  // of random actions
     int pct_atomic_bad;  // of atomics, misaligned or unsupported
     int counter_offset;  // 8-byte ADD target of every random atomic, -1 for random atomics
+    logic [2*WORDS_PER_FLIT-1:0] snoop_poison[line_t];  // words poisoned in SnpRespData of a line
     line_t pool[$];
 
     // state
@@ -235,6 +236,8 @@ package lhn_agent_pkg;
       credits = 0;
       state_of.delete();
       data_of.delete();
+      snoop_poison.delete();
+      answer_poison = '0;
       pend.delete();
       by_txn.delete();
       send_q.delete();
@@ -874,6 +877,8 @@ package lhn_agent_pkg;
       ack_hold_until = 0;
     endfunction
 
+    logic [2*WORDS_PER_FLIT-1:0] answer_poison;  // of the snoop being answered
+
     function void send_data(lhn_dat_op_e op, int target, logic [TXN_W-1:0] txn,
                             logic [TRK_W-1:0] htrk, lhn_state_e st, bit dirty, bit fwded,
                             bit cancel, line_data_t value, bit to_agent);
@@ -890,6 +895,7 @@ package lhn_agent_pkg;
         msg.flit.cancel = cancel;
         msg.flit.idx = half[0];
         msg.flit.data = value[half*FLIT_DATA_W+:FLIT_DATA_W];
+        msg.flit.poison = op == DAT_SNP_RESP_DATA ? answer_poison[half*WORDS_PER_FLIT+:WORDS_PER_FLIT] : '0;
         msg.to_agent = to_agent;
         dat_out.push_back(msg);
       end
@@ -906,6 +912,7 @@ package lhn_agent_pkg;
       line_data_t value = data(line);
       bit with_data;
       answered_snoops++;
+      answer_poison = snoop_poison.exists(line) ? snoop_poison[line] : '0;
       last_snoop_answer = now;
 
       // crossing a pending WriteBack

@@ -185,6 +185,21 @@ package lhn_dma_pkg;
     endfunction
   endclass
 
+  // Partial writes issued together to one line that an agent holds M, and the poison of the
+  // owner's snoop data
+  class lhn_dma_merge_group;
+    logic [LINE_W-1:0] line;
+    int owner;
+    logic [7:0] poison;
+    logic [7:0] whole;  // words that some write of the group wrote whole
+    lhn_dma_burst bursts[$];
+
+    function bit done();
+      foreach (bursts[k]) if (bursts[k].done_cycle < 0) return 0;
+      return 1;
+    endfunction
+  endclass
+
   // BURST MAKERS
   function automatic lhn_dma_burst make_legal(bit write, logic [7:0] id, logic [LINE_W-1:0] line,
                                               int pct_full, int pct_wrap, int pct_strobe);

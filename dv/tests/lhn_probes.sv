@@ -535,3 +535,11 @@ always @(posedge clk) begin
     end
   end
 end
+
+// R beats at the I/O port, and the cycles in which the master holds one back
+longint probe_s_r_beats;
+longint probe_s_r_stalls;
+always @(posedge clk) begin
+  if (rst_n && s_axi_rvalid && s_axi_rready) probe_s_r_beats++;
+  if (rst_n && s_axi_rvalid && !s_axi_rready) probe_s_r_stalls++;
+end

@@ -790,6 +790,7 @@ endtask
 `include "lhn_tests_atomic.sv"
 `include "lhn_tests_atomic_rate.sv"
 `include "lhn_tests_dma.sv"
+`include "lhn_tests_dma_stress.sv"
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
 `include "lhn_tests_errors.sv"

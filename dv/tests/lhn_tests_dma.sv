@@ -1099,7 +1099,7 @@ function automatic bit is_dma_test(string name);
                       "dma_write_rows", "dma_bursts", "dma_illegal", "dma_poison", "dma_write_error",
                       "hr2_dma_same_id", "dr4_dma_cycle", "sr1_dma_backinval", "dma_quota",
                       "dma_reset", "dma_throughput", "dma_unknown", "dma_merge_stress",
-                      "dma_state_errors"};
+                      "dma_state_errors", "dma_merge_poison", "dma_stream_stress"};
 endfunction
 
 task automatic run_dma_test(string name);
@@ -1121,6 +1121,8 @@ task automatic run_dma_test(string name);
     "dma_unknown": t_dma_unknown();
     "dma_merge_stress": t_dma_merge_stress();
     "dma_state_errors": t_dma_state_errors();
+    "dma_merge_poison": t_dma_merge_poison();
+    "dma_stream_stress": t_dma_stream_stress();
     default: t_dma_throughput();
   endcase
 endtask
