@@ -86,7 +86,7 @@ A read issues its memory read only once it has taken its victim, and its victim 
 
 The model follows victim_policy from the MODE writes and checks the preference of policies 0, 2 and 3 for a single sharer where the ports leave no doubt about the entries the read saw. The victim must not be an entry with several presence bits while another line of the set, not evicting, was a single sharer, that is, had exactly one presence bit whatever its state (the interface specification, Same filter set). Both lines must have been settled since 400 cycles before the read's REQ flit: no transaction started or released, no entry change, no request or DMA burst open, no differing view and no broken state word. The policy must have been written before that REQ flit. No other read of the set may still be eligible, and no other request of the set may be open on a line without an entry, because such a read may have marked a way evicting, or its back-invalidation may have taken the single sharer with its snoops still queued, without the model knowing. A set that was filled by reads within 4,000 cycles is therefore not checked. Checks are also skipped while an agent is in removal and in a set with a quarantined way. The final line gives the number of victims checked this way, that is, settled victims of a set where the victim or another settled line was a single sharer. The ordinary random tests keep reading their crowded sets, so the check does not apply in them. The victim_policy tests and random_quiet wait for it (see their rows below).
 
-At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder, CompData sent before the read's entry is in the filter, and a view of the victim line without the evicting flag between the read's memory read and the back-invalidation's snoop. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. It builds the same set with Unique lines as the only single sharers, and it must flag the two-sharer victim under policies 0 and 3, and accept it under policy 1 and a Unique victim under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop from a line that the removed agent shared, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, and during a removal on a line that no agent in removal held (found by the final view, and by a view taken just before the next transaction starts), a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder, CompData sent before the read's entry is in the filter, and a view of the victim line without the evicting flag between the read's memory read and the back-invalidation's snoop. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. It builds the same set with Unique lines as the only single sharers, and it must flag the two-sharer victim under policies 0 and 3, and accept it under policy 1 and a Unique victim under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop from a line that the removed agent shared, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, and during a removal on a line that no agent in removal held (found by the final view, and by a view taken just before the next transaction starts), a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole. For merges it runs three partial writes waiting on a dirty line whose snoop data has three words poisoned, with the second write served first, and it must flag poison on a word that the served write wrote whole, the poison of a dirty word dropped where the write left bytes of it, and a merged write with no dirty data.
 
 Removal and filter errors
 -------------------------
@@ -184,7 +184,7 @@ Each legal write enters the reference model at its last W beat with its line byt
 
 The home model takes DMA requests as they are accepted (reads at AR, writes at their last W beat, full-line or partial from the strobes) and binds a transaction to one when its first message can only be a DMA request's: SnpData, or a memory write before any snoop. A memory read, SnpUnique or SnpInvalidate can also start a waiting agent request on the line, and then the choice waits until a message names the agent or the line or tracker is taken by another transaction. It predicts SnpData to the owner and the memory read after an answer without data for reads, SnpInvalidate or SnpUnique to every holder for writes, exactly one memory write for a write after the last answer and none for a read unless dirty data came, and the entry after the transaction: unchanged less an owner that answered I for a read, Invalid with the evicting flag kept for a write. Under unknown presence it predicts the DMA rows of the unknown-presence table of the interface specification instead: SnpUnique to U for a read and a partial write, SnpInvalidate to U for a full-line write, the memory read of a read only after the last answer and only when no data came, and an Invalid entry. A read and a partial write both open with SnpUnique there, so when both wait on the line the choice waits for a memory read (a read) or a memory write without dirty data (a partial write). With dirty data the two are checked alike. A SnpInvalidate on an open transaction that has a memory read and may still be a DMA read opens the tracker's next transaction, because an agent request that reads memory never sends SnpInvalidate. A memory write without dirty data on such a transaction's line does the same, because neither a DMA read nor an agent read writes memory without dirty data. Likewise a Comp(I) to a WriteBack or Evict ends an open unknown-presence transaction only when it comes from that transaction's tracker. From another tracker it is a stale one served afterwards, and the open transaction is taken as the waiting DMA read.
 
-A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the poison of a word the DMA wrote whole is checked only when the line has exactly one partial write waiting, because the model cannot tell which of several was served. A partial write served over dirty data removes no strobe pattern, and the patterns left at the end must number the partial writes served that way. When a dirty unknown-presence transaction is taken as a partial write although it was a read, that count can hide a partial write of the same line that never reached memory. The order in which same-ID writes release their lines is checked only through what readers see. A DMA read whose bytes match several versions between its issue and its data is taken to have seen the oldest of them, because a write that changed none of the bytes read can have performed after the read's memory read.
+A DMA read is released once its data is in: the last R beat of its memory read, or the data answer. A transaction on the line that starts before that is reported. The port monitor hands the model the strobes and WUSER of every memory write, paired with its AW in AW order. The write must carry all ones, except a partial write without dirty data, whose strobes must equal those of a partial write waiting on the line. A word that the DMA wrote whole must carry no poison. After dirty data the reference model checks the merged write whole, however many partial writes wait on the line. Its data must be the bytes of one waiting DMA write over the latest value of the line, which names the write that was served, and its WUSER must then carry the poison of the dirty snoop data on every word that this write did not write whole and no poison on the words it did (the interface specification, Errors). The port monitor hands the model the poison of every dirty SnpRespData for this, and a merged write without dirty data before it is reported. The DMA line at the end gives the number of merged writes checked and how many of them had several partial writes waiting. A partial write served over dirty data removes no strobe pattern, and the patterns left at the end must number the partial writes served that way. When a dirty unknown-presence transaction is taken as a partial write although it was a read, that count can hide a partial write of the same line that never reached memory. The order in which same-ID writes release their lines is checked only through what readers see. A DMA read whose bytes match several versions between its issue and its data is taken to have seen the oldest of them, because a write that changed none of the bytes read can have performed after the read's memory read.
 
 
 Tests
@@ -378,6 +378,10 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - DMA reads, full-line writes and partial writes to lines with an uncorrectable state word, held M, held E by an agent that answers with data, held S by two agents and, in MOESI, Owned with a sharer, then to misses and to lost M lines in a set with a quarantined way: SnpUnique (SnpInvalidate for a full-line write) to each of the 32 agents, every copy invalidated, the memory reads and writes of the unknown-presence rows, the DMA data or the memory contents, and a later ReadShared that sees the line
    * - dma_merge_stress_*
      - six rounds of 32 DMA partial writes issued at once from four masters and 32 IDs to lines held M (in MOESI every second line Owned with a sharer), with the owners holding their snoops until no new snoop has come for 300 cycles and then answering together, repeated until every snoop is answered (the largest batch is printed): each line in memory is the DMA bytes over the dirty line, every B is OKAY, and a later reader sees the merged line
+   * - dma_merge_poison
+     - four rounds of eight lines held M, each given two to four partial writes of different IDs at once while its owner holds the snoop until every write has been taken. Seven owners of each round answer with random poison on their snoop data. The reference model checks each merged write's WUSER, and the test checks that memory holds on each line the poison of the snoop data less the words that some write of the line wrote whole, whatever order the writes were served in, with every B OKAY, the owner in I and memory holding the latest value
+   * - dma_stream_stress_*
+     - 20,000 cycles in which two masters keep two line reads in flight on each of 16 IDs (60% to new lines, 20% to lines held M or E by agents that store to them now and then, 20% to the lines of the random agents), six agents in turn take a new line in M and get two to four partial writes of random IDs on it, half of them with poisoned snoop data, and 16 agents run random reads, stores, WriteBacks and Atomics. RREADY is low in 30% to 70% of the cycles, the memory's AR, AW and W ready and its R valid are offered in 40% to 80% of the cycles, and B comes up to 30 cycles late. The DMA master and the reference model check every R beat and same-ID order, every read must end with two OKAY beats, the R handshakes at the port must number two per read, and every merge line is checked as in dma_merge_poison. The read rate is printed with no target, because the interface specification gives the I/O port none. Runs in MESI, in MOESI with direct transfer, and in MOESI on the 16-set filter
    * - random_dma_state_errors_*
      - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write. The first request on each broken line is an Upgrade from one of its sharers or a legal Atomic from a random agent, sent while the traffic is still paused, because random traffic seldom puts either kind first
    * - register_map

@@ -188,7 +188,7 @@ Targets and layout:
 Verification gaps:
 
 - The home model checks a victim's evicting flag in a view of the read's set at its memory read (M92 is killed by it) and takes over the flag from later views. A flag lost during a flush, or on a line that an agent in removal held, is not caught: the order in which the walker visits the sets is free, so the ports do not show which entries a walk has marked, and a walk's back-invalidation may clear its mark without a message. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
-- The single-sharer preference of policy 0 is checked where the victim and a single-sharer line of the set were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles. That holds in the victim_policy tests and in random_quiet_mesi and random_quiet_moesi_dct (9 and 14 victims checked), and never in the other random tests. Policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled), because they cannot be reached while the agents keep the agent rules (doc/verification.rst). After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
+- The single-sharer preference of policy 0 is checked where the victim and a single-sharer line of the set were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles. That holds in the victim_policy tests and in random_quiet_mesi and random_quiet_moesi_dct (9 and 14 victims checked), and never in the other random tests. Policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled), because they cannot be reached while the agents keep the agent rules (doc/verification.rst). After a merge of dirty data the reference model names the served partial write by the data written and checks WUSER against that write's strobes, however many partial writes wait on the line. Two waiting writes that would leave the same merged line cannot be told apart, and the model then takes the first. No test builds that case. The testbench agents drop the poison of a fill from their copy, so poisoned dirty data comes only from agents that a test tells to poison their snoop data (dma_merge_poison, dma_stream_stress_*).
 - With 13 atomic credits, atomic_dat_out_starved and atomic_both_out_starved send eight Atomics and no longer run the credits out, so the GoWrite mask is exercised only by atomic_throughput (379 cycles of the window with every credit held and a GoWrite due) and counted by the cover point c_atomic_credits_out. M80 and M81 are killed by the assertion a_atomic_offer, which restates the masking rule, and M79 by a_msg_turn, which is weaker evidence than a failure at the ports. M88 (a CreditGrant that skips the head's agent) is first caught by the RTL assertion a_grant_msg_retried, and the port monitor reports it one cycle later.
 - A grant condition that fires only while fewer than eight trackers are free survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota, so it is not in the planted-fault table. No test builds a pair waiting while eight trackers are free (doc/verification.rst, Planted faults in the tests), so the grant condition is weakly tested.
 - The databuf_arb proof assumes that the DAT-in head keeps its request and bank until it is granted and is never held for the error log. Both are asserted in simulation (a_din_req_kept, a_din_never_held), not proved.
