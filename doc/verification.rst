@@ -9,7 +9,7 @@ Testbench
 
 The top-level testbench (``dv/tb``) contains:
 
-* one behavioral caching agent per configured agent (32 at full size) with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data;
+* one behavioral caching agent per configured agent (32 at full size) with MESI and MOESI states, random ReadShared, ReadUnique, Upgrade, stores and loads on their own copies, evictions of their own (WriteBack for M and O, Evict for S and E), snoop answers after random delays, answers from the writeback buffer with cancel of the pending WriteBack, forwarding for Fwd snoops, and CompAck after the data. An agent takes a poisoned fill as the latest value and never poisons its own data, so a test that needs poisoned dirty data names the lines whose SnpRespData an agent sends with poisoned words;
 * far atomics from the same agents, on lines in any state including their own, with the operand flit sent on GoWrite and the old value taken from the single CompData flit, and a small share of misaligned or unsupported encodings that must get CompErr;
 * a mesh model of the four channels with link credits, random delays and agent-to-agent delivery of forwarded CompData;
 * an AXI4 memory model with 120-cycle default read latency, random ready backpressure, out-of-order return across IDs and error injection;
