@@ -381,7 +381,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - dma_merge_poison
      - four rounds of eight lines held M, each given two to four partial writes of different IDs at once while its owner holds the snoop until every write has been taken. Seven owners of each round answer with random poison on their snoop data. The reference model checks each merged write's WUSER, and the test checks that memory holds on each line the poison of the snoop data less the words that some write of the line wrote whole, whatever order the writes were served in, with every B OKAY, the owner in I and memory holding the latest value
    * - dma_stream_stress_*
-     - 20,000 cycles in which two masters keep two line reads in flight on each of 16 IDs (60% to new lines, 20% to lines held M or E by agents that store to them now and then, 20% to the lines of the random agents), six agents in turn take a new line in M and get two to four partial writes of random IDs on it, half of them with poisoned snoop data, and 16 agents run random reads, stores, WriteBacks and Atomics. RREADY is low in 30% to 70% of the cycles, the memory's AR, AW and W ready and its R valid are offered in 40% to 80% of the cycles, and B comes up to 30 cycles late. The DMA master and the reference model check every R beat and same-ID order, every read must end with two OKAY beats, the R handshakes at the port must number two per read, and every merge line is checked as in dma_merge_poison. The read rate is printed with no target, because the interface specification gives the I/O port none. Runs in MESI, in MOESI with direct transfer, and in MOESI on the 16-set filter
+     - 20,000 cycles in which two masters keep up to two line reads in flight on each of 16 IDs (60% to new lines, 20% to lines held M or E by agents that store to them now and then, 20% to the lines of the random agents), six agents in turn take a new line in M and get two to four partial writes of random IDs on it, half of them with poisoned snoop data, and 16 agents run random reads, stores, WriteBacks and Atomics. RREADY is low in 30% to 70% of the cycles, the memory's AR, AW and W ready and its R valid are offered in 40% to 80% of the cycles, and B comes up to 30 cycles late. Every merge line is checked as in dma_merge_poison and then read back on one of the read IDs, so that its reader checks the same-ID order of the writes. The DMA master and the reference model check every R beat and the same-ID order of the reads, every read must end with two beats and SLVERR exactly on a beat that covers a poisoned word, and the R handshakes at the port must number two per read. The read rate is printed with no target, because the interface specification gives the I/O port none. Runs in MESI, in MOESI with direct transfer, and in MOESI on the 16-set filter
    * - random_dma_state_errors_*
      - random agent and DMA traffic on a 16-set filter, paused every 500 to 2,500 cycles to break the state words of one to four resident lines, which are then served under unknown presence. Traffic is paused for the injection, because a word broken under an active transaction is overwritten by its entry write. The first request on each broken line is an Upgrade from one of its sharers or a legal Atomic from a random agent, sent while the traffic is still paused, because random traffic seldom puts either kind first
    * - register_map
