@@ -6,6 +6,7 @@ order
 hold
 hold3
 resend
+retry
 
 [options]
 credits: mode prove
@@ -21,6 +22,8 @@ hold3: mode prove
 hold3: depth 4
 resend: mode prove
 resend: depth 2
+retry: mode prove
+retry: depth 4
 
 [engines]
 credits: abc pdr
@@ -30,6 +33,7 @@ order: smtbmc yices
 hold: smtbmc yices
 hold3: smtbmc bitwuzla
 resend: smtbmc bitwuzla
+retry: smtbmc yices
 
 [script]
 # The head wait is scaled from 64 to 4 cycles. The copy is removed when the
@@ -43,6 +47,7 @@ order: read_slang --top lhn_ingress_fv -G GROUP=3 lhn_pkg.sv lhn_ingress_if.sv l
 hold: read_slang --top lhn_ingress_fv -G GROUP=4 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 hold3: read_slang --top lhn_ingress_fv -G GROUP=4 -G NUM_AGENTS=3 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 resend: read_slang --top lhn_ingress_fv -G GROUP=5 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
+retry: read_slang --top lhn_ingress_fv -G GROUP=6 lhn_pkg.sv lhn_ingress_if.sv lhn_csr_if.sv lhn_fifo.sv lhn_rr_arb.sv lhn_ingress_retry.sv lhn_ingress_credit.sv lhn_ingress_reject.sv lhn_ingress_age.sv lhn_ingress_slots.sv lhn_ingress_admit.sv lhn_ram_1r1w.sv lhn_ingress_scaled.sv lhn_ingress_fv.sv
 prep -top lhn_ingress_fv
 # The SMT2 writer reports a loop through the arrays of the retry queue, so
 # they are mapped to flops first.

@@ -1,10 +1,10 @@
-// Proof harness for lhn_ingress: credit, grant and promise accounting, the retry-queue order, the admission order, the retry hold and the resend order.
+// Proof harness for lhn_ingress: credit, grant and promise accounting, the retry-queue order, the admission order, the retry choice, the retry hold and the resend order.
 module lhn_ingress_fv
   import lhn_pkg::*;
 #(
     parameter int unsigned NUM_AGENTS = 2,
     parameter int unsigned FILTER_SETS = 16,
-    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants, 2 head progress, 3 admission order, 4 retry hold, 5 resend order
+    parameter int unsigned GROUP       = 0    // 0 credits, 1 grants, 2 head progress, 3 admission order, 4 retry hold, 5 resend order, 6 retry choice
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -473,9 +473,13 @@ module lhn_ingress_fv
 
   logic [SET_W_MAX-1:0] wait_set[A][SLOTS];
   rank_t wait_rank[A][SLOTS];
+  logic wait_prio[A][SLOTS];
+  logic [TXN_W-1:0] wait_txn[A][SLOTS];
   logic [WAIT_CNT_W-1:0] wait_count[A];
   logic [SET_W_MAX-1:0] wait_set_d[A][SLOTS];
   rank_t wait_rank_d[A][SLOTS];
+  logic wait_prio_d[A][SLOTS];
+  logic [TXN_W-1:0] wait_txn_d[A][SLOTS];
   logic [WAIT_CNT_W-1:0] wait_count_d[A];
   logic [SET_W_MAX-1:0] arrival_set;
   logic [A-1:0] fresh_taken;  // P1 takes the agent's oldest fresh request
@@ -518,11 +522,15 @@ module lhn_ingress_fv
       for (int j = 0; j < int'(SLOTS); j++) begin
         wait_set_d[a][j]  = wait_set[a][j];
         wait_rank_d[a][j] = wait_rank[a][j];
+        wait_prio_d[a][j] = wait_prio[a][j];
+        wait_txn_d[a][j]  = wait_txn[a][j];
         if (32'(j) + gone < 32'(wait_count[a])) begin
           rank_t rank;
           rank = wait_rank[a][32'(j)+gone];
           wait_set_d[a][j] = wait_set[a][32'(j)+gone];
           wait_rank_d[a][j] = rank;
+          wait_prio_d[a][j] = wait_prio[a][32'(j)+gone];
+          wait_txn_d[a][j] = wait_txn[a][32'(j)+gone];
           for (int b = 0; b < int'(A); b++) begin
             if (head_gone[b] && wait_count[b] != '0 && wait_rank[b][0] < rank) begin
               wait_rank_d[a][j] = wait_rank_d[a][j] - 1'b1;
@@ -539,6 +547,8 @@ module lhn_ingress_fv
         else begin
           wait_set_d[a][wait_count_d[a]] = arrival_set;
           wait_rank_d[a][wait_count_d[a]] = rank_t'(kept);
+          wait_prio_d[a][wait_count_d[a]] = req_flit.prio;
+          wait_txn_d[a][wait_count_d[a]] = req_flit.txn;
           wait_count_d[a] = wait_count_d[a] + 1'b1;
         end
       end
@@ -554,6 +564,8 @@ module lhn_ingress_fv
         for (int j = 0; j < int'(SLOTS); j++) begin
           wait_set[a][j]  <= wait_set_d[a][j];
           wait_rank[a][j] <= wait_rank_d[a][j];
+          wait_prio[a][j] <= wait_prio_d[a][j];
+          wait_txn[a][j]  <= wait_txn_d[a][j];
         end
       end
     end
@@ -633,12 +645,12 @@ module lhn_ingress_fv
   end
 
   always_comb begin
-    if (started && rst_n && GROUP inside {3, 4, 5}) begin
+    if (started && rst_n && GROUP inside {3, 4, 5, 6}) begin
       i_cand : assert (cand_ok);
       i_order_lock : assert ((dut.u_admit.lock_q & (dut.u_admit.lock_q - 1'b1)) == '0);
       i_age_order : assert (age_ok);
     end
-    if (started && rst_n && GROUP inside {3, 4}) begin
+    if (started && rst_n && GROUP inside {3, 4, 6}) begin
       i_lists : assert (list_ok);
       // Every request that leaves was waiting, and credits keep the lists
       // within the buffer size.
@@ -763,13 +775,159 @@ module lhn_ingress_fv
   end
 
   always_comb begin
-    if (started && rst_n && GROUP inside {4, 5}) begin
+    if (started && rst_n && GROUP inside {4, 5, 6}) begin
       i_hold_msg_used : assert (32'(dut.u_retry.msg_used_q) <= MSG_DEPTH);
       i_hold_msg_wr :
       assert (dut.u_retry.msg_wr_q == 2'(dut.u_retry.msg_rd_q + 2'(dut.u_retry.msg_used_q)));
+      i_hold_no_comperr : assert (dut.u_reject.reject_count == '0 && !dut.u_reject.offer_reject_q);
+    end
+    if (started && rst_n && GROUP inside {4, 5}) begin
       i_hold_msg_agents : assert (msg_agents_ok);
       i_hold_queue : assert (queue_ok);
-      i_hold_no_comperr : assert (dut.u_reject.reject_count == '0 && !dut.u_reject.offer_reject_q);
+    end
+  end
+
+  // RETRY CHOICE
+  // A head that gets Retry must have no waiting fresh request of lower rank
+  // on its set, as for a head that P1 takes. The verdict joins a reference
+  // queue of the Retry messages not yet sent, with the head's agent, class
+  // and txn from the lists, and every Retry at RSP out must be the front of
+  // that queue, with the verdict set.
+  localparam int unsigned SENT_W = $clog2(MSG_DEPTH + 1);
+
+  logic [A-1:0] head_first;  // no older waiting fresh request on the head's set
+  logic [AGENT_W-1:0] sent_agent[MSG_DEPTH];
+  logic sent_prio[MSG_DEPTH];
+  logic [TXN_W-1:0] sent_txn[MSG_DEPTH];
+  logic sent_first[MSG_DEPTH];
+  logic [SENT_W-1:0] sent_count;
+  logic [AGENT_W-1:0] sent_agent_d[MSG_DEPTH];
+  logic sent_prio_d[MSG_DEPTH];
+  logic [TXN_W-1:0] sent_txn_d[MSG_DEPTH];
+  logic sent_first_d[MSG_DEPTH];
+  logic [SENT_W-1:0] sent_count_d;
+  logic retry_out;
+  logic sent_room;
+
+  always_comb begin
+    for (int a = 0; a < int'(A); a++) begin
+      head_first[a] = 1'b1;
+      for (int b = 0; b < int'(A); b++) begin
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          if (32'(j) < 32'(wait_count[b]) && !(b == a && j == 0) &&
+              wait_set[b][j] == wait_set[a][0] && wait_rank[b][j] < wait_rank[a][0]) begin
+            head_first[a] = 1'b0;
+          end
+        end
+      end
+    end
+    retry_out = msg_out && p1.msg.opcode == RSP_RETRY;
+  end
+
+  always_comb begin
+    logic gone;
+    gone = retry_out && sent_count != '0;
+    sent_count_d = sent_count - SENT_W'(gone);
+    for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+      sent_agent_d[k] = sent_agent[k];
+      sent_prio_d[k]  = sent_prio[k];
+      sent_txn_d[k]   = sent_txn[k];
+      sent_first_d[k] = sent_first[k];
+      if (gone && k + 1 < int'(MSG_DEPTH)) begin
+        sent_agent_d[k] = sent_agent[k+1];
+        sent_prio_d[k]  = sent_prio[k+1];
+        sent_txn_d[k]   = sent_txn[k+1];
+        sent_first_d[k] = sent_first[k+1];
+      end
+    end
+    sent_room = (dut.retried & (dut.retried - 1'b1)) == '0;
+    for (int a = 0; a < int'(A); a++) begin
+      if (dut.retried[a] && wait_count[a] != '0) begin
+        if (32'(sent_count_d) >= MSG_DEPTH) sent_room = 1'b0;
+        else begin
+          sent_agent_d[sent_count_d] = AGENT_W'(a);
+          sent_prio_d[sent_count_d] = wait_prio[a][0];
+          sent_txn_d[sent_count_d] = wait_txn[a][0];
+          sent_first_d[sent_count_d] = head_first[a];
+          sent_count_d = sent_count_d + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_count <= '0;
+    end else begin
+      sent_count <= sent_count_d;
+      for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+        sent_agent[k] <= sent_agent_d[k];
+        sent_prio[k]  <= sent_prio_d[k];
+        sent_txn[k]   <= sent_txn_d[k];
+        sent_first[k] <= sent_first_d[k];
+      end
+    end
+  end
+
+  // The Retry messages in the queue to RSP out are the reference queue, in
+  // order, and the lists hold the class and txn of every waiting request.
+  logic sent_ok;
+  logic tag_ok;
+
+  always_comb begin
+    int unsigned found;
+    sent_ok = 1'b1;
+    found   = 0;
+    for (int k = 0; k < int'(MSG_DEPTH); k++) begin
+      if (32'(k) < 32'(sent_count) && !sent_first[k]) sent_ok = 1'b0;
+      if (32'(k) < 32'(dut.u_retry.msg_used_q)) begin
+        logic [1:0] position;
+        position = 2'(dut.u_retry.msg_rd_q + 2'(k));
+        if (!dut.u_retry.msg_q[position].grant) begin
+          for (int m = 0; m < int'(MSG_DEPTH); m++) begin
+            if (32'(m) == found && (32'(m) >= 32'(sent_count) ||
+                dut.u_retry.msg_q[position].agent != sent_agent[m] ||
+                dut.u_retry.msg_q[position].prio != sent_prio[m] ||
+                dut.u_retry.msg_q[position].txn != sent_txn[m])) begin
+              sent_ok = 1'b0;
+            end
+          end
+          found = found + 1;
+        end
+      end
+    end
+    if (found != 32'(sent_count)) sent_ok = 1'b0;
+
+    tag_ok = 1'b1;
+    for (int a = 0; a < int'(A); a++) begin
+      for (int j = 0; j < int'(SLOTS); j++) begin
+        int unsigned row;
+        row = 32'(a) * SLOTS + (32'(dut.u_slots.head_slot_q[a]) + 32'(j)) % SLOTS;
+        if (32'(j) < 32'(dut.u_slots.count_q[a]) &&
+            (wait_prio[a][j] != dut.u_slots.fresh_prio_q[row] ||
+             wait_txn[a][j] != dut.u_slots.fresh_txn_q[row])) begin
+          tag_ok = 1'b0;
+        end
+      end
+      if (fresh_q[a] && 32'(dut.u_slots.count_q[a]) < SLOTS &&
+          (wait_prio[a][dut.u_slots.count_q[a]] != dut.in_req_q.flit.prio ||
+           wait_txn[a][dut.u_slots.count_q[a]] != dut.in_req_q.flit.txn)) begin
+        tag_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && GROUP == 6) begin
+      a_retry_room : assert (sent_room);
+      if (retry_out) begin
+        a_retry_request :
+        assert (sent_count != '0 && p1.msg.tgt == sent_agent[0] && p1.msg.prio == sent_prio[0] &&
+                p1.msg.txn == sent_txn[0]);
+        a_retry_oldest : assert (sent_count != '0 && sent_first[0]);
+      end
+      i_sent : assert (sent_ok);
+      i_tags : assert (tag_ok);
     end
   end
 
