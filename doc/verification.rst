@@ -706,7 +706,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per property group, each on a harness (``lhn_*_fv.sv``) that instantiates the unit at a small size. The harness holds a reference model of what the unit must do, the assumptions of its legal environment and the properties as immediate assertions, because the Yosys flow takes no SVA sequences or implications. The properties are also written as concurrent SVA in the bound checkers of the hazard unit, the snoop unit, the FIFO, the arbiter, the I/O port, the tracker and ingress, where Verilator checks them at full size in the unit tests and the top-level tests. ``dv/formal/run_formal.sh`` runs the tasks side by side, prints each proof's result, engine, depth and wall time, and fails on any result other than PASS. An undecided proof, a time-out and a missing tool fail as well.
 
-Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, or took minutes where k-induction takes seconds (ingress_hold), the proof is by k-induction with smtbmc and Yices (Bitwuzla for ingress_resend, whose induction step Yices did not close in six minutes, and for ingress_hold3, which took Yices 297 s), and the invariants it needs are written as further assertions of the harness (named ``i_*``). For the I/O port order the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order. For ingress every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. For the retry hold the Retry and CreditGrant messages of each pair alternate through that queue, ending in the unit's retry count. For the resend order every open grant is listed per pair, oldest first, with its set, and the open sets are distinct and each has its own grant record. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers the first Retry and the first CreditGrant to fire (a planted fault in the promise count fails at step 11), but not the resends or a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
+Every proof but ingress_grants is unbounded. abc pdr proves a property for every reachable state or returns a counterexample. Where pdr did not finish within minutes, or took minutes where k-induction takes seconds (ingress_hold), the proof is by k-induction with smtbmc and Yices (Bitwuzla for ingress_resend, whose induction step Yices did not close in six minutes, and for ingress_hold3, which took Yices 297 s), and the invariants it needs are written as further assertions of the harness (named ``i_*``). For the I/O port order the free list holds exactly the free slots, the go queue exactly the bursts free to go, and the chains and tails follow the reference order. For ingress every open request is in exactly one place, the message queue to RSP out holds the messages fired and not yet taken, and the retry queue is the reference queue after those messages. For the retry hold the Retry and CreditGrant messages of each pair alternate through that queue, ending in the unit's retry count. For the resend order every open grant is listed per pair, oldest first, with its set, and the open sets are distinct and each has its own grant record. For the retry choice the Retry messages in the queue to RSP out are a reference queue of the retried heads, in order, and the reference lists hold the class and txn of every waiting request. The depth in the ``.sby`` file is then the induction length. ingress_grants is a bounded check of 12 cycles from reset: with the head wait at 4 cycles that covers the first Retry and the first CreditGrant to fire (a planted fault in the promise count fails at step 11), but not the resends or a pair that goes back to the tail. Neither pdr nor k-induction with the ``i_*`` invariants finished it within half an hour on a loaded host, and the invariants are kept in the harness for a later unbounded proof. Each harness resets the unit in its first cycle and allows a reset in any later cycle.
 
 Proofs
 ------
@@ -762,11 +762,15 @@ Proofs
    * - ingress_order
      - 2 agents with two credited slots each, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
      - a fresh request that P1 takes has no older fresh request waiting on its set, head or second slot, in any agent. The reference keeps every agent's waiting fresh requests in arrival order with their sets and ranks (the number of waiting fresh requests that arrived before). A registered fresh candidate is its agent's head and the oldest waiting request on its set, and at most one agent holds the starved-agent lock
-     - the choice of the head to retry (AO1), which unit_ingress and the admission tests check. Removal, and more than two agents
+     - heads that get Retry (proved in ingress_retry). Removal, and more than two agents
    * - ingress_hold, ingress_hold3
      - 2 agents (ingress_hold) and 3 agents (ingress_hold3, with Bitwuzla), 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
      - the retry hold (AO3) at RSP out: the Retry and CreditGrant flits of each (agent, class) pair alternate, a Retry first. A head is therefore retried only while its pair is not in the retry queue, and a pair is in the queue at most once, with one retry. The proof reuses the invariants of ingress_order, so it proves the admission order and the credit properties again
-     - which head is retried (AO1), removal, and more than three agents
+     - which head is retried (proved in ingress_retry at 2 agents), removal, and more than three agents
+   * - ingress_retry
+     - 2 agents with two credited slots each, 16 sets, head wait 4 cycles, smtbmc k-induction, depth 4
+     - the retry choice (AO1) at RSP out: every Retry is for a fresh request that had no older fresh request waiting on its set, head or second slot, in any agent, when it left its buffer. The harness keeps a reference queue of the heads that leave with Retry, each with its agent, class and txn from the lists of ingress_order and whether an older request on its set still waited. Every Retry at RSP out must be the front of that queue, with the same agent, class and txn, and must have had none. At most one head is retried a cycle. The proof reuses the invariants of ingress_order, so it proves the admission order and the credit properties again
+     - the cycle in which the head leaves, which the harness takes from the unit as ingress_order does. Removal, and more than two agents
    * - ingress_resend
      - 2 agents, 16 sets, head wait 4 cycles, smtbmc with Bitwuzla k-induction, depth 2
      - the resend order on a set (AO4): of two CreditGrant flits at RSP out whose retried requests are on one set, P1 takes the resend of the earlier grant first, and that resend carries the set of its request. Two free inputs pick the grants, and each is followed through the open grants of its pair, which the agent uses oldest first. The credit properties and the grant and promise counts of ingress_grants (a_grant_held, a_grant_retried, a_promises) are proved here too, without bound but under this proof's assumptions
@@ -852,6 +856,9 @@ Each group was run against a deliberately broken copy of the RTL in a scratch fo
    * - ingress_hold, ingress_hold3
      - a head retried while its own pair is in the retry queue (the pair check left out of the retry choice)
      - i_alternate in the induction step of both. At 2 agents a bounded run of depth 30 fails i_alternate at step 15, and a_retry_pair_idle at step 15 with the invariants taken out
+   * - ingress_retry
+     - a head retried while an older fresh request waits on its set (the age check left out of the retry choice)
+     - i_sent in the induction step, i_sent at step 11 in a bounded run of depth 30, and a_retry_oldest at step 11 in the same run with i_sent and i_tags taken out
    * - ingress_resend
      - the head pair granted while an earlier grant on its set awaits its resend (the record check left out of the grant hold)
      - i_open in the induction step, i_open at step 12 in a bounded run of depth 30, and a_resend_order at step 17 with the invariants taken out. In that trace agents 0 and 1 are retried on one set and granted in that order, agent 1 resends first, and P1 takes its resend
@@ -874,6 +881,8 @@ Results
 ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are from ``dv/formal/run_formal.sh`` on the ingress group alone under a load average of about 20, two proofs at a time for ingress_hold and ingress_resend and one at a time for ingress_hold3, where the seven ingress proofs took 121 s together. make formal with all fourteen proofs then passed in 108 s of wall time, two proofs at a time under a load average of 11 to 13, with the hazard proof at 102 s, ingress_hold at 8 s, ingress_hold3 at 19 s and ingress_resend at 16 s. On the same host abc pdr, run on a first version of the harness without the ``i_*`` invariants of these two proofs, proved the retry hold in 213 s and had not proved the resend order after 10 minutes. Yices had not closed the induction step of the resend order after six minutes at depth 2, and runs at depths 3 and 4 were stopped still open after two to four minutes. At 3 agents Bitwuzla had not closed the induction step of the resend order after five minutes, and a bounded run at 3 agents found no failure in steps 0 to 15 before it was stopped at 15 minutes, so the resend order has no proof at 3 agents.
 
 rr_arb_n9 and databuf_arb came with the split of the data buffer's bank arbiters into lhn_databuf_arb. Their times are from ``dv/formal/run_formal.sh`` on the rr_arb and databuf_arb groups, one proof at a time under a load average of about 15, where the four proofs took 6 s together. pdr itself needs 0.4 s for rr_arb_n9 and 0.2 s for databuf_arb, and the rest is the Yosys front end. The full make formal was not run again for them, because no other proof reads the files they changed.
+
+ingress_retry came last. Its time below is from ``dv/formal/run_formal.sh`` on the ingress group alone, two proofs at a time under a load average of about 16, where the eight ingress proofs took 59 s together. The full make formal was not run again for it, because only the ingress proofs read the harness it changed. A cover run of the same harness (depth 30) reached a Retry at RSP out at step 10 and a head retried while a later request on its set waited in the other agent at step 9, so the assertions are reached.
 
 .. list-table::
    :header-rows: 1
@@ -935,6 +944,10 @@ rr_arb_n9 and databuf_arb came with the split of the data buffer's bank arbiters
      - PASS
      - smtbmc Bitwuzla, k-induction at 2
      - 43 s
+   * - ingress_retry
+     - PASS
+     - smtbmc Yices, k-induction at 4
+     - 15 s
    * - ioport_order
      - PASS
      - smtbmc Yices, k-induction at 3
@@ -948,7 +961,7 @@ rr_arb_n9 and databuf_arb came with the split of the data buffer's bank arbiters
 Not proved
 ----------
 
-* The admission order is proved for fresh requests taken by P1 only. Which head is retried (AO1) has no proof. The retry hold (AO3) is proved at 2 and 3 agents and the resend order (AO4) at 2 agents, both without removal.
+* The admission order (AO1) is proved at 2 agents for fresh requests taken by P1 and for heads that get Retry, the retry hold (AO3) at 2 and 3 agents and the resend order (AO4) at 2 agents, all without removal.
 * The retry-queue order is checked only to 12 cycles (see above). The grant and promise counts are proved without bound only in ingress_resend, where every resend is on the set of its retried request.
 * The 32-burst quota of the whole I/O port (the held count against the AXI handshakes) has no proof. The order unit is proved at 4 slots, and the quota is checked in simulation by a_held_in_quota and a_trk_quota.
 * The ingress checker carries the credit, grant and admission properties as concurrent SVA at full size, but not the reference lists and ranks of the order proof. The retry hold is there as a_retry_msg_once, a_grant_msg_retried and a_pair_one_retry, and the resend order as a_resend_order.

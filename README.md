@@ -80,7 +80,7 @@ make mutants
 | make test | unit tests and top-level tests with assertions on, on builds instrumented for coverage, measured targets printed |
 | make coverage | runs make test if its results do not match the sources, then merges the data of that run: line and branch coverage of the RTL per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
 | make elab | Yosys reads the design with the synthesis flow's read_slang options and RAMs as macros, at 4,096 sets, 256 sets and the layout configuration, and rejects latches, undriven and multiply driven nets on the kept hierarchy (a modport output beside a plain port driving the same net included) and combinational loops after flattening |
-| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the atomic credits, the data buffer's line-event room and bank arbiters, the snoop answers, the FIFO and the round-robin arbiter at four, five and nine ports (doc/verification.rst) |
+| make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry choice, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the atomic credits, the data buffer's line-event room and bank arbiters, the snoop answers, the FIFO and the round-robin arbiter at four, five and nine ports (doc/verification.rst) |
 | make model | the rumur protocol models (outside CI) |
 | make synth | ASAP7 synthesis at full size and static timing at 333 MHz (outside CI) |
 | make synth-layout | the same for the layout configuration (outside CI) |
@@ -201,6 +201,6 @@ Verification gaps:
 - Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port enter the DMA merge through a two-entry FIFO with a registered ready, which adds a cycle before a W beat can issue (dma_throughput keeps its figures). The Verilator and slang lint do not report a net with two drivers between an interface and a plain port. make elab does, because it checks drivers on the kept hierarchy (doc/verification.rst, Elaboration check).
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
 - The filter's victim tie-break pointer is shared by all sets, and policy 1 is not uniform over candidates.
-- make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission-order proof (ingress_order) covers the fresh requests that P1 takes. The hold of a head whose pair is queued (AO3, ingress_hold and ingress_hold3) is proved by k-induction at 2 and 3 agents and the resend order on a set (AO4, ingress_resend) at 2 agents, both without removal. Which head is retried (AO1) and the 32-burst quota of the whole I/O port have no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
+- make formal checks the ingress retry-queue order only to 12 cycles from reset (ingress_grants), because neither pdr nor k-induction finished it in half an hour. The grant counts have that bound too, except in ingress_resend, which proves them without bound for resends on the set of their retried request. The admission order (AO1) is proved at 2 agents for the fresh requests that P1 takes (ingress_order) and for the heads that get Retry (ingress_retry). The hold of a head whose pair is queued (AO3, ingress_hold and ingress_hold3) is proved by k-induction at 2 and 3 agents and the resend order on a set (AO4, ingress_resend) at 2 agents, all without removal. The 32-burst quota of the whole I/O port has no proof, and the head bound of ingress is proved only with free trackers (doc/verification.rst lists what each proof leaves out).
 - The DMA quota of 32 bursts and the eight-tracker low-class headroom are given as fixed numbers. At NUM_TRACKERS 32 the quota is larger than the 28 general trackers, so DMA reads can hold the whole pool (layout_reduced_trackers does so on purpose).
 - make netlist-test maps each ASAP7 cell of the netlist to its Liberty function with Yosys before Verilator reads it, because Verilator did not finish elaborating the 440,000 instances of the cell models in 72 minutes. The test therefore takes the cell functions from the same Liberty files that synthesis mapped to, and an error in one of them would not show. make netlist-xprop simulates the ASAP7 Verilog cell models in Icarus. The netlist run of the release checks 20 filter entries before the closing flush, the same as the agents hold.
