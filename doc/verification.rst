@@ -882,7 +882,7 @@ ingress_hold, ingress_hold3 and ingress_resend came later. Their times below are
 
 rr_arb_n9 and databuf_arb came with the split of the data buffer's bank arbiters into lhn_databuf_arb. Their times are from ``dv/formal/run_formal.sh`` on the rr_arb and databuf_arb groups, one proof at a time under a load average of about 15, where the four proofs took 6 s together. pdr itself needs 0.4 s for rr_arb_n9 and 0.2 s for databuf_arb, and the rest is the Yosys front end. The full make formal was not run again for them, because no other proof reads the files they changed.
 
-ingress_retry came last. Its time below is from ``dv/formal/run_formal.sh`` on the ingress group alone, two proofs at a time under a load average of about 16, where the eight ingress proofs took 59 s together. The full make formal was not run again for it, because only the ingress proofs read the harness it changed. A cover run of the same harness (depth 30) reached a Retry at RSP out at step 10 and a head retried while a later request on its set waited in the other agent at step 9, so the assertions are reached.
+ingress_retry came last. Its time below is from ``dv/formal/run_formal.sh`` on the ingress group alone, two proofs at a time under a load average of about 16, where the eight ingress proofs took 59 s together. The full make formal was not run again for it, because only the ingress proofs read the harness it changed. A cover run of the same harness (depth 30) reached a Retry at RSP out at step 10 and a head retried while a later request on its set waited in the other agent at step 9, so the assertions are reached. The same task at 3 agents (``-G NUM_AGENTS=3``), run once by hand, passed by k-induction at depth 4 in 54 s with Bitwuzla and in 174 s with Yices. make formal does not repeat that run, so the table counts the retry choice at 2 agents only.
 
 .. list-table::
    :header-rows: 1
