@@ -175,8 +175,8 @@ The admission order at ingress (a fresh request waits behind every older fresh r
      - Agent 5's request on L is accepted in cycle 100 and agent 3's in cycle 120. Both head timers reach 64 together, because the high-class timers paused while a grant was out. Retry goes round-robin over the agents, so agent 3 is retried, granted and served first, and agent 3 owns L twice in agent 5's window: 32 transfers.
      - target miss
      - A head is retried only when no older fresh request on its set still waits.
-     - unit_ingress ("retry order"), ao1_retry_age, fairness_retry
-     - 3 of 3 tests passed
+     - unit_ingress ("retry order"), ao1_retry_age, fairness_retry, and the ingress_retry proof (make formal, 2 agents, without removal)
+     - 3 of 3 tests passed, proof passed
    * - AO2
      - Agent 4's head is a low-class Evict held by the headroom, and its ReadUnique of L, accepted at t, sits in the second slot. Agent 9 completes on L after t and asks again. Its request is the oldest head on the set and is admitted ahead of agent 4's.
      - target miss
