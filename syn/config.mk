@@ -77,6 +77,13 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Ingress crowded its routing at the shared density (1,827 router violations at 80% of
+# the second routing iteration of an earlier run), so its cells are spread further.
+ifeq ($(LAYOUT_UNIT),ingress)
+  export CORE_UTILIZATION = 20
+  export PLACE_DENSITY    = 0.40
+endif
+
 # ROUTED REPORTS
 # Worst setup and hold slack per corner for syn/pnr_check.sh, which the flow's
 # own metrics give only as the worst over both corners.
