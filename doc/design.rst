@@ -415,7 +415,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 
 Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
@@ -790,10 +790,10 @@ Storage
      - 32 x 15 bits
      - One entry a write burst, never full
    * - Beat and answer FIFOs
-     - 4 beats each
+     - 5 beats each
      - R beats between the buffer read and the R handshake
 
-The answer FIFO is as deep as the beat FIFO and holds answers of queued beats only, so a buffer read is issued only with room for its answer, and the buffer never sees the answer refused.
+The answer FIFO is as deep as the beat FIFO and holds answers of queued beats only, so a buffer read is issued only with room for its answer, and the buffer never sees the answer refused. The buffer takes a read request into its request FIFO and answers it three cycles later at the earliest, so a beat stays four cycles in the beat FIFO when R is not held. Five entries keep one R beat a cycle with one entry to spare for a bank conflict. The buffer's read ready comes from a register, so the R engine's step and the order unit's issue never wait on the buffer's bank arbitration in the same cycle.
 
 Interface
 ---------
@@ -941,7 +941,7 @@ A path from an input to an output of one unit, with no register between, would h
      - memory port
      - 10%
      - slice input 55%, wire 10%, data buffer 25% (input delay 75%)
-   * - Memory port and I/O port buffer requests to their readies (bank arbitration)
+   * - Memory port buffer requests to their readies (bank arbitration)
      - data buffer
      - 25%
      - requester register 25% (output delay 75%), two wires of 10%, requester 30% (input delay 70%). A ready from a register may take 60%.
@@ -970,7 +970,7 @@ A path from an input to an output of one unit, with no register between, would h
      - 20%
      - scrub registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%, which P1 does not hold (see below)
 
-A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, written bank and free count towards ingress and the I/O port, the walker's removal and out flags, the filter's init_done and the scrub registers of the register block.
+A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, written bank and free count towards ingress and the I/O port, the walker's removal and out flags, the filter's init_done, the scrub registers of the register block and the data buffer's read ready to the I/O port (the not-full flag of its request FIFO). The I/O port's buffer read requests come from its R engine's registers and enter that FIFO, so they keep the 55% port delays.
 
 Each unit of the layout configuration is synthesized alone and timed at the slow corner against these budgets by make synth-layout LAYOUT_UNIT=<unit>, which lists the worst path at every port. Three paths through the tracker are cut in the RTL, with no change of function:
 
@@ -1159,7 +1159,7 @@ The first make pnr runs, before the release. Those under the 30% budget let a pa
 
 make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement and global placement, from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement. We turn timing-driven and routability-driven placement off to keep the run short. The flow stops before resizing, so a long net between units has no repeaters and its wire delay is pessimistic. The clock is ideal, and the reset net is left out as in synthesis. The report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory. syn/place_check.sh fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
 
-On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. Closing it needs a register on that crossing, which the release does not have.
+On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. The crossing now has a register (the request FIFO of the data buffer's R reads, see `Data buffer`_). make place-slice has not been run since, so the figures above are from before that change.
 
 Storage outside the RAM macros
 ------------------------------
@@ -1192,7 +1192,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - two answers and one job a cycle
    * - lhn_ioport
      - 9,918
-     - two same-ID order units (2,400 each, of which tails 256 x 6), R answer FIFO 4 x 260 (1,040), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
+     - two same-ID order units (2,400 each, of which tails 256 x 6), R answer FIFO 5 x 260 (1,300), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
      - tails read at two rows a cycle, go queues written at up to four, then FIFOs and small tables
    * - lhn_hazard
      - 7,764
@@ -1380,5 +1380,5 @@ The tracker and the I/O port have no further array that the wrapper would place 
 * Most message fields (3,456 flops) have more than one read or write row a cycle. The requester (640) is read whole for the agents that hold a tracker, which removal waits on, and at the rows of a CompAck, a WriteData, the CompData job and the RSP job. The transaction number (1,024) is read by both jobs, and the CompData state (384) is written at P6 and at the row of a snoop answer. The response fields (768) and the snooped agent (640) are written at P6 and read at one row, by RSP out and by P1 respectively, so they cannot share a read port, and each is far below the limit. They cannot join the static-field register file either, because that one is written at allocation. Copies of the fields grouped by their reader would be 128 x 20 bits for RSP out and 128 x 16 for CompData, both below the limit, so the wrapper would keep them in flops and only add a read cycle to each job.
 * The back-invalidation records (772 flops) are compared with the P6 line at all four rows for the tombstone wake.
 * Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would hold 3,072 bits, still below the limit.
-* The port's R answer FIFO (1,040 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
+* The port's R answer FIFO (1,300 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
 

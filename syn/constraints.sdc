@@ -123,12 +123,14 @@ if {$design eq "lhn_memport"} {
 }
 
 if {$design eq "lhn_databuf"} {
-  # Bank arbitration: the memory port's R write and W read requests and the I/O
-  # port's buffer read request get their ready in the cycle of the request.
-  # Requester 25%, wire 10%, arbitration 25%, wire 10%, requester 30%. A ready
-  # from a register may take 60%.
-  output_share 0.60 {mem_rdata.ready mem_wdata.req_ready dma.br_req_ready}
-  through_unit 0.25 {mem_rdata.valid mem_rdata.trk* mem_rdata.idx mem_wdata.req_valid mem_wdata.req_trk* mem_wdata.req_idx dma.br_req_valid dma.br_req_trk* dma.br_req_idx} {mem_rdata.ready mem_wdata.req_ready dma.br_req_ready} 0.55 0.40
+  # Bank arbitration: the memory port's R write and W read requests get their
+  # ready in the cycle of the request. Requester 25%, wire 10%, arbitration 25%,
+  # wire 10%, requester 30%. A ready from a register may take 60%.
+  output_share 0.60 {mem_rdata.ready mem_wdata.req_ready}
+  through_unit 0.25 {mem_rdata.valid mem_rdata.trk* mem_rdata.idx mem_wdata.req_valid mem_wdata.req_trk* mem_wdata.req_idx} {mem_rdata.ready mem_wdata.req_ready} 0.55 0.40
+
+  # The I/O port's buffer reads enter a request FIFO, whose not-full flag is the ready.
+  output_share 0.15 dma.br_req_ready
 
   output_share 0.25 {mem_wdata.rsp_valid mem_wdata.rsp_data* mem_wdata.rsp_strb* mem_wdata.rsp_poison*}
   input_share 0.25 mem_wdata.rsp_ready
@@ -147,8 +149,8 @@ if {$design eq "lhn_ioport"} {
   # 10%, 20% here, slice output 55%.
   through_unit 0.20 init_done {s_axi_awready s_axi_wready s_axi_arready}
 
-  output_share 0.25 {dma.br_req_valid dma.br_req_trk* dma.br_req_idx}
-  input_share 0.30 dma.br_req_ready
+  # Buffer read ready from the data buffer's request FIFO
+  input_share 0.75 dma.br_req_ready
 }
 
 if {$design eq "lhn_tracker"} {

@@ -61,7 +61,13 @@ module lhn_databuf_dma
     output lhn_err_evt_t rd_err
 );
 
+  localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned RSP_DEPTH = 4;
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    logic             idx;
+  } req_t;
 
   // W BEATS AND SNOOP DATA
   lhn_databuf_merge #(
@@ -113,7 +119,16 @@ module lhn_databuf_dma
   );
 
   // R READS
-  // Room in the answer FIFO is reserved before the bank is read.
+  // Buffer reads from the I/O port wait in a request FIFO, so br_req_ready is
+  // its registered not-full flag and the bank grant never reaches the port in
+  // the cycle it is given. Two entries keep one read a cycle. Room in the
+  // answer FIFO is reserved before the bank is read.
+  req_t                           req_push;
+  req_t                           req_head;
+  logic                           req_head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(REQ_DEPTH+1)-1:0] req_count;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           rd_inflight;
   logic [         BANK_IDX_W-1:0] rd_inflight_bank;
   logic [              TRK_W-1:0] rd_inflight_trk;
@@ -127,11 +142,27 @@ module lhn_databuf_dma
   logic                           rsp_push_ready;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign req_push = '{trk: dma.br_req_trk, idx: dma.br_req_idx};
+
+  lhn_fifo #(
+      .WIDTH($bits(req_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dma.br_req_valid),
+      .push_ready(dma.br_req_ready),
+      .push_data (req_push),
+      .pop_valid (req_head_valid),
+      .pop_ready (rd_grant),
+      .pop_data  (req_head),
+      .count     (req_count)
+  );
+
   assign rd_space = 32'(rsp_count) + 32'(rd_inflight) < RSP_DEPTH;
-  assign rd_req = dma.br_req_valid && rd_space;
-  assign rd_bank = {dma.br_req_trk[0], dma.br_req_idx};
-  assign rd_row = dma.br_req_trk[TRK_IDX_W-1:1];
-  assign dma.br_req_ready = rd_grant;
+  assign rd_req   = req_head_valid && rd_space;
+  assign rd_bank  = {req_head.trk[0], req_head.idx};
+  assign rd_row   = req_head.trk[TRK_IDX_W-1:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) rd_inflight <= 1'b0;
@@ -141,7 +172,7 @@ module lhn_databuf_dma
   always_ff @(posedge clk) begin
     if (rd_grant) begin
       rd_inflight_bank <= rd_bank;
-      rd_inflight_trk  <= dma.br_req_trk;
+      rd_inflight_trk  <= req_head.trk;
     end
   end
 

@@ -42,7 +42,11 @@ module lhn_ioport_rd
     output logic [ TRK_W-1:0] done_trk
 );
 
-  localparam int unsigned BEAT_DEPTH = 4;  // R beats between buffer request and R handshake
+  // A beat is held for four cycles from its buffer request to its R handshake
+  // (the buffer's request FIFO, bank read, answer FIFO and the answer FIFO
+  // here), so five entries keep one beat a cycle with one cycle to spare for a
+  // bank conflict.
+  localparam int unsigned BEAT_DEPTH = 5;
 
   typedef logic [SLOT_W-1:0] slot_t;
 

@@ -180,7 +180,7 @@ Targets and layout:
 
 - make pnr has met its checks on the registers, hazard, walker and memory port units under the 55% port budgets. The snoop and ingress units were run only under the earlier 30% budget and stopped in detailed routing. The filter (44,780 cells), tracker (59,381), I/O port (68,216) and data buffer (176,402) are above the 40,000-cell guide at the layout size and have not been placed and routed, whole or by partitions, because a run must fit the 24 GB of the layout host and finish in a few hours, and by the memory port's figure the tracker, the I/O port and the data buffer would need about 21, 24 and 62 GB in detailed routing. So the requirement that every standard cell of the layout configuration is placed and routed is not met: the routed units hold 40,910 of the 467,046 cells of make synth-layout (8.8%). Layout runs have been made twice over, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - Under the 55% port budgets, make synth-layout LAYOUT_UNIT=tracker misses by 929.3 ps (120 port path ends) and LAYOUT_UNIT=ingress by 176.0 ps (88 ends). The tracker's P1 takes a candidate from the walker, ingress or the I/O port and drives the filter read, the hazard insert, the data-out allocation and the take back to the sender in the same cycle, about 630 ps of logic inside the tracker, and no share fits because the walker side already uses 55% of the period before P1. Ingress's misses are from the free count through admission to the offered candidate, and in the slice they end in the same P1 group. The fix is a candidate register per source in the tracker with a ready that depends only on tracker state, which adds a cycle to every pass (snoop latency would reach its limit of 8) and changes the retry accounting, so it was not made in this release. Three other crossings were cut in the RTL or budgeted (doc/design.rst, Port budgets of the unit layouts). The whole slice meets timing on its netlist in make synth-layout (+607.9 ps on the release RTL, without wires), so these are budget misses of the unit layouts, not slice misses. This has had two attempts, so it is listed with its best figures.
-- make place-slice fails its check. With wires estimated from the placement of the whole layout configuration, the path from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue misses by 2,345.4 ps after global placement and by 1,863.5 ps after the flow's buffering step (run by hand), against +533.3 ps on the full-size netlist without wires. It needs a register on that crossing in the RTL, which was not made in this release, and the flow's timing repair was not run on the placed slice.
+- make place-slice fails its check. With wires estimated from the placement of the whole layout configuration, the path from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue misses by 2,345.4 ps after global placement and by 1,863.5 ps after the flow's buffering step (run by hand), against +533.3 ps on the full-size netlist without wires. The crossing has since been registered in the RTL (a request FIFO in front of the data buffer's R read port, see Data buffer in the design notes), but make place-slice has not been run on that RTL, so the miss stays listed until it is. The flow's timing repair was not run on the placed slice.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In the CI run of the release it reaches 87.8% (0.439 lines a cycle) against a bound of 94.8%, with the share held in 96.7% of the reads and no Retry. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.443 Atomics a cycle with the 13 atomic credits, against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it at 0.44 has not been traced. The interface specification gives no Atomic target.
 - CI on 2 cores took 61.5 minutes, within the 100-minute limit, and on 8 cores 21.8 minutes. The 2-core figure was taken with taskset on an 8-core host with 24 GB, so a 2-core machine with less memory may be slower.
