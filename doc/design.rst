@@ -752,7 +752,7 @@ The port counts every burst from its address handshake to its B handshake or las
 Same-ID order
 -------------
 
-Each direction has an order unit (lhn_ioport_order) with 32 slots. It holds a tail register per AXI ID with the last slot of that ID, and per slot the ID, a ready flag, a pending-predecessor flag and a link to the successor. The tail is read and written when the intake takes the burst, so no search over slots or IDs is needed.
+Each direction has an order unit (lhn_ioport_order) with 32 slots. It holds per slot the ID, a waiting flag (allocated and not gone), a ready flag, a pending-predecessor flag and a link to the successor. The tail of an ID is its one waiting slot without a successor. In the cycle that the intake takes a burst, the unit compares the burst's ID with the IDs of all 32 slots, finds the tail and links the burst behind it. A slot stops waiting when it goes, so an ID whose bursts have all gone has no tail. An earlier version kept a tail register for each of the 256 IDs, which cost 1,536 flops and two 256-way selections per unit for what 32 comparators give.
 
 A slot is pushed into the go queue once it is ready and has no pending predecessor. A ready event with no pending predecessor pushes at once. When a slot goes, its successor is woken in the next cycle and is pushed if it is ready. A new burst whose tail goes in the same cycle is not linked to it, because that tail will wake nobody. The go queue has four write ports (new burst, two ready events, wake) and one read port. Every slot enters it at most once, so 32 entries cannot overflow. A successor therefore goes at least two cycles after its predecessor.
 
@@ -778,7 +778,7 @@ Storage
      - 4 x 62 bits
      - Legal bursts in intake order
    * - Order units
-     - 2 x (32 slots, 256 tails, 32-entry go queue)
+     - 2 x (32 slots, 32-entry go queue)
      - Same-ID chains
    * - Slot tables
      - 32 reads, 32 writes, 128 tracker-to-slot entries
@@ -1192,8 +1192,8 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - two answers and one job a cycle
    * - lhn_ioport
      - 9,918
-     - two same-ID order units (2,400 each, of which tails 256 x 6), R answer FIFO 5 x 260 (1,300), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
-     - tails read at two rows a cycle, go queues written at up to four, then FIFOs and small tables
+     - R answer FIFO 5 x 260 (1,300), two same-ID order units (slot IDs 32 x 8, successor links, free list and go queue 3 x 32 x 5 each), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
+     - slot IDs compared whole at every intake, go queues written at up to four, then FIFOs and small tables
    * - lhn_hazard
      - 7,764
      - line CAM 128 x 42 (5,376), next and previous pointers 2 x 128 x 7 (1,792)
@@ -1379,6 +1379,6 @@ The tracker and the I/O port have no further array that the wrapper would place 
 * The tracker's 39 flag vectors (4,992 flops) hold one bit a tracker. The pass requests, the four job vectors and the release requests are formed from them for all 128 trackers every cycle and feed round-robin arbiters. A cycle sets flags at the rows of an allocation, a P6 decision, a snoop answer, a buffer event, a CompAck and the job grants, and every tracker that finishes without holding its line frees in the same cycle, so any number of rows can be cleared at once.
 * Most message fields (3,456 flops) have more than one read or write row a cycle. The requester (640) is read whole for the agents that hold a tracker, which removal waits on, and at the rows of a CompAck, a WriteData, the CompData job and the RSP job. The transaction number (1,024) is read by both jobs, and the CompData state (384) is written at P6 and at the row of a snoop answer. The response fields (768) and the snooped agent (640) are written at P6 and read at one row, by RSP out and by P1 respectively, so they cannot share a read port, and each is far below the limit. They cannot join the static-field register file either, because that one is written at allocation. Copies of the fields grouped by their reader would be 128 x 20 bits for RSP out and 128 x 16 for CompData, both below the limit, so the wrapper would keep them in flops and only add a read cycle to each job.
 * The back-invalidation records (772 flops) are compared with the P6 line at all four rows for the tombstone wake.
-* Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would hold 3,072 bits, still below the limit.
+* Each order unit of the I/O port compares the ID of a new burst with all 32 slot IDs in the intake cycle, and its go queue takes up to four pushes a cycle.
 * The port's R answer FIFO (1,300 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
 

@@ -20,7 +20,6 @@ module lhn_ioport_order_fv
 );
 
   localparam int unsigned SLOTS = DMA_QUOTA;
-  localparam int unsigned IDS = 1 << ID_W;
   localparam int unsigned ISSUE_BOUND = SLOTS + 1;  // cycles with issue_ready
   localparam int unsigned AGE_W = $clog2(ISSUE_BOUND + 2);
 
@@ -154,7 +153,6 @@ module lhn_ioport_order_fv
   // order. They make the order properties provable by induction.
   logic  [ SLOT_W:0] free_slots;
   logic  [SLOTS-1:0] queued;
-  logic  [SLOTS-1:0] youngest;
   slot_t             successor   [SLOTS];
   logic  [SLOTS-1:0] has_younger;
   logic  [ SLOT_W:0] position    [SLOTS];
@@ -170,15 +168,13 @@ module lhn_ioport_order_fv
       end
     end
     for (int s = 0; s < int'(SLOTS); s++) begin
-      youngest[s] = waiting[s];
       has_younger[s] = 1'b0;
-      successor[s] = '0;
+      successor[s]   = '0;
       for (int t = 0; t < int'(SLOTS); t++) begin
         logic between;
         between = 1'b0;
         for (int u = 0; u < int'(SLOTS); u++) if (older[s][u] && older[u][t]) between = 1'b1;
         if (older[s][t]) begin
-          youngest[s] = 1'b0;
           has_younger[s] = 1'b1;
           if (!between) successor[s] = slot_t'(t);
         end
@@ -192,6 +188,7 @@ module lhn_ioport_order_fv
       i_free_wr : assert (dut.free_wr_ptr == slot_t'(dut.free_rd_ptr + slot_t'(free_slots)));
       i_go_count : assert (dut.go_count <= (SLOT_W + 1)'(SLOTS));
       i_go_wr : assert (dut.go_wr_ptr == slot_t'(dut.go_rd_ptr + slot_t'(dut.go_count)));
+      i_waiting : assert (dut.waiting == waiting);
       if (dut.wake_valid) begin
         i_wake :
         assert (waiting[dut.wake_slot] && !has_older[dut.wake_slot] &&
@@ -243,9 +240,6 @@ module lhn_ioport_order_fv
           i_queued : assert (queued[s] == (ready[s] && !dut.pred_pending[s]));
           i_next_valid : assert (dut.next_valid[s] == has_younger[s]);
           if (has_younger[s]) i_next_slot : assert (dut.next_slot[s] == successor[s]);
-          if (youngest[s]) begin
-            i_tail : assert (dut.tail_valid[slot_id[s]] && dut.tail_slot[slot_id[s]] == slot_t'(s));
-          end
           // A burst free to go waits for its wake or in the go queue, and
           // its wait and the bursts ahead of it stay within the bound.
           if (may_go[s]) begin
@@ -270,18 +264,6 @@ module lhn_ioport_order_fv
           end
         end
       end
-    end
-  end
-
-  for (genvar i = 0; i < int'(IDS); i++) begin : g_inv_id
-    logic any_waiting;
-
-    always_comb begin
-      any_waiting = 1'b0;
-      for (int s = 0; s < int'(SLOTS); s++) begin
-        if (waiting[s] && slot_id[s] == ID_W'(i)) any_waiting = 1'b1;
-      end
-      if (started && rst_n) i_tail_valid : assert (dut.tail_valid[i] == any_waiting);
     end
   end
 

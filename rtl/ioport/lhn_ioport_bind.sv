@@ -67,5 +67,7 @@ bind lhn_ioport lhn_ioport_chk #(
     .wr_pred_pending (u_wr_order.pred_pending),
     .wr_slot_ready   (u_wr_order.ready),
     .rd_pred_pending (u_rd_order.pred_pending),
-    .rd_slot_ready   (u_rd_order.ready)
+    .rd_slot_ready   (u_rd_order.ready),
+    .wr_tail_match   (u_wr_order.tail_match),
+    .rd_tail_match   (u_rd_order.tail_match)
 );

@@ -78,7 +78,9 @@ module lhn_ioport_chk
     input logic [ DMA_QUOTA-1:0] wr_pred_pending,
     input logic [ DMA_QUOTA-1:0] wr_slot_ready,
     input logic [ DMA_QUOTA-1:0] rd_pred_pending,
-    input logic [ DMA_QUOTA-1:0] rd_slot_ready
+    input logic [ DMA_QUOTA-1:0] rd_slot_ready,
+    input logic [ DMA_QUOTA-1:0] wr_tail_match,
+    input logic [ DMA_QUOTA-1:0] rd_tail_match
 );
 
   localparam int unsigned NUM_TRK = 1 << TRK_W;
@@ -298,6 +300,34 @@ module lhn_ioport_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_issue_valid |-> wr_order_ok);
   a_rd_issue_order :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue_valid |-> rd_order_ok);
+
+  // TAIL OF THE NEW BURST'S ID
+  // The order unit links a new burst behind the last burst of its ID that has
+  // not gone, unless that one goes in the same cycle, and finds at most one.
+  logic [DMA_QUOTA-1:0] wr_tail_model;
+  logic [DMA_QUOTA-1:0] rd_tail_model;
+
+  always_comb begin
+    wr_tail_model = '0;
+    rd_tail_model = '0;
+    if (wr_by_id.exists(int'(intake_id)) && wr_by_id[int'(intake_id)].size() != 0) begin
+      wr_tail_model[wr_by_id[int'(intake_id)][$]] = 1'b1;
+    end
+    if (rd_by_id.exists(int'(intake_id)) && rd_by_id[int'(intake_id)].size() != 0) begin
+      rd_tail_model[rd_by_id[int'(intake_id)][$]] = 1'b1;
+    end
+    if (wr_issue_valid) wr_tail_model[wr_issue_slot] = 1'b0;
+    if (rd_issue_valid && rd_issue_ready) rd_tail_model[rd_issue_slot] = 1'b0;
+  end
+
+  a_wr_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_tail_match));
+  a_rd_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_tail_match));
+  a_wr_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pop |-> wr_tail_match == wr_tail_model);
+  a_rd_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_pop |-> rd_tail_match == rd_tail_model);
 
   for (genvar s = 0; s < int'(DMA_QUOTA); s++) begin : g_issue
     logic        wr_issued;

@@ -1,4 +1,4 @@
-// Same-ID issue order of one direction: burst slots, a tail per AXI ID and a queue of bursts free to go.
+// Same-ID issue order of one direction: burst slots chained per AXI ID and a queue of bursts free to go.
 module lhn_ioport_order
   import lhn_pkg::*;
   import lhn_ioport_pkg::*;
@@ -32,7 +32,6 @@ module lhn_ioport_order
 );
 
   localparam int unsigned SLOTS = DMA_QUOTA;
-  localparam int unsigned IDS = 1 << ID_W;
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned PUSH_PORTS = 4;
 
@@ -40,14 +39,11 @@ module lhn_ioport_order
 
   // SLOT STATE
   logic  [      ID_W-1:0] slot_id                                                  [     SLOTS];
+  logic  [     SLOTS-1:0] waiting;  // allocated and not gone
   logic  [     SLOTS-1:0] pred_pending;  // an earlier burst of the ID has not gone
   logic  [     SLOTS-1:0] ready;
   logic  [     SLOTS-1:0] next_valid;
   slot_t                  next_slot                                                [     SLOTS];
-
-  // TAIL PER ID
-  logic  [       IDS-1:0] tail_valid;
-  slot_t                  tail_slot                                                [       IDS];
 
   // FREE LIST
   slot_t                  free_list                                                [     SLOTS];
@@ -65,8 +61,8 @@ module lhn_ioport_order
   slot_t                  wake_slot;
 
   logic                   take;
+  logic  [     SLOTS-1:0] tail_match;
   logic                   linked;
-  slot_t                  pred;
   logic  [PUSH_PORTS-1:0] push;
   slot_t                  push_slot                                                [PUSH_PORTS];
 
@@ -77,10 +73,17 @@ module lhn_ioport_order
   assign take        = issue_valid && issue_ready;
 
   // LINK TO THE TAIL
-  // A tail that goes in this very cycle will not wake anyone, so the new
-  // burst is not linked behind it.
-  assign pred        = tail_slot[alloc_id];
-  assign linked      = alloc_valid && tail_valid[alloc_id] && !(take && issue_slot == pred);
+  // The tail of an ID is its one waiting slot without a successor, found by
+  // comparing the IDs of all slots. A tail that goes in this very cycle will
+  // not wake anyone, so the new burst is not linked behind it.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      tail_match[slot] = waiting[slot] && !next_valid[slot] && slot_id[slot] == alloc_id &&
+          !(take && issue_slot == SLOT_W'(slot));
+    end
+  end
+
+  assign linked = alloc_valid && (tail_match != '0);
 
   // BURSTS FREE TO GO THIS CYCLE
   // A ready event and a wake for one slot in the same cycle push it once, through the wake.
@@ -141,44 +144,35 @@ module lhn_ioport_order
   // SLOT STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      waiting      <= '0;
       pred_pending <= '0;
       ready        <= '0;
       next_valid   <= '0;
       wake_valid   <= 1'b0;
     end else begin
+      if (take) waiting[issue_slot] <= 1'b0;
       if (event_a_valid) ready[event_a_slot] <= 1'b1;
       if (event_b_valid) ready[event_b_slot] <= 1'b1;
       if (wake_valid) pred_pending[wake_slot] <= 1'b0;
       if (alloc_valid) begin
+        waiting[alloc_slot]      <= 1'b1;
         pred_pending[alloc_slot] <= linked;
         ready[alloc_slot]        <= alloc_ready;
         next_valid[alloc_slot]   <= 1'b0;
       end
-      if (linked) next_valid[pred] <= 1'b1;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (alloc_valid && tail_match[slot]) next_valid[slot] <= 1'b1;
+      end
       wake_valid <= take && next_valid[issue_slot];
     end
   end
 
   always_ff @(posedge clk) begin
     if (alloc_valid) slot_id[alloc_slot] <= alloc_id;
-    if (linked) next_slot[pred] <= alloc_slot;
-    if (take) wake_slot <= next_slot[issue_slot];
-  end
-
-  // TAIL PER ID
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_valid <= '0;
-    end else begin
-      if (take && tail_valid[issue_id] && tail_slot[issue_id] == issue_slot) begin
-        tail_valid[issue_id] <= 1'b0;
-      end
-      if (alloc_valid) tail_valid[alloc_id] <= 1'b1;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (alloc_valid && tail_match[slot]) next_slot[slot] <= alloc_slot;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_valid) tail_slot[alloc_id] <= alloc_slot;
+    if (take) wake_slot <= next_slot[issue_slot];
   end
 
 endmodule
