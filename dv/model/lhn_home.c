@@ -1988,10 +1988,12 @@ void lhn_home_mem_write(int id, long long line) {
   if (!t) return;
   line = (long long)((uint64_t)line & ((1ULL << 42) - 1));
   /* Neither a DMA read nor an agent read writes memory without dirty data, so such a write on the line of a
-   * read still waiting for its choice comes from the tracker's next transaction, and the read was the DMA one. */
+   * read still waiting for its choice comes from the tracker's next transaction, and the read was the DMA one.
+   * The snoops seen after that read belong to the next transaction too (a DMA partial write that got the
+   * tracker of a DMA read of its line, after the read's last R beat). */
   if (t->active && t->line == (uint64_t)line && !t->bound && !t->back_inval && !t->unknown &&
       t->dma_maybe == DMA_READ && t->reads && !t->dirty_answers)
-    dma_resolve(t);
+    dma_reused(id, (uint64_t)line, 1);
   if (!t->active || t->line != (uint64_t)line) {
     home_line_t *record = get_line((uint64_t)line);
     if (!record->dma_pending[1] && !record->dma_pending[2]) {

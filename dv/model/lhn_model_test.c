@@ -1405,6 +1405,45 @@ static void home_dma_read_then_upgrade(int dma) {
          dma ? 0 : 1);
 }
 
+/* A DMA read served from memory by tracker 6 while agent 2 has a ReadShared open on the Shared
+ * line, then a DMA partial write of the line on the same tracker. The write's SnpUnique comes
+ * before its memory write, which shows that the memory read was the DMA read's and that the
+ * snoops open the write. */
+static void home_dma_read_then_partial(void) {
+  long long line = 0x9800;
+  long long own = 0x00000000000000FFLL;
+  home_start(0, 0);
+  dma_shared_line(line);
+  port();
+  lhn_home_request(2, 3, LHN_REQ_READ_SHARED, line);
+  lhn_home_dma(1, line);
+  port();
+  lhn_home_mem_read(6, line);
+  port();
+  lhn_home_mem_data(6);
+  port();
+  lhn_home_dma_strobes(line, own);
+  lhn_home_dma(3, line);
+  port();
+  lhn_home_snoop(6, 0, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  lhn_home_snoop(6, 1, LHN_SNP_UNIQUE, line, 0, 0, 0);
+  port();
+  lhn_home_answer(0, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  lhn_home_answer(1, 6, LHN_ANSWER_RESP, LHN_ST_I, 0, 0);
+  port();
+  lhn_home_mem_write(6, line);
+  port();
+  lhn_home_mem_strobes(6, own, 0);
+  port();
+  lhn_home_mem_b(6);
+  port();
+  lhn_home_mem_read(7, line);
+  comp_data(2, 3, 7, LHN_ST_E);
+  view(line, 1, LHN_FS_UNIQUE, 2, 0x4);
+  lhn_home_final_check();
+  expect("home: DMA read, then a partial write on its tracker", 0);
+}
+
 /* AGENT REMOVAL AND UNKNOWN PRESENCE */
 static void maint_start(int moesi) {
   lhn_home_configure(4, 4096);
@@ -1950,6 +1989,7 @@ int main(void) {
   home_dma_writes_alike(0);
   home_dma_read_then_upgrade(1);
   home_dma_read_then_upgrade(0);
+  home_dma_read_then_partial();
   maint_legal_removal();
   maint_served_in_removal();
   maint_walk_mark();
