@@ -983,7 +983,7 @@ Two groups still miss, and both come from the P1 handshake, where a candidate is
 * P1 takes the candidates of ingress, the walker and the I/O port and drives the filter read, the hazard insert, the data-out allocation and the three takes in the same cycle (about 630 ps in the tracker alone, worst from the walker's candidate set). A register at the filter read would move every filter and hazard stage by a cycle, and each take would still run from its candidate's valid through the tracker and back. The fix needs a candidate register per source in the tracker, loaded by a ready that depends only on the tracker's own state, with P1 checking the interlock and the free trackers itself, and an admission rule in ingress that counts a candidate held in that register as taken. This is not done.
 * Ingress checks its candidate against the interlock, the admission rule (with the free count) and the removal flags in the cycle it offers it. The paths from these inputs into ingress registers meet, and those to the offered candidate (p1.cand and cand_valid, 780 ps in ingress) miss by 176 ps. In the slice they end in the P1 handshake above.
 
-The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The rows of the tracker, ingress, walker and register block are from the RTL of commit 40d77e6 and the SDC of commit 7b91769. The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The rows of the tracker, ingress, walker and register block are from the RTL of commit 40d77e6 and the SDC of commit 7b91769. The data buffer row is from the RTL and SDC of commit 13af3c9, and the I/O port row from commit 12dd1d1. The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
 
 .. list-table::
    :header-rows: 1
@@ -996,17 +996,17 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - Port path ends that miss
      - Worst path
    * - data buffer
-     - 161,691 (8 macros)
-     - 19,945
-     - +157.1 ps
+     - 177,208 (8 macros)
+     - 23,639
+     - +158.3 ps
      - 0
-     - memory R index through the bank arbitration to the I/O port's buffer read ready
+     - memory R index through the bank arbitration to the memory W read ready (before the request FIFO for R reads: 177,130 cells, 23,618 flops and +157.2 ps on the same path, with the I/O port's buffer read ready at +186.9 ps, on the RTL of commit 80bfd53)
    * - I/O port
-     - 68,216
-     - 9,902
-     - +51.5 ps
+     - 45,413
+     - 7,186
+     - +145.9 ps
      - 0
-     - buffer read ready into the read order queue
+     - RREADY to the read-done event (on the RTL of commit 80bfd53: 68,216 cells, 9,902 flops and +51.5 ps, buffer read ready into the read order queue)
    * - tracker
      - 59,381
      - 8,446
@@ -1056,7 +1056,7 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
-The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). On the RTL of commit 80bfd53 make synth-layout gives 467,046 cells and +607.9 ps from a slice port (APB address into the error counters), and the worst path between registers, which OpenSTA's report_checks finds on that netlist, is still the crossing, with +615.4 ps (2,374.8 ps from a merge queue register to the read order unit's go queue). With the request FIFO for R reads (commit 13af3c9) it gives 468,686 cells and the same +607.9 ps from a slice port. The worst path between registers then lies inside the data buffer's merge pipeline (+1,062.8 ps), and the path through the I/O port's buffer read ready starts at the request FIFO's count (+1,876.9 ps). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Earlier layout runs
 ^^^^^^^^^^^^^^^^^^^
@@ -1207,7 +1207,9 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
      - FIFOs, a row at a time
 
-At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
+The I/O port's count is from before two later changes: each order unit lost its tail table (1,504 flops fewer per unit at the layout size, make synth-layout LAYOUT_UNIT=ioport), and the R beat and answer FIFOs gained an entry (292 flops). make synth at full size has not been run since.
+
+At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5, and for the I/O port of commit 12dd1d1. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
 
 .. list-table::
    :header-rows: 1
@@ -1274,34 +1276,34 @@ At the layout size the four largest units split as below, from make synth-layout
      - 19,945
      - 8
    * - lhn_ioport
-     - u_wr_order (write order unit)
-     - 19,324
-     - 2,405
-     -
-   * -
-     - u_rd_order (read order unit)
-     - 19,238
-     - 2,405
-     -
-   * -
      - unit's own logic, with the AW, AR, candidate and B FIFOs
-     - 15,837
+     - 16,043
      - 2,997
      -
    * -
      - u_rd (read engine)
-     - 8,862
-     - 1,216
+     - 10,263
+     - 1,508
+     -
+   * -
+     - u_wr_order (write order unit)
+     - 7,049
+     - 901
+     -
+   * -
+     - u_rd_order (read order unit)
+     - 7,023
+     - 901
      -
    * -
      - u_wr (write engine)
-     - 4,955
+     - 5,035
      - 879
      -
    * -
      - total
-     - 68,216
-     - 9,902
+     - 45,413
+     - 7,186
      - 0
    * - lhn_tracker
      - u_pipe (P1 to P6)
