@@ -1056,7 +1056,7 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
-The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). On the RTL of commit 80bfd53 make synth-layout gives 467,046 cells and +607.9 ps from a slice port (APB address into the error counters), and the worst path between registers, which OpenSTA's report_checks finds on that netlist, is still the crossing, with +615.4 ps (2,374.8 ps from a merge queue register to the read order unit's go queue). With the request FIFO for R reads (commit 13af3c9) it gives 468,686 cells and the same +607.9 ps from a slice port. The worst path between registers then lies inside the data buffer's merge pipeline (+1,062.8 ps), and the path through the I/O port's buffer read ready starts at the request FIFO's count (+1,876.9 ps). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). On the RTL of commit 80bfd53 make synth-layout gives 467,046 cells and +607.9 ps from a slice port (APB address into the error counters), and the worst path between registers, which OpenSTA's report_checks finds on that netlist, is still the crossing, with +615.4 ps (2,374.8 ps from a merge queue register to the read order unit's go queue). With the request FIFO for R reads (commit 13af3c9) it gives 468,686 cells and the same +607.9 ps from a slice port. The worst path between registers then lies inside the data buffer's merge pipeline (+1,062.8 ps), and the path through the I/O port's buffer read ready starts at the request FIFO's count (+1,876.9 ps). With the smaller order units (commit 12dd1d1) the slice has 445,026 cells and again +607.9 ps from a slice port, and its worst path between registers, +1,027.3 ps, runs inside ingress from the retry queue to the payload registers. Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Earlier layout runs
 ^^^^^^^^^^^^^^^^^^^
