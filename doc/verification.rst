@@ -86,7 +86,7 @@ A read issues its memory read only once it has taken its victim, and its victim 
 
 The model follows victim_policy from the MODE writes and checks the preference of policies 0, 2 and 3 for a single sharer where the ports leave no doubt about the entries the read saw. The victim must not be an entry with several presence bits while another line of the set, not evicting, was a single sharer, that is, had exactly one presence bit whatever its state (the interface specification, Same filter set). Both lines must have been settled since 400 cycles before the read's REQ flit: no transaction started or released, no entry change, no request or DMA burst open, no differing view and no broken state word. The policy must have been written before that REQ flit. No other read of the set may still be eligible, and no other request of the set may be open on a line without an entry, because such a read may have marked a way evicting, or its back-invalidation may have taken the single sharer with its snoops still queued, without the model knowing. A set that was filled by reads within 4,000 cycles is therefore not checked. Checks are also skipped while an agent is in removal and in a set with a quarantined way. The final line gives the number of victims checked this way, that is, settled victims of a set where the victim or another settled line was a single sharer. The ordinary random tests keep reading their crowded sets, so the check does not apply in them. The victim_policy tests and random_quiet wait for it (see their rows below).
 
-At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder, CompData sent before the read's entry is in the filter, and a view of the victim line without the evicting flag between the read's memory read and the back-invalidation's snoop. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. It builds the same set with Unique lines as the only single sharers, and it must flag the two-sharer victim under policies 0 and 3, and accept it under policy 1 and a Unique victim under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop from a line that the removed agent shared, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, and during a removal on a line that no agent in removal held (found by the final view, and by a view taken just before the next transaction starts), a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
+At the first CompData flit of every read, the port monitor asks the inclusion checker whether the filter holds the line with the requester's presence bit. A read writes its entry before its first message, and a read that took a victim sends CompData only after the back-invalidation has written its entry, so the entry must be there in both cases. The check is skipped under unknown presence, in a set with a quarantined way or a broken state word, and for a line whose tag word was lost. The model's final line gives the number of victims and CompData flits checked. The self-test (``dv/model/lhn_model_test.c``, unit_model) runs legal sequences of every kind above and illegal ones that must be flagged: a wrong snoop opcode, a missing and an extra target, a wrong KeepDirty, a wrong grant, an extra and a missing memory write, an early memory read, a GoWrite to a stale WriteBack, Fwd fields in a plain snoop, a wrong final entry, a differing view that no pass explains and a missing corrective pass. For victims it runs a read that takes a victim in a full set of a 16-set filter and sends CompData after the back-invalidation's snoop, and it must flag a victim taken with free ways left, a back-invalidation with no read waiting in its set, a victim without a holder, CompData sent before the read's entry is in the filter, and a view of the victim line without the evicting flag between the read's memory read and the back-invalidation's snoop. For the policy it builds a set with one line Shared by two agents and one Shared by one agent after an Evict, quiet for 4,100 cycles, and it must flag the two-sharer victim under policies 0 and 2 and accept it under policy 1, and accept the single sharer and a Unique line under policy 0. It builds the same set with Unique lines as the only single sharers, and it must flag the two-sharer victim under policies 0 and 3, and accept it under policy 1 and a Unique victim under policy 0. For atomics it runs an Atomic on sharers that include the requester, a miss, a misaligned and an unsupported Atomic, an Atomic on an evicting entry that must leave a tombstone, and an Atomic whose CompData leaves after its tracker and its line have started other requests, and it must flag a late CompData in the wrong half or naming another tracker, a CompData never sent, a requester that is not snooped, a missing memory write, CompData in a state other than I, an entry left valid, and an operand flit in the wrong half or with cancel set. For removal and filter errors it runs a CompErr during a removal with the agent's WriteBack still served, a removal back-invalidation of one sharer, a walk mark that goes without a snoop from a line that the removed agent shared, a ReadShared and a WriteBack under unknown presence, a ReadShared under unknown presence decided just before an agent was enabled again (with and without that agent's snoop), and it must flag a read served during a removal, CompErr to an Evict, an agent shown out while it holds a line, an evicting flag that goes without a message outside a removal, and during a removal on a line that no agent in removal held (found by the final view, and by a view taken just before the next transaction starts), a snoop to an agent that is out, an unknown-presence snoop set without the requester or without an agent enabled 200 cycles before, and a GoWrite under unknown presence. For DMA it runs same-ID writes, DMA reads and writes on an owned line, an Evict followed by a DMA read on the same line and tracker, and a partial and a full-line write waiting together, each with an illegal variant that must be flagged, and a DMA read from memory followed by a partial write on the same line and tracker, whose snoops must open the write. Under unknown presence it runs a DMA read of a dirty line with a bad state word, a DMA read of a lost line from memory, a full-line write in a quarantined set, a partial write over dirty data, a read and a partial write waiting together on a lost line, and a read that takes the data of a WriteBack whose Comp(I) then comes from another tracker, and it must flag SnpData to the owner alone, a memory read after dirty data or before the last answer, a request started on the line before the DMA read's R data, SnpUnique for a full-line write, and full strobes for the partial write on the lost line. For strobes it runs a partial write of a miss with its own strobes, and it must flag those strobes after dirty data, full or other strobes without dirty data, and WUSER poison on a word that the DMA wrote whole.
 
 Removal and filter errors
 -------------------------
