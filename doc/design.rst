@@ -415,7 +415,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 
 Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
@@ -838,7 +838,7 @@ lhn_dma_if connects the port to the tracker and to the data buffer. Events carry
 Checks
 ------
 
-The bound checker (lhn_ioport_chk) asserts the AXI stability rules on R and B and on the buffer requests, that every ready is low after a reset edge and during the sweep, the quota of bursts and of trackers, W only after AW, room in the B queue and for every buffer answer, that a slot goes only when ready and first of its ID, that R bursts never interleave, and that the tracker events follow take, ready, and release or done. The FIFOs carry the common FIFO checker.
+The bound checker (lhn_ioport_chk) asserts the AXI stability rules on R and B and on the buffer requests, that every ready is low after a reset edge and during the sweep, the quota of bursts and of trackers, W only after AW, room in the B queue and for every buffer answer, that a slot goes only when ready and first of its ID, that the order unit links a new burst behind the last burst of its ID that has not gone, that R bursts never interleave, and that the tracker events follow take, ready, and release or done. The FIFOs carry the common FIFO checker.
 
 The unit testbench (unit_ioport) drives random legal and unsupported bursts of every size, length, type and alignment on a few IDs, with random P1 interlock and takes, buffer latency and R and B backpressure. Its burst model is written from the AXI4 address and byte-lane equations. It checks every W beat into the buffer, every R beat and response, release and B order per ID, and the quotas.
 
