@@ -415,7 +415,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 
 Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
@@ -752,7 +752,7 @@ The port counts every burst from its address handshake to its B handshake or las
 Same-ID order
 -------------
 
-Each direction has an order unit (lhn_ioport_order) with 32 slots. It holds a tail register per AXI ID with the last slot of that ID, and per slot the ID, a ready flag, a pending-predecessor flag and a link to the successor. The tail is read and written when the intake takes the burst, so no search over slots or IDs is needed.
+Each direction has an order unit (lhn_ioport_order) with 32 slots. It holds per slot the ID, a waiting flag (allocated and not gone), a ready flag, a pending-predecessor flag and a link to the successor. The tail of an ID is its one waiting slot without a successor. In the cycle that the intake takes a burst, the unit compares the burst's ID with the IDs of all 32 slots, finds the tail and links the burst behind it. A slot stops waiting when it goes, so an ID whose bursts have all gone has no tail. An earlier version kept a tail register for each of the 256 IDs, which cost 1,536 flops and two 256-way selections per unit for what 32 comparators give.
 
 A slot is pushed into the go queue once it is ready and has no pending predecessor. A ready event with no pending predecessor pushes at once. When a slot goes, its successor is woken in the next cycle and is pushed if it is ready. A new burst whose tail goes in the same cycle is not linked to it, because that tail will wake nobody. The go queue has four write ports (new burst, two ready events, wake) and one read port. Every slot enters it at most once, so 32 entries cannot overflow. A successor therefore goes at least two cycles after its predecessor.
 
@@ -778,7 +778,7 @@ Storage
      - 4 x 62 bits
      - Legal bursts in intake order
    * - Order units
-     - 2 x (32 slots, 256 tails, 32-entry go queue)
+     - 2 x (32 slots, 32-entry go queue)
      - Same-ID chains
    * - Slot tables
      - 32 reads, 32 writes, 128 tracker-to-slot entries
@@ -790,10 +790,10 @@ Storage
      - 32 x 15 bits
      - One entry a write burst, never full
    * - Beat and answer FIFOs
-     - 4 beats each
+     - 5 beats each
      - R beats between the buffer read and the R handshake
 
-The answer FIFO is as deep as the beat FIFO and holds answers of queued beats only, so a buffer read is issued only with room for its answer, and the buffer never sees the answer refused.
+The answer FIFO is as deep as the beat FIFO and holds answers of queued beats only, so a buffer read is issued only with room for its answer, and the buffer never sees the answer refused. The buffer takes a read request into its request FIFO and answers it three cycles later at the earliest, so a beat stays four cycles in the beat FIFO when R is not held. Five entries keep one R beat a cycle with one entry to spare for a bank conflict. The buffer's read ready comes from a register, so the R engine's step and the order unit's issue never wait on the buffer's bank arbitration in the same cycle.
 
 Interface
 ---------
@@ -838,7 +838,7 @@ lhn_dma_if connects the port to the tracker and to the data buffer. Events carry
 Checks
 ------
 
-The bound checker (lhn_ioport_chk) asserts the AXI stability rules on R and B and on the buffer requests, that every ready is low after a reset edge and during the sweep, the quota of bursts and of trackers, W only after AW, room in the B queue and for every buffer answer, that a slot goes only when ready and first of its ID, that R bursts never interleave, and that the tracker events follow take, ready, and release or done. The FIFOs carry the common FIFO checker.
+The bound checker (lhn_ioport_chk) asserts the AXI stability rules on R and B and on the buffer requests, that every ready is low after a reset edge and during the sweep, the quota of bursts and of trackers, W only after AW, room in the B queue and for every buffer answer, that a slot goes only when ready and first of its ID, that the order unit links a new burst behind the last burst of its ID that has not gone, that R bursts never interleave, and that the tracker events follow take, ready, and release or done. The FIFOs carry the common FIFO checker.
 
 The unit testbench (unit_ioport) drives random legal and unsupported bursts of every size, length, type and alignment on a few IDs, with random P1 interlock and takes, buffer latency and R and B backpressure. Its burst model is written from the AXI4 address and byte-lane equations. It checks every W beat into the buffer, every R beat and response, release and B order per ID, and the quotas.
 
@@ -941,7 +941,7 @@ A path from an input to an output of one unit, with no register between, would h
      - memory port
      - 10%
      - slice input 55%, wire 10%, data buffer 25% (input delay 75%)
-   * - Memory port and I/O port buffer requests to their readies (bank arbitration)
+   * - Memory port buffer requests to their readies (bank arbitration)
      - data buffer
      - 25%
      - requester register 25% (output delay 75%), two wires of 10%, requester 30% (input delay 70%). A ready from a register may take 60%.
@@ -970,7 +970,7 @@ A path from an input to an output of one unit, with no register between, would h
      - 20%
      - scrub registers 15% (register block output delay 85%), two wires of 10%, tracker P1 45%, which P1 does not hold (see below)
 
-A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, written bank and free count towards ingress and the I/O port, the walker's removal and out flags, the filter's init_done and the scrub registers of the register block.
+A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, written bank and free count towards ingress and the I/O port, the walker's removal and out flags, the filter's init_done, the scrub registers of the register block and the data buffer's read ready to the I/O port (the not-full flag of its request FIFO). The I/O port's buffer read requests come from its R engine's registers and enter that FIFO, so they keep the 55% port delays.
 
 Each unit of the layout configuration is synthesized alone and timed at the slow corner against these budgets by make synth-layout LAYOUT_UNIT=<unit>, which lists the worst path at every port. Three paths through the tracker are cut in the RTL, with no change of function:
 
@@ -983,7 +983,7 @@ Two groups still miss, and both come from the P1 handshake, where a candidate is
 * P1 takes the candidates of ingress, the walker and the I/O port and drives the filter read, the hazard insert, the data-out allocation and the three takes in the same cycle (about 630 ps in the tracker alone, worst from the walker's candidate set). A register at the filter read would move every filter and hazard stage by a cycle, and each take would still run from its candidate's valid through the tracker and back. The fix needs a candidate register per source in the tracker, loaded by a ready that depends only on the tracker's own state, with P1 checking the interlock and the free trackers itself, and an admission rule in ingress that counts a candidate held in that register as taken. This is not done.
 * Ingress checks its candidate against the interlock, the admission rule (with the free count) and the removal flags in the cycle it offers it. The paths from these inputs into ingress registers meet, and those to the offered candidate (p1.cand and cand_valid, 780 ps in ingress) miss by 176 ps. In the slice they end in the P1 handshake above.
 
-The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The rows of the tracker, ingress, walker and register block are from the RTL of commit 40d77e6 and the SDC of commit 7b91769. The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
+The table gives each unit synthesized alone, timed at the slow corner with an ideal clock and no wires (make synth-layout LAYOUT_UNIT=<unit>, RTL of commit 644b9e5, SDC of commit f9b6e64). The rows of the tracker, ingress, walker and register block are from the RTL of commit 40d77e6 and the SDC of commit 7b91769. The data buffer row is from the RTL and SDC of commit 13af3c9, and the I/O port row from commit 12dd1d1. The count of port path ends takes every register or output reached from an input port, and every output port, whose worst path misses.
 
 .. list-table::
    :header-rows: 1
@@ -996,17 +996,17 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - Port path ends that miss
      - Worst path
    * - data buffer
-     - 161,691 (8 macros)
-     - 19,945
-     - +157.1 ps
+     - 177,208 (8 macros)
+     - 23,639
+     - +158.3 ps
      - 0
-     - memory R index through the bank arbitration to the I/O port's buffer read ready
+     - memory R index through the bank arbitration to the memory W read ready (before the request FIFO for R reads: 177,130 cells, 23,618 flops and +157.2 ps on the same path, with the I/O port's buffer read ready at +186.9 ps, on the RTL of commit 80bfd53)
    * - I/O port
-     - 68,216
-     - 9,902
-     - +51.5 ps
+     - 45,413
+     - 7,186
+     - +145.9 ps
      - 0
-     - buffer read ready into the read order queue
+     - RREADY to the read-done event (on the RTL of commit 80bfd53: 68,216 cells, 9,902 flops and +51.5 ps, buffer read ready into the read order queue)
    * - tracker
      - 59,381
      - 8,446
@@ -1056,7 +1056,7 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
-The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
+The whole slice at the layout size meets the clock with its own ports at 55%: make synth-layout on the RTL of commit 644b9e5 and the SDC of commit f9b6e64 gives 449,719 cells and a worst setup slack of +492.3 ps on the path from the data buffer's merge queue into the I/O port's read order queue, as before, and its worst path from a slice port has +596.0 ps (APB address into the walker's window entry). On the RTL of commit 40d77e6 and the SDC of commit 7b91769 it gives 455,759 cells, +528.6 ps on the same path and +565.1 ps from a slice port (APB address into the window entry). On the RTL of commit 80bfd53 make synth-layout gives 467,046 cells and +607.9 ps from a slice port (APB address into the error counters), and the worst path between registers, which OpenSTA's report_checks finds on that netlist, is still the crossing, with +615.4 ps (2,374.8 ps from a merge queue register to the read order unit's go queue). With the request FIFO for R reads (commit 13af3c9) it gives 468,686 cells and the same +607.9 ps from a slice port. The worst path between registers then lies inside the data buffer's merge pipeline (+1,062.8 ps), and the path through the I/O port's buffer read ready starts at the request FIFO's count (+1,876.9 ps). With the smaller order units (commit 12dd1d1) the slice has 445,026 cells and again +607.9 ps from a slice port, and its worst path between registers, +1,027.3 ps, runs inside ingress from the retry queue to the payload registers. Inside the slice the paths between units are timed as they are, with no budget and no wires, so they do not show the misses above.
 
 Earlier layout runs
 ^^^^^^^^^^^^^^^^^^^
@@ -1159,7 +1159,7 @@ The first make pnr runs, before the release. Those under the 30% budget let a pa
 
 make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement and global placement, from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement. We turn timing-driven and routability-driven placement off to keep the run short. The flow stops before resizing, so a long net between units has no repeaters and its wire delay is pessimistic. The clock is ideal, and the reset net is left out as in synthesis. The report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory. syn/place_check.sh fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
 
-On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. Closing it needs a register on that crossing, which the release does not have.
+On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. The crossing now has a register (the request FIFO of the data buffer's R reads, see `Data buffer`_). make place-slice has not been run since, so the figures above are from before that change.
 
 Storage outside the RAM macros
 ------------------------------
@@ -1192,8 +1192,8 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - two answers and one job a cycle
    * - lhn_ioport
      - 9,918
-     - two same-ID order units (2,400 each, of which tails 256 x 6), R answer FIFO 4 x 260 (1,040), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
-     - tails read at two rows a cycle, go queues written at up to four, then FIFOs and small tables
+     - R answer FIFO 5 x 260 (1,300), two same-ID order units (slot IDs 32 x 8, successor links, free list and go queue 3 x 32 x 5 each), burst table 32 x 25 (800), tracker-to-slot table 128 x 5 (640), W FIFO 2 x 288 (576), B queue 32 x 15 (480)
+     - slot IDs compared whole at every intake, go queues written at up to four, then FIFOs and small tables
    * - lhn_hazard
      - 7,764
      - line CAM 128 x 42 (5,376), next and previous pointers 2 x 128 x 7 (1,792)
@@ -1207,7 +1207,9 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
      - FIFOs, a row at a time
 
-At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
+The I/O port's count is from before two later changes: each order unit lost its tail table (1,504 flops fewer per unit at the layout size, make synth-layout LAYOUT_UNIT=ioport), and the R beat and answer FIFOs gained an entry (292 flops). make synth at full size has not been run since.
+
+At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5, and for the I/O port of commit 12dd1d1. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
 
 .. list-table::
    :header-rows: 1
@@ -1274,34 +1276,34 @@ At the layout size the four largest units split as below, from make synth-layout
      - 19,945
      - 8
    * - lhn_ioport
-     - u_wr_order (write order unit)
-     - 19,324
-     - 2,405
-     -
-   * -
-     - u_rd_order (read order unit)
-     - 19,238
-     - 2,405
-     -
-   * -
      - unit's own logic, with the AW, AR, candidate and B FIFOs
-     - 15,837
+     - 16,043
      - 2,997
      -
    * -
      - u_rd (read engine)
-     - 8,862
-     - 1,216
+     - 10,263
+     - 1,508
+     -
+   * -
+     - u_wr_order (write order unit)
+     - 7,049
+     - 901
+     -
+   * -
+     - u_rd_order (read order unit)
+     - 7,023
+     - 901
      -
    * -
      - u_wr (write engine)
-     - 4,955
+     - 5,035
      - 879
      -
    * -
      - total
-     - 68,216
-     - 9,902
+     - 45,413
+     - 7,186
      - 0
    * - lhn_tracker
      - u_pipe (P1 to P6)
@@ -1379,6 +1381,6 @@ The tracker and the I/O port have no further array that the wrapper would place 
 * The tracker's 39 flag vectors (4,992 flops) hold one bit a tracker. The pass requests, the four job vectors and the release requests are formed from them for all 128 trackers every cycle and feed round-robin arbiters. A cycle sets flags at the rows of an allocation, a P6 decision, a snoop answer, a buffer event, a CompAck and the job grants, and every tracker that finishes without holding its line frees in the same cycle, so any number of rows can be cleared at once.
 * Most message fields (3,456 flops) have more than one read or write row a cycle. The requester (640) is read whole for the agents that hold a tracker, which removal waits on, and at the rows of a CompAck, a WriteData, the CompData job and the RSP job. The transaction number (1,024) is read by both jobs, and the CompData state (384) is written at P6 and at the row of a snoop answer. The response fields (768) and the snooped agent (640) are written at P6 and read at one row, by RSP out and by P1 respectively, so they cannot share a read port, and each is far below the limit. They cannot join the static-field register file either, because that one is written at allocation. Copies of the fields grouped by their reader would be 128 x 20 bits for RSP out and 128 x 16 for CompData, both below the limit, so the wrapper would keep them in flops and only add a read cycle to each job.
 * The back-invalidation records (772 flops) are compared with the P6 line at all four rows for the tombstone wake.
-* Each order unit of the I/O port reads its tail table (256 IDs x 6 bits with the valid flag, 1,536 flops) at the ID of the new burst, to link it, and at the ID of the issued burst, to clear the tail, and writes it at the first, all in the intake cycle. Its go queue takes up to four pushes a cycle. The intake takes one burst a cycle, so the tails of both directions could share a write port, but together they would hold 3,072 bits, still below the limit.
-* The port's R answer FIFO (1,040 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
+* Each order unit of the I/O port compares the ID of a new burst with all 32 slot IDs in the intake cycle, and its go queue takes up to four pushes a cycle.
+* The port's R answer FIFO (1,300 flops) presents its head without a read cycle, like the FIFOs above, and none of its other arrays holds more than 800 bits.
 
