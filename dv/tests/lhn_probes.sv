@@ -535,3 +535,82 @@ always @(posedge clk) begin
     end
   end
 end
+
+// CREDITGRANT, RESEND AND MEMORY READ CYCLES OF THE GRANT HOLD TEST
+typedef struct {
+  longint at;
+  int agent;
+  int prio;
+} grant_seen_t;
+
+bit grant_watch_on;
+grant_seen_t grants_seen[$];
+longint resend_seen_at[MAX_AGENTS];  // last resend REQ flit of each agent
+longint retry_seen_at[MAX_AGENTS];  // last Retry to each agent
+longint first_read_at[line_t];  // first AR handshake of each line
+always @(posedge clk) begin
+  if (rst_n && grant_watch_on) begin
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_CREDIT_GRANT)
+      grants_seen.push_back('{cycle, int'(rsp_out_flit.tgt), int'(rsp_out_flit.prio)});
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_RETRY)
+      retry_seen_at[int'(rsp_out_flit.tgt)] = cycle;
+    if (req_valid && req_flit.resend) resend_seen_at[int'(req_flit.src)] = cycle;
+    if (m_axi_arvalid && m_axi_arready && !first_read_at.exists(addr_to_line(m_axi_araddr)))
+      first_read_at[addr_to_line(m_axi_araddr)] = cycle;
+  end
+end
+
+// ATOMIC GOWRITES WHOSE OPERAND HAS NOT ARRIVED
+// An Atomic holds its atomic credit from before its GoWrite until the ALU starts on
+// its operand, so every GoWrite on RSP out whose operand is not yet on DAT in holds one.
+bit credit_watch_on;
+bit credit_atomic_open[MAX_AGENTS][256];  // Atomic REQ flit seen, no CompData or CompErr yet
+bit credit_go_out[MAX_AGENTS][256];  // GoWrite seen, operand not yet on DAT in
+int credit_operands_due;
+int credit_operands_due_max;
+longint credit_go_writes;  // GoWrites of Atomics
+longint credit_full_cycles;  // cycles with every credit held by an operand still due
+longint credit_other_rsp;  // other RSP-out flits in those cycles
+always @(posedge clk) begin
+  if (rst_n && credit_watch_on) begin
+    if (credit_operands_due >= int'(ATOMIC_CREDITS)) begin
+      credit_full_cycles++;
+      if (rsp_out_valid && !(rsp_out_flit.opcode == RSP_GO_WRITE &&
+                             credit_atomic_open[rsp_out_flit.tgt][rsp_out_flit.txn]))
+        credit_other_rsp++;
+    end
+    if (req_valid && req_flit.opcode == REQ_ATOMIC)
+      credit_atomic_open[req_flit.src][req_flit.txn] = 1'b1;
+    if (dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA &&
+        credit_go_out[dat_in_flit.agent][dat_in_flit.txn]) begin
+      credit_go_out[dat_in_flit.agent][dat_in_flit.txn] = 1'b0;
+      credit_operands_due--;
+    end
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE &&
+        credit_atomic_open[rsp_out_flit.tgt][rsp_out_flit.txn]) begin
+      if (credit_go_out[rsp_out_flit.tgt][rsp_out_flit.txn])
+        tb_error($sformatf(
+                 "cycle %0d: second GoWrite to agent %0d txn %0d before its operand arrived",
+                 cycle,
+                 rsp_out_flit.tgt,
+                 rsp_out_flit.txn
+                 ));
+      credit_go_out[rsp_out_flit.tgt][rsp_out_flit.txn] = 1'b1;
+      credit_operands_due++;
+      credit_go_writes++;
+      if (credit_operands_due > int'(ATOMIC_CREDITS))
+        tb_error($sformatf(
+                 "cycle %0d: %0d Atomics have had GoWrite and not sent their operand, with %0d atomic credits",
+                 cycle,
+                 credit_operands_due,
+                 ATOMIC_CREDITS
+                 ));
+      if (credit_operands_due > credit_operands_due_max)
+        credit_operands_due_max = credit_operands_due;
+    end
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_COMP_ERR)
+      credit_atomic_open[rsp_out_flit.tgt][rsp_out_flit.txn] = 1'b0;
+    if (dat_out_valid && dat_out_flit.opcode == DAT_COMP_DATA)
+      credit_atomic_open[dat_out_flit.agent][dat_out_flit.txn] = 1'b0;
+  end
+end

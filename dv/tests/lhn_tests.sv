@@ -851,6 +851,7 @@ task automatic run_test(string name);
     "retry_bad_resend": t_retry_bad_resend();
     "retry_grant_first": t_retry_grant_first();
     "retry_reset": t_retry_reset();
+    "retry_grant_hold": t_retry_grant_hold();
     "adm_high_behind_low": t_adm_high_behind_low();
     "adm_ask_again": t_adm_ask_again();
     "adm_two_lines_one_set": t_adm_two_lines_one_set();
@@ -888,6 +889,7 @@ task automatic run_test(string name);
     "atomic_dat_out_starved": t_atomic_out_starved(1, 0);
     "atomic_rsp_out_starved": t_atomic_out_starved(0, 1);
     "atomic_both_out_starved": t_atomic_out_starved(1, 1);
+    "atomic_credits_out": t_atomic_credits_out();
     "atomic_random_dat_hold": t_atomic_random_dat_hold();
     "atomic_throughput": t_atomic_throughput();
     default:

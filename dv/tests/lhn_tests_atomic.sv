@@ -663,6 +663,136 @@ task automatic t_atomic_out_starved(bit hold_dat, bit hold_rsp);
     for (int k = 0; k < 8; k++) expect_state(24 + k, drain_reads[k], ST_E, what);
 endtask
 
+// EVERY ATOMIC CREDIT HELD
+// DAT out is withheld and 32 Atomics arrive, four of them on lines held in M. Their
+// GoWrites reach the agents 600 cycles late, so each GoWrite on RSP out holds its credit
+// for that long before the operand can arrive. The first 13 must leave and then no further
+// Atomic GoWrite until an operand is in. Six WriteBacks and eight Evicts sent while every
+// credit is held must still get their GoWrite or Comp and complete. When DAT out resumes,
+// every Atomic must complete with the reference model's old value.
+localparam int CREDIT_ATOMIC_AGENTS = 16;  // agents 0 to 15, two Atomics each
+localparam int CREDIT_GO_DELAY = 600;
+localparam int CREDIT_HOLD_CYCLES = 3000;
+
+task automatic t_atomic_credits_out();
+  line_t atomic_lines[2*CREDIT_ATOMIC_AGENTS];
+  line_t written[6];
+  line_t evicted[8];
+  line_t drain_reads[16];
+  longint done[CREDIT_ATOMIC_AGENTS];
+  longint issued;
+  longint stop_cycle;
+  longint full_at;
+  longint go_writes_full;
+  longint other_full;
+  longint first_operand_due;
+  int waited = 0;
+  if (NUM_AGENTS < 32) begin
+    tb_error($sformatf("atomic_credits_out needs 32 agents, built with %0d", NUM_AGENTS));
+    return;
+  end
+
+  // 31 LINK CREDITS A CHANNEL
+  // 13 GoWrites held in the mesh keep 13 RSP-out link credits, so the others still have 18.
+  u_mesh.init_credits  = 31;
+  u_mesh.lcrd_hold_pct = 0;
+  reset_all();
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+
+  // LINES AND HOLDERS
+  for (int k = 0; k < 2 * CREDIT_ATOMIC_AGENTS; k++) atomic_lines[k] = plain_line(1900 + k);
+  for (int k = 0; k < 4; k++) make_dirty(16 + k, atomic_lines[4*k+1]);
+  for (int k = 0; k < 6; k++) begin
+    written[k] = plain_line(1940 + k);
+    make_dirty(20 + k, written[k]);
+  end
+  for (int k = 0; k < 8; k++) begin
+    evicted[k] = plain_line(1950 + k);
+    agents[26+k/2].request(REQ_READ_SHARED, evicted[k]);
+  end
+  for (int k = 0; k < 16; k++) drain_reads[k] = plain_line(1960 + k);
+  wait_idle();
+  for (int a = 0; a < CREDIT_ATOMIC_AGENTS; a++) done[a] = agents[a].atomics_done;
+  issued = lhn_ref::atomic_count(0);
+
+  // DAT OUT STOPS, ITS CREDITS USED UP
+  u_mesh.lcrd_stop[LINK_DAT] = 1;
+  for (int k = 0; k < 16; k++) agents[16+k].request(REQ_READ_SHARED, drain_reads[k]);
+  wait_link_credits_used(LINK_DAT, "atomic credits out");
+  stop_cycle = cycle;
+
+  // ATOMICS UNTIL EVERY CREDIT IS HELD
+  credit_operands_due = 0;
+  credit_operands_due_max = 0;
+  credit_go_writes = 0;
+  credit_full_cycles = 0;
+  credit_other_rsp = 0;
+  credit_watch_on = 1;
+  for (int a = 0; a < CREDIT_ATOMIC_AGENTS; a++) u_mesh.rsp_delay_extra[a] = CREDIT_GO_DELAY;
+  for (int k = 0; k < 2 * CREDIT_ATOMIC_AGENTS; k++)
+    random_legal_atomic(k % CREDIT_ATOMIC_AGENTS, atomic_lines[k]);
+  while (credit_operands_due < int'(ATOMIC_CREDITS)) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 2000, $sformatf("%0d Atomic GoWrites out at once", ATOMIC_CREDITS)))
+      break;
+  end
+  full_at = cycle;
+  first_operand_due = full_at + CREDIT_GO_DELAY - 100;
+
+  // WRITEBACKS AND EVICTS WHILE NO CREDIT IS FREE
+  for (int k = 0; k < 6; k++) agents[20+k].evict(written[k]);
+  for (int k = 0; k < 8; k++) agents[26+k/2].evict(evicted[k]);
+  while (cycle < first_operand_due && credit_operands_due >= int'(ATOMIC_CREDITS)) @(posedge clk);
+  go_writes_full = credit_go_writes;
+  other_full = credit_other_rsp;
+  $display(
+      "atomic credits out: every credit held by a GoWrite without its operand from cycle %0d, %0d cycles counted, %0d other RSP-out flits in them, %0d Atomic GoWrites by cycle %0d",
+      full_at, credit_full_cycles, other_full, go_writes_full, cycle);
+  check(credit_full_cycles >= CREDIT_GO_DELAY - 200, $sformatf(
+        "setup: every atomic credit was held for only %0d cycles", credit_full_cycles));
+  for (int k = 0; k < 6; k++) begin
+    check(!agents[20+k].pend.exists(written[k]), $sformatf(
+          "WriteBack of agent %0d still outstanding with every atomic credit held", 20 + k));
+    check(u_mem.peek(written[k]) == expected_value(written[k]), $sformatf(
+          "WriteBack of agent %0d not in memory with every atomic credit held", 20 + k));
+  end
+  for (int k = 0; k < 8; k++)
+    check(!agents[26+k/2].pend.exists(evicted[k]), $sformatf(
+          "Evict of agent %0d still outstanding with every atomic credit held", 26 + k / 2));
+  check(other_full >= 14, $sformatf(
+        "only %0d other RSP-out flits while every atomic credit was held", other_full));
+
+  // DAT OUT STAYS WITHHELD
+  while (cycle < stop_cycle + CREDIT_HOLD_CYCLES) @(posedge clk);
+  $display(
+      "atomic credits out: DAT out withheld from cycle %0d to %0d, %0d Atomic GoWrites, at most %0d operands due at once",
+      stop_cycle, cycle, credit_go_writes, credit_operands_due_max);
+  for (int a = 0; a < CREDIT_ATOMIC_AGENTS; a++) u_mesh.rsp_delay_extra[a] = 0;
+  u_mesh.lcrd_stop[LINK_DAT] = 0;
+  wait_idle();
+  credit_watch_on = 0;
+
+  // EVERY ATOMIC COMPLETES
+  for (int a = 0; a < CREDIT_ATOMIC_AGENTS; a++)
+    check(agents[a].atomics_done == done[a] + 2, $sformatf(
+          "agent %0d completed %0d of its two Atomics", a, agents[a].atomics_done - done[a]));
+  check(lhn_ref::atomic_count(0) - issued == 2 * CREDIT_ATOMIC_AGENTS, $sformatf(
+        "%0d Atomics performed, expected %0d",
+        lhn_ref::atomic_count(
+            0
+        ) - issued,
+        2 * CREDIT_ATOMIC_AGENTS
+        ));
+  check(credit_go_writes == 2 * CREDIT_ATOMIC_AGENTS, $sformatf(
+        "%0d Atomic GoWrites for %0d Atomics", credit_go_writes, 2 * CREDIT_ATOMIC_AGENTS));
+  for (int k = 0; k < 2 * CREDIT_ATOMIC_AGENTS; k++)
+    expect_memory(atomic_lines[k], "atomic credits out");
+  for (int k = 0; k < 4; k++) expect_state(16 + k, atomic_lines[4*k+1], ST_I, "atomic credits out");
+  for (int k = 0; k < 6; k++) expect_memory(written[k], "atomic credits out: WriteBack");
+  for (int k = 0; k < 16; k++) expect_state(16 + k, drain_reads[k], ST_E, "atomic credits out");
+endtask
+
 // RANDOM ATOMIC TRAFFIC WITH LONG DAT-OUT HOLDS
 task automatic t_atomic_random_dat_hold();
   line_t pool[$];

@@ -730,6 +730,156 @@ task automatic t_retry_reset();
         ));
 endtask
 
+// DIRECTED: GRANTS HELD BACK WHILE THE POOL FREES
+// Every general tracker is held, and agents 1 and 2 (one set), then 3 (another set) are
+// retried. Agent 1's grant waits in the mesh while 16 more trackers free, so agent 2's
+// grant is held back by it, and agent 3's waits behind agent 2 in the queue. A fresh
+// low-class request of agent 4 on a third set meets a free pool and a waiting queue. When
+// agent 1's resend allocates, the queue must be granted at once, with far more than eight
+// trackers free.
+localparam int HOLD_FREED = 16;  // trackers freed while the first grant is out
+localparam int HOLD_GRANT_DELAY = 400;  // mesh delay of agent 1's CreditGrant
+// The specification gives no cycle count from the allocation of a resend to the next grant,
+// so the test allows the monitor's limit for a decision to reach RSP out, counted from
+// the resend's memory read, which follows its allocation.
+localparam int HOLD_GRANT_BOUND = 16;
+
+function automatic longint grant_seen_at(int agent, int prio, longint after_cycle);
+  foreach (grants_seen[i])
+  if (grants_seen[i].agent == agent && grants_seen[i].prio == prio && grants_seen[i].at > after_cycle)
+    return grants_seen[i].at;
+  return -1;
+endfunction
+
+task automatic wait_grant_seen(int agent, int prio, longint after_cycle, longint limit_cycle,
+                               string what, output longint at);
+  at = grant_seen_at(agent, prio, after_cycle);
+  while (at < 0 && cycle <= limit_cycle) begin
+    @(posedge clk);
+    at = grant_seen_at(agent, prio, after_cycle);
+  end
+  if (at < 0 || at > limit_cycle)
+    tb_error($sformatf("%s: no CreditGrant by cycle %0d", what, limit_cycle));
+endtask
+
+task automatic t_retry_grant_hold();
+  line_t first_line = order_line(12, 0);
+  line_t second_line = order_line(12, 1);
+  line_t third_line = order_line(13, 0);
+  line_t fresh_set_line = order_line(14, 0);
+  lhn_request first;
+  lhn_request second;
+  lhn_request third;
+  lhn_request fresh;
+  longint first_grant;
+  longint second_grant = -1;
+  longint third_grant = -1;
+  longint fresh_grant = -1;
+  longint resend_at;
+  longint read_at;
+  int fresh_at;
+  int early = 0;
+  int grants0;
+  int busy;
+  int waited = 0;
+  u_mon.check_admission_order(1);
+  u_mesh.lcrd_hold_pct = 0;
+  u_mem.read_latency   = 20;
+  grants_seen.delete();
+  first_read_at.delete();
+  foreach (resend_seen_at[a]) resend_seen_at[a] = -1;
+  foreach (retry_seen_at[a]) retry_seen_at[a] = -1;
+  grant_watch_on = 1;
+
+  // THREE PAIRS QUEUED
+  hold_trackers(GENERAL_TRACKERS);
+  first = issue(1, REQ_READ_UNIQUE, first_line, 1);
+  wait_retried(first, "Retry of agent 1 with every general tracker held");
+  second = issue(2, REQ_READ_UNIQUE, second_line, 0);
+  wait_retried(second, "Retry of agent 2 with every general tracker held");
+  third = issue(3, REQ_READ_UNIQUE, third_line, 1);
+  wait_retried(third, "Retry of agent 3 with every general tracker held");
+
+  // FIRST GRANT OUT, THEN THE POOL FREES
+  u_mesh.rsp_delay_extra[1] = HOLD_GRANT_DELAY;
+  grants0 = u_mon.grant_count();
+  free_trackers(1);
+  while (u_mon.grant_count() == grants0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 500, "CreditGrant after a tracker freed")) break;
+  end
+  first_grant = grant_seen_at(1, 1, 0);
+  free_trackers(HOLD_FREED);
+  wait_cycles(40);
+  read_trackers_busy(busy);
+  check(GENERAL_TRACKERS - busy - 1 >= LOW_CLASS_HEADROOM, $sformatf(
+        "setup: %0d general trackers allocated with the first grant out", busy));
+  fresh = issue(4, REQ_READ_SHARED, fresh_set_line, 0);
+  port_index(fresh, 4, fresh_at);
+
+  // FIRST RESEND
+  waited = 0;
+  while (resend_seen_at[1] <= first_grant) begin
+    @(posedge clk);
+    if (waited_too_long(waited, HOLD_GRANT_DELAY + 200, "resend of agent 1")) break;
+  end
+  resend_at = resend_seen_at[1];
+  waited = 0;
+  while (!first_read_at.exists(
+      first_line
+  )) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 500, "memory read of agent 1's resend")) break;
+  end
+  read_at = first_read_at.exists(first_line) ? first_read_at[first_line] : cycle;
+  foreach (grants_seen[i])
+    if (grants_seen[i].at > first_grant && grants_seen[i].at <= resend_at) early++;
+  check(early == 0, $sformatf(
+        "%0d CreditGrant flits between agent 1's grant and its resend, which held the queue", early
+        ));
+  check(retry_seen_at[4] > first_grant && retry_seen_at[4] < resend_at, $sformatf(
+        "the fresh request of agent 4 was not retried while the queue waited (Retry at %0d, resend at %0d)",
+        retry_seen_at[4],
+        resend_at
+        ));
+
+  // THE QUEUE IS GRANTED
+  wait_grant_seen(2, 0, first_grant, read_at + HOLD_GRANT_BOUND,
+                  "agent 2 after agent 1's resend allocated", second_grant);
+  if (second_grant >= 0) begin
+    check(second_grant > resend_at, $sformatf(
+          "agent 2 granted at %0d, before agent 1's resend at %0d", second_grant, resend_at));
+    wait_grant_seen(3, 1, second_grant, second_grant + HOLD_GRANT_BOUND, "agent 3 behind agent 2",
+                    third_grant);
+  end
+  if (third_grant >= 0)
+    wait_grant_seen(4, 0, third_grant, third_grant + HOLD_GRANT_BOUND, "agent 4 behind agent 3",
+                    fresh_grant);
+  u_mesh.rsp_delay_extra[1] = 0;
+
+  // RESENDS SERVED IN GRANT ORDER
+  wait_filled(first, "fill of agent 1's resend");
+  wait_filled(second, "fill of agent 2's resend");
+  wait_filled(third, "fill of agent 3's resend");
+  wait_filled(fresh, "fill of agent 4's resend");
+  $display(
+      "grant hold: first grant at %0d, resend at %0d, its memory read at %0d, grants at %0d, %0d and %0d, Retry of the fresh request at %0d, %0d general trackers allocated with the first grant out",
+      first_grant, resend_at, read_at, second_grant, third_grant, fresh_grant, retry_seen_at[4],
+      busy);
+  check(first.retries == 1 && second.retries == 1 && third.retries == 1 && fresh.retries == 1,
+        $sformatf(
+        "retries %0d %0d %0d %0d, expected one each",
+        first.retries,
+        second.retries,
+        third.retries,
+        fresh.retries
+        ));
+  check(first_read_at.exists(second_line) && first_read_at[second_line] > read_at,
+        "agent 2's resend on the same set allocated ahead of agent 1's");
+  grant_watch_on = 0;
+  free_all_trackers();
+endtask
+
 // RANDOM TRAFFIC WITH A SHORT TRACKER POOL
 // Slow memory, slow snoop answers and busy agents keep most requests in trackers.
 function automatic void shorten_tracker_pool();
