@@ -298,6 +298,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - a CreditGrant that reaches the agent before its Retry (the Retry is delayed in the mesh). The agent keeps the grant and resends when the Retry arrives
    * - retry_reset
      - reset with retries queued and grants in flight, then a request from the first cycle after reset that must wait for the sweep and its credit, and no Retry or CreditGrant afterwards on an idle slice
+   * - retry_grant_hold
+     - every general tracker held, agents 1 and 2 retried for two lines of one set and agent 3 for a line of another set. Agent 1's CreditGrant is held 400 cycles in the mesh while 16 more trackers free, so that agent 2's grant is held back by it and agent 3's waits behind agent 2 in the queue while far more than eight trackers are free (STATUS checked). A fresh low-class request of agent 4 on a third set must get Retry while the queue waits. No CreditGrant may leave between agent 1's grant and its resend. Agent 2's grant must then leave after that resend and no later than 16 cycles after the resend's memory read, and agent 3's and agent 4's must follow, each within 16 cycles of the one before. The interface specification gives no cycle count for a grant, and 16 is the monitor's limit for a decision to reach RSP out. Every resend must be served, and agent 2's memory read must follow agent 1's
    * - random_retry_*
      - random traffic with the tracker pool short (``+short_trackers=1``: busy agents, slow snoop answers, 200 to 400 cycles of memory latency) in MESI and MOESI, with direct transfer on and off, failing without a Retry
    * - random_adm_stress_*
@@ -338,6 +340,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - the same traffic with RSP-out credits withheld for 3,000 cycles once sixteen Evicts have used them up: the two reads of M lines and a read miss are filled while RSP out is withheld, and the GoWrites of the Atomics and the WriteBacks wait. Eight read misses then use up the DAT-out credits, which stay withheld, and RSP out resumes, so every GoWrite that the slice lets go leaves at once. Within the next 1,500 cycles at least nine DAT-in flits, atomic operands among them, must arrive while the home holds no DAT-out credit, and every WriteBack must be in memory. Every message completes after DAT out resumes
    * - atomic_both_out_starved
      - the same traffic with DAT-out credits withheld first and RSP-out credits withheld from 1,000 cycles later, after the WriteBacks got GoWrite. Every WriteBack must be in memory at the end of the 3,000 cycles, DAT out resumes 500 cycles before RSP out, and every message completes
+   * - atomic_credits_out
+     - 31 link credits a channel, and DAT-out credits withheld for 3,000 cycles once 16 read misses have used them up. 16 agents send two legal Atomics of random kind each to lines of their own, four of them held M by other agents, and the mesh delivers their GoWrites 600 cycles late, so that no operand can arrive within that time. A port probe counts the Atomics whose GoWrite has left on RSP out and whose operand has not yet arrived on DAT in. Each of them holds an atomic credit, so the probe fails when there are more than 13, and the count must reach 13. While it stays there, six WriteBacks and eight Evicts sent when it reached 13 must get their GoWrite or Comp (at least 14 other RSP-out flits in those cycles) and complete, with the written data in memory. After DAT out resumes, every Atomic gets one GoWrite and completes once with the old value of the reference model, and every line in memory holds its latest value
    * - atomic_random_dat_hold_*
      - mixed random traffic with atomics (10% to 40% of the random actions, 5% of them misaligned or unsupported) on a 16-set and a 4,096-set filter, with DAT-out credits withheld for 800 to 3,000 cycles at a time and returned for 200 to 1,200 cycles in between. At least one hold must bring nine DAT-in flits while the home holds no DAT-out credit
    * - atomic_throughput
@@ -493,7 +497,7 @@ The port monitor rebuilds the retry queue from the Retry and CreditGrant flits a
 * a fresh request is not admitted while a retry is queued or a grant awaits its resend;
 * at the end no pair is queued, no grant is unused and every request credit is back, and the agents hold no unused grant.
 
-Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound holds only if a request that waits at its ingress head is not passed there, and the checks below test that order. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
+Admission is not visible at the ports. The monitor takes the first CompData, Comp, GoWrite, forwarding snoop or memory read of a request as proof that it was admitted one cycle earlier at the latest, and it reports a fresh request only when every cycle from its REQ flit to that proof fell between a Retry flit and the matching resend. A request admitted just before a Retry, or in a short gap, is not reported. The monitor also assumes that Retry and CreditGrant flits leave in the order in which the home queues and grants them, and it reports a grant seen before its Retry at the ports. The port monitor counts the fairness figure as follows. An ownership transfer is the home's grant of E or M to an agent: the CompData or Comp(M) that it sends, or the SnpUniqueFwd with which it has the owner forward the line. A request is first accepted at its first REQ flit that the slice takes on a request credit, and a Retry does not restart it. Its figure is the number of transfers on its line from that REQ flit to its own grant, and the target is 31. A transfer granted before the REQ flit does not count, even when its CompAck comes later. The agents count the same grants where they arrive, so a grant still in the mesh at the REQ flit adds one to their figure. The bound holds only if a request that waits at its ingress head is not passed there, and the checks below test that order. The following cannot be checked from the ports and are left to the directed tests: the low-class headroom (retry_headroom), the promise of a tracker to a grant (dr7_grant_in_flight, retry_bad_resend), the hold of a grant behind an earlier grant on its set while the pool frees (retry_grant_hold), and the turns of waiting DMA requests and grants for freed trackers (dma_quota).
 
 The interface specification admits the fresh requests of one filter set in the order of their first acceptance, whatever their classes, and retries them in that order too. The monitor checks this order in the tests that switch it on: the admission tests, the four fairness tests, bandwidth_retry, retry_recovery and the random_adm_stress tests. A fresh request leaves its ingress buffer by admission, seen at its first home message or memory read as above, or by Retry. For two fresh requests of different agents on one set, the older being the one first accepted, it reports:
 
@@ -660,13 +664,15 @@ How the rows came in
 
 Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, memory port, registers, I/O port and walker run against their unit tests, the atomic unit against unit_atomic, and the tracker (with its DMA, unknown-presence and retry lines) and the data buffer's atomic path against the top-level tests that reach their lines. make mutants applies every row to a copy of the RTL and counts a row as killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Rows M01 to M51 were drawn by dv/mutants/draw.sh with shuf, each fault picked from a fixed operator list, and rows M13 and M24 left the table when their lines left the RTL. Later draws only added rows, some narrowed to one file and a line pattern (draw.sh -f, -m) so that they land on new code: M36 to M39 on the tracker's retry path, M40 to M42 in the I/O port, M43 to M46 on tracker lines of the DMA path, M47 and M48 on the unknown-presence decision, M49 to M51 in the walker and the register block, and M65 to M67 in the walker's way selection and P5 decision. M68 to M78 were drawn on the admission order in ingress (age vectors, candidate register, retry choice, grant records) and M79 on the tracker's RSP-out turn, and M06 left the table with the shifting ingress slots. The free-count register in the tracker has no new row, because its one logic line already carries M36 and draw.sh leaves out reset conditions. M52 to M64 were written by hand rather than drawn: M52 to M55 on the steps of the DMA merge credits (the room at P5, the return on the snoop data, the park and the wake), M56 and M57 on the DMA rows of unknown presence, and M58 to M64 on the data buffer's merge pipeline (the read-after-write wait, the snoop byte choice, the poison rule, the dirty mask, the room in the event register, the line event of merged snoop data and the mask update). M43 (the flag that releases reads waiting for a reserved tracker) first ran against dma_write_rows_mesi and then against dr3_victim_race and victim_wait_2, which never make a read wait for a reserved tracker, and it survived; it now runs against sr1_dma_backinval, which holds all four. M45 (the keep-check flag of a DMA read) survived dma_write_rows_mesi and now runs against the DMA read tests. M52, M54 and M55 survived the random DMA tests, which never have more than four credit holders at once, and now run against dma_merge_stress_mesi. M62 survived unit_databuf_dma until the bench kept the event port busy.
 
-M80 to M87 were drawn with draw.sh -f on the atomic credits of the tracker, the operand queue and the DAT-in head of the data buffer. M87, on the head's stall for line-event room, survived unit_databuf. The databuf_evt proof shows that the line-event FIFO never holds more than two of its four events, so that stall could never act. It was taken out of the RTL, a_din_evt_room still checks the room, and M87 left the table with its line. M32 moved with the arming of an atomic operand to the GoWrite, and M36 with the free count to its new line that counts the frees of the cycle. After the atomic credits and the free-count change were merged, M79 (the tracker's RSP-out turn) survived random_retry_mesi_9 and dr7_fairness_classes, and M83 (the credit return) survived atomic_dat_out_starved and atomic_random_dat_hold_1. They now run against fairness_retry and atomic_cas_mesi, which kill them through a_msg_turn and a_atomic_take_held. M80, M81 and M79 are killed by assertions that restate the rule they break, which is weaker evidence than a failure at the ports.
+M80 to M87 were drawn with draw.sh -f on the atomic credits of the tracker, the operand queue and the DAT-in head of the data buffer. M87, on the head's stall for line-event room, survived unit_databuf. The databuf_evt proof shows that the line-event FIFO never holds more than two of its four events, so that stall could never act. It was taken out of the RTL, a_din_evt_room still checks the room, and M87 left the table with its line. M32 moved with the arming of an atomic operand to the GoWrite, and M36 with the free count to its new line that counts the frees of the cycle. After the atomic credits and the free-count change were merged, M79 (the tracker's RSP-out turn) survived random_retry_mesi_9 and dr7_fairness_classes, and M83 (the credit return) survived atomic_dat_out_starved and atomic_random_dat_hold_1. They now run against fairness_retry and atomic_cas_mesi, which kill them through a_msg_turn and a_atomic_take_held. M80, M81 and M79 are killed by assertions that restate the rule they break, which is weaker evidence than a failure at the ports. M95 and M96 run M80 and M81 again against atomic_credits_out, which runs every atomic credit out, and they are still killed first by a_atomic_offer (see the table below for what the ports show).
 
 M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 M36 and M38 moved again when the tracker's free count and its RSP-out ready were reworked for the port budgets (doc/design.rst, Port budgets of the unit layouts). They now sit on the lines that hold the early free count and the ready, and run against retry_headroom and random_retry_mesi_9, which kill them through a_free_count and a_msg_ready_credit. M88 to M92 came with the release checks below.
 
 M88 to M91 were written by hand for checks that had not yet been shown to fail: retry_recovery and the victim policy tests. M92 (the victim way written without its evicting flag) came with the set view of the home model (see `Home model`_) and is killed by victim_flag_view. We ran them with ``dv/mutants/run.sh`` on copies built like make test, each after its test had passed on the unchanged RTL of the same run.
+
+M93, M95 and M96 came with retry_grant_hold and atomic_credits_out. M93 adds ``short_low`` to the grant condition of ingress, so that a grant fires only while fewer than eight general trackers are free, and M95 and M96 are M80 and M81 run against atomic_credits_out. We ran them with ``dv/mutants/run.sh`` in the same way, after both tests had passed on the unchanged RTL of that run, and ran the copies of M95 and M96 on with a raised error limit (``+verilator+error+limit``) to see what the ports show after the assertion. M79 was run against atomic_credits_out as well and survived, because nothing in that test makes the tracker's RSP-out turn show at the ports, so it stays with fairness_retry and a_msg_turn, and its copy is not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -696,8 +702,20 @@ M88 to M91 were written by hand for checks that had not yet been shown to fail: 
      - a read writes its victim way back without the evicting flag
      - victim_flag_view
      - killed by the home model's set view at the read's memory read (cycle 7,504, "no way of set 151 is evicting or holds line"), and victim_flag_view_removal fails the same way
+   * - M93
+     - a grant fires only while fewer than eight general trackers are free
+     - retry_grant_hold
+     - killed by the test's own check at cycle 2,076. Agent 1's resend reached the REQ port at cycle 2,048 and its memory read left at cycle 2,060, with 16 trackers free, and no CreditGrant followed. The resends of agents 2 to 4 were never served, and the cycle watchdog stopped the test at cycle 22,098. No assertion fired
+   * - M95
+     - as M80: the RSP-out offer takes in the Atomic mask with OR instead of AND, so every tracker offers a message while a credit is free, and every tracker that is not an Atomic's while none is
+     - atomic_credits_out
+     - killed by a_atomic_offer about ten cycles into the run, during the filter sweep. Run on with a raised error limit, the home model reports a Comp to agent 0 with no request outstanding at port cycle 16, long before any Atomic is sent, so the port failure does not come from the credits. A copy in which the mask alone was removed (the offer is ``rsp_go``) was run the same way. a_atomic_go_with_credit fired at about cycle 4,673, and the test's probe reported 14 Atomics with GoWrite and no operand at cycle 4,674, then up to 32. That copy is not in the table
+   * - M96
+     - as M81: the room of the atomic credits inverted, so no Atomic gets GoWrite while a credit is free
+     - atomic_credits_out
+     - killed by a_atomic_offer at about cycle 4,541, some 20 cycles after the Atomics were sent. Run on with a raised error limit, no Atomic GoWrite leaves, the test's own check reports at cycle 6,519 that 13 were never out at once, and the cycle watchdog stops the test at cycle 27,526
 
-A further fault was tried and is not in the table, because it survived: grants that fire only while fewer than eight trackers are free (``short_low`` added to the grant condition). retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota all passed on it. We did not trace why. Our reading is that a queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are not free while a pair waits unless its grant is held back (by an earlier grant on its set or by the DMA turn) while they free. No test builds that case, which leaves the grant condition weakly tested.
+M93 was first tried against retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota, and it survived all of them. A queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are free while a pair waits only when its grant is held back while they free. retry_grant_hold builds that case with an earlier grant on the pair's set that awaits its resend, and kills M93. The other way to hold a grant back, the DMA turn, still has no such test.
 
 atomic_rsp_out_starved passed on the RTL before the atomic credits (commit f808610). DAT out ran throughout, so the old values left the ALU and an operand never waited long at the DAT-in head. Its stimulus now resumes RSP out while DAT out is withheld, so the GoWrites held during the hold leave together and their operands meet an ALU whose old values cannot leave. On that RTL, with the present testbench, it fails at a_din_no_overflow at about cycle 6,430, 25 cycles after RSP out resumed. Run on with a raised error limit, the six WriteBacks are not in memory when DAT out resumes, and the cycle watchdog stops the test at cycle 27,925. On the present RTL it passes, with 20 DAT-in flits (8 of them atomic operands) while the home held no DAT-out credit.
 

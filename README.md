@@ -172,7 +172,7 @@ The test figures are from the 8-core .ci/run of the release commit (115a23d). Th
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst. make model was not run again for the release, and the models do not cover the changes since (the atomic credits, the port-budget cuts in the tracker).
 
-The planted-fault table (dv/mutants/table.tsv) holds 88 deliberate test bugs, 46 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv.
+The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 47 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M93, M95 and M96 came after the CI run in the table above. They were run alone with dv/mutants/run.sh, and all three were killed.
 
 ## Known issues
 
@@ -189,8 +189,8 @@ Verification gaps:
 
 - The home model checks a victim's evicting flag in a view of the read's set at its memory read (M92 is killed by it) and takes over the flag from later views. A flag lost during a flush, or on a line that an agent in removal held, is not caught: the order in which the walker visits the sets is free, so the ports do not show which entries a walk has marked, and a walk's back-invalidation may clear its mark without a message. The home model also cannot tell whether a full set with a quarantined way still has a free way, so the random removal tests break tag words only in sets that their traffic cannot fill, and the path for a WriteBack or Evict dropped after its agent is out was never reached (0 drops).
 - The single-sharer preference of policy 0 is checked where the victim and a single-sharer line of the set were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles. That holds in the victim_policy tests and in random_quiet_mesi and random_quiet_moesi_dct (9 and 14 victims checked), and never in the other random tests. Policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled), because they cannot be reached while the agents keep the agent rules (doc/verification.rst). After a merge of dirty data the memory write's WUSER is checked only when one partial write waits on the line.
-- With 13 atomic credits, atomic_dat_out_starved and atomic_both_out_starved send eight Atomics and no longer run the credits out, so the GoWrite mask is exercised only by atomic_throughput (379 cycles of the window with every credit held and a GoWrite due) and counted by the cover point c_atomic_credits_out. M80 and M81 are killed by the assertion a_atomic_offer, which restates the masking rule, and M79 by a_msg_turn, which is weaker evidence than a failure at the ports. M88 (a CreditGrant that skips the head's agent) is first caught by the RTL assertion a_grant_msg_retried, and the port monitor reports it one cycle later.
-- A grant condition that fires only while fewer than eight trackers are free survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota, so it is not in the planted-fault table. No test builds a pair waiting while eight trackers are free (doc/verification.rst, Planted faults in the tests), so the grant condition is weakly tested.
+- With 13 atomic credits, atomic_dat_out_starved and atomic_both_out_starved send eight Atomics and do not run the credits out. atomic_credits_out does: with DAT out withheld and the GoWrites reaching the agents 600 cycles late, 13 Atomics hold a GoWrite without their operand for 475 cycles (atomic_credits_out in make test, measured on the coverage build that dv/mutants/run.sh uses as its baseline), a port probe fails when more than 13 do, and six WriteBacks and eight Evicts sent meanwhile get their GoWrite or Comp and complete. The copies of M80 and M81 against it (M95, M96) are still killed first by the assertion a_atomic_offer. Run on with a raised error limit, M96 fails the test's own check that 13 GoWrites go out, and M95 fails in the home model on a stray Comp during the filter sweep, before any Atomic, so its port failure does not come from the credits. A copy with only the mask removed, which is not in the table, is reported by the probe one cycle after the assertion a_atomic_go_with_credit. M79 survives atomic_credits_out and is still killed only by a_msg_turn (fairness_retry). M88 (a CreditGrant that skips the head's agent) is first caught by the RTL assertion a_grant_msg_retried, and the port monitor reports it one cycle later.
+- A grant condition that fires only while fewer than eight trackers are free (M93) survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota. retry_grant_hold kills it with its own check: an earlier grant on a set, held 400 cycles in the mesh, holds back the next pair of the queue while 16 more trackers free, and after that grant's resend no CreditGrant follows. The other way a grant is held back while trackers free, the DMA turn, has no such test.
 - The databuf_arb proof assumes that the DAT-in head keeps its request and bank until it is granted and is never held for the error log. Both are asserted in simulation (a_din_req_kept, a_din_never_held), not proved.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
