@@ -438,7 +438,7 @@ The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, siz
 DAT in and RSP in
 -----------------
 
-Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of eight flits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
+Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +469,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
      - a_dat_bad_opcode
 
-Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
+Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room. It had eight entries before, of which the upper three were never used. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
 
 unit_databuf holds DAT out without credits for 600 cycles while it sends 16 Atomics under the credit rule, with WriteData and snoop data of other lines on three cycles in four. It checks that the head waits at most eight cycles, that the FIFO stays at or below four flits, that an operand waited for a full ALU while DAT in ran, and every old value and result line against the C reference of the operations.
 

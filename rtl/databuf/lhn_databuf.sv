@@ -57,8 +57,11 @@ module lhn_databuf
   localparam int unsigned ERR_MERGE_RD = 4;
   localparam int unsigned ERR_DMA_READ = 5;
 
-  localparam int unsigned DIN_DEPTH = 8;
-  localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
+  // From the urgent level on the head leaves every cycle, so the FIFO holds at
+  // most DIN_URGENT flits. The extra entry takes the flit that arrives in the
+  // cycle the head leaves at that level, because lhn_fifo refuses a push when full.
+  localparam int unsigned DIN_URGENT = 4;
+  localparam int unsigned DIN_DEPTH = DIN_URGENT + 1;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned CD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;

@@ -4,7 +4,7 @@ module lhn_databuf_chk
 #(
     parameter int unsigned NUM_TRACKERS = 128,
     parameter int unsigned NUM_PORTS    = 9,
-    parameter int unsigned DIN_DEPTH    = 8,
+    parameter int unsigned DIN_DEPTH    = 5,
     parameter int unsigned DIN_URGENT   = 4,
     parameter int unsigned EVT_URGENT   = 2
 ) (
