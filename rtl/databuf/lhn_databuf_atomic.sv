@@ -73,6 +73,7 @@ module lhn_databuf_atomic
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LATENCY = 3;  // of lhn_atomic
   localparam int unsigned FLIGHT_W = 4;  // bank read, issue register and the ALU stages
+  localparam int unsigned OLD_W = 128;  // old value of a 16-byte CAS, the widest
 
   typedef struct packed {
     lhn_atomic_op_e        op;
@@ -93,10 +94,10 @@ module lhn_databuf_atomic
   } wb_t;
 
   typedef struct packed {
-    logic [TRK_W-1:0]          trk;
-    side_t                     side;
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
+    logic [TRK_W-1:0] trk;
+    side_t            side;
+    logic [OLD_W-1:0] data;
+    logic             poison;
   } old_t;
 
   typedef struct packed {
@@ -339,6 +340,8 @@ module lhn_databuf_atomic
   end
 
   // OLD VALUE QUEUE
+  // The ALU's old value is zero above its low 16 bytes and poisoned as a whole
+  // (a_old_zero_above and a_old_poison_whole), so the queue keeps only those.
   old_t               old_push;
   old_t               old_head;
   logic [COUNT_W-1:0] old_count;
@@ -346,8 +349,8 @@ module lhn_databuf_atomic
   assign old_push = '{
           trk: out_trk,
           side: side_pipe[LATENCY-1],
-          data: out_old,
-          poison: out_old_poison
+          data: out_old[OLD_W-1:0],
+          poison: out_old_poison[0]
       };
 
   lhn_fifo #(
@@ -369,8 +372,8 @@ module lhn_databuf_atomic
   assign old_agent  = old_head.side.agent;
   assign old_txn    = old_head.side.txn;
   assign old_idx    = old_head.side.idx;
-  assign old_data   = old_head.data;
-  assign old_poison = old_head.poison;
+  assign old_data   = FLIT_DATA_W'(old_head.data);
+  assign old_poison = {WORDS_PER_FLIT{old_head.poison}};
 
   // RESERVATION
   // An operation takes room in both queues when its target read is granted,
@@ -386,6 +389,8 @@ module lhn_databuf_atomic
 
   // UNUSED
   logic unused_applied;
+  logic unused_old;
   assign unused_applied = out_applied;
+  assign unused_old = |{out_old[FLIT_DATA_W-1:OLD_W], out_old_poison[WORDS_PER_FLIT-1:1]};
 
 endmodule
