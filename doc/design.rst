@@ -398,7 +398,7 @@ The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits i
    * - Issue
      - The flit's mask decides the operation, and the mask is updated at once, so the next operation on the flit sees it. An operation that merges reads its flit through the merge read port in this cycle.
    * - Merge
-     - The stored flit is decoded and merged with the new bytes. The result goes into a four-entry FIFO.
+     - The stored flit is decoded and merged with the new bytes. The result goes into a three-entry FIFO.
    * - Encode
      - The merged flit is encoded into a register.
    * - Write
@@ -413,7 +413,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 * Snoop data for a flit that the DMA wrote whole passes the pipeline without a bank access.
 * The snoop line event is raised when flit 1 retires, so it follows the writes of both flits. It shares the event register of the DMA data event.
 
-Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
+Up to four operations are in flight, each holding a slot from issue to retire. The FIFO of merged flits has one entry less than the slots. An operation in the merge stage or in the encode register holds a slot too, and the encode register is empty only while the FIFO holds at most the flit merged in the cycle before, so a merged flit always finds room. The merge checker asserts that the slots equal the operations in the three places (a_slots_held) and that the FIFO never refuses a merged flit. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
 R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 

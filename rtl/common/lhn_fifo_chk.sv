@@ -26,7 +26,7 @@ module lhn_fifo_chk #(
   a_no_pop_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop_valid);
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
       count

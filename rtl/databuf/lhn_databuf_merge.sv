@@ -75,6 +75,7 @@ module lhn_databuf_merge
   localparam int unsigned SLOTS = 4;  // operations from issue to bank write
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned MERGED_DEPTH = SLOTS - 1;
   localparam int unsigned ENTRIES = (DMA_LINES < NUM_TRACKERS) ? DMA_LINES : NUM_TRACKERS;
   localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
@@ -392,18 +393,20 @@ module lhn_databuf_merge
   end
 
   // MERGED FLITS
-  // Every operation in flight holds a slot, so the FIFO always has room.
-  merged_t                       merged_head;
-  logic                          merged_head_valid;
-  logic                          merged_pop;
+  // Every operation in flight holds a slot, and the encode register is empty
+  // only while this FIFO holds at most the flit just merged. A merged flit
+  // therefore finds at most SLOTS - 2 others here besides the encode register.
+  merged_t                              merged_head;
+  logic                                 merged_head_valid;
+  logic                                 merged_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          merged_push_ready;  // read by the bound checker
-  logic    [$clog2(SLOTS+1)-1:0] merged_count;
+  logic                                 merged_push_ready;  // read by the bound checker
+  logic    [$clog2(MERGED_DEPTH+1)-1:0] merged_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lhn_fifo #(
       .WIDTH($bits(merged_t)),
-      .DEPTH(SLOTS)
+      .DEPTH(MERGED_DEPTH)
   ) u_merged_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -10,6 +10,7 @@ bind lhn_databuf_merge lhn_databuf_merge_chk #(
     .queue_push_ready (queue_push_ready),
     .d_valid          (d_valid),
     .merged_push_ready(merged_push_ready),
+    .merged_count     (merged_count),
     .rd_req           (rd_req),
     .rd_grant         (rd_grant),
     .hazard           (hazard),

@@ -16,6 +16,7 @@ module lhn_databuf_merge_chk
     input logic queue_push_ready,
     input logic d_valid,
     input logic merged_push_ready,
+    input logic [$clog2(SLOTS)-1:0] merged_count,  // SLOTS - 1 entries
 
     // ISSUE AND RETIRE
     input logic                                rd_req,
@@ -56,6 +57,15 @@ module lhn_databuf_merge_chk
 
   a_merged_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> merged_push_ready);
+
+  // The merged-flit FIFO is one entry short of the slots, which holds because
+  // the encode register is empty only while the FIFO has at most one flit.
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(slot_count) == 32'(d_valid) + 32'(merged_count) + 32'(e_valid));
+
+  a_merged_behind_encode :
+  assert property (@(posedge clk) disable iff (!rst_n) !e_valid |-> 32'(merged_count) <= 1);
 
   a_slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_count) <= SLOTS);
