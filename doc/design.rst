@@ -385,7 +385,7 @@ Data buffer
 
 The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit storage is split into four one-port banks selected by (tracker bit 0, flit idx), so the two flits of one line sit in different banks. Each 64-bit word carries SECDED (72 bits) and a poison bit. Writers are DAT in, memory R, the AXI slave W and the atomic unit. Readers are DAT out, memory W, the AXI slave R and the atomic unit. Each bank serves one access a cycle, and small FIFOs in front of the writers that cannot be stalled (DAT in) absorb bank conflicts. Memory R may be held with RREADY.
 
-A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode (CompData or opcode 3) is dropped and logged as ERR_BAD_OPCODE. It cannot wait, so its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison, cancel and the agent of a DAT-in message).
+Each bank has one SECDED decoder behind its read port. A bank's row goes to one reader a cycle, so every reader takes the checked row, poison and error flags of the bank it read in the cycle before, and no reader has a decoder of its own. A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode (CompData or opcode 3) is dropped and logged as ERR_BAD_OPCODE. It cannot wait, so its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison, cancel and the agent of a DAT-in message).
 
 The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a DMA-write flag for every line and a 64-bit byte mask for each DMA write line. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 

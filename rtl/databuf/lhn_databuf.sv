@@ -85,6 +85,10 @@ module lhn_databuf
   logic [ROW_IDX_W-1:0] port_row[NUM_PORTS];
   logic [NUM_PORTS-1:0] port_grant;
   logic [RAM_W-1:0] bank_rdata[NUM_BANKS];
+  logic [FLIT_DATA_W-1:0] bank_data[NUM_BANKS];  // checked and corrected
+  logic [WORDS_PER_FLIT-1:0] bank_poison[NUM_BANKS];
+  logic [NUM_BANKS-1:0] bank_ce;
+  logic [NUM_BANKS-1:0] bank_ue;
   logic [NUM_PORTS-1:0] port_hold;  // error event of the port not yet logged
 
   // DAT IN REGISTER
@@ -249,7 +253,10 @@ module lhn_databuf
       .w_bank        (port_bank[PORT_MEM_WR]),
       .w_row         (port_row[PORT_MEM_WR]),
       .w_grant       (port_grant[PORT_MEM_WR]),
-      .bank_rdata    (bank_rdata),
+      .bank_data     (bank_data),
+      .bank_poison   (bank_poison),
+      .bank_ce       (bank_ce),
+      .bank_ue       (bank_ue),
       .strb          (wr_strb),
       .err           (wr_err)
   );
@@ -297,7 +304,10 @@ module lhn_databuf
       .rd_bank        (port_bank[PORT_ATOMIC_RD]),
       .rd_row         (port_row[PORT_ATOMIC_RD]),
       .rd_grant       (port_grant[PORT_ATOMIC_RD]),
-      .bank_rdata     (bank_rdata),
+      .bank_data      (bank_data),
+      .bank_poison    (bank_poison),
+      .bank_ce        (bank_ce),
+      .bank_ue        (bank_ue),
       .take_valid     (dout.at_take_valid),
       .take_trk       (dout.at_take_trk),
       .wb_valid       (atomic_wb_valid),
@@ -334,7 +344,6 @@ module lhn_databuf
 
   lhn_databuf_out #(
       .NUM_TRACKERS(NUM_TRACKERS),
-      .RAM_W       (RAM_W),
       .CD_DEPTH    (CD_DEPTH),
       .OUT_DEPTH   (OUT_DEPTH)
   ) u_out (
@@ -350,7 +359,10 @@ module lhn_databuf
       .rd_bank       (port_bank[PORT_DAT_OUT]),
       .rd_row        (port_row[PORT_DAT_OUT]),
       .rd_grant      (port_grant[PORT_DAT_OUT]),
-      .bank_rdata    (bank_rdata),
+      .bank_data     (bank_data),
+      .bank_poison   (bank_poison),
+      .bank_ce       (bank_ce),
+      .bank_ue       (bank_ue),
       .old_valid     (old_valid),
       .old_pop       (old_pop),
       .old_trk       (old_trk),
@@ -411,7 +423,10 @@ module lhn_databuf
       .rd_bank        (port_bank[PORT_DMA_READ]),
       .rd_row         (port_row[PORT_DMA_READ]),
       .rd_grant       (port_grant[PORT_DMA_READ]),
-      .bank_rdata     (bank_rdata),
+      .bank_data      (bank_data),
+      .bank_poison    (bank_poison),
+      .bank_ce        (bank_ce),
+      .bank_ue        (bank_ue),
       .strb_trk       (mem_wdata.req_trk),
       .strb_idx       (mem_wdata.req_idx),
       .strb           (wr_strb),
@@ -477,6 +492,16 @@ module lhn_databuf
         .addr (addr),
         .wdata(wdata),
         .rdata(bank_rdata[b])
+    );
+
+    // A bank's row goes to one reader a cycle, so the readers share one
+    // decoder a bank and each takes the result of the bank it read.
+    lhn_databuf_dec u_dec (
+        .row   (bank_rdata[b]),
+        .data  (bank_data[b]),
+        .poison(bank_poison[b]),
+        .ce    (bank_ce[b]),
+        .ue    (bank_ue[b])
     );
   end
 

@@ -35,11 +35,14 @@ module lhn_databuf_atomic
     input logic [WORDS_PER_FLIT-1:0] operand_poison,
 
     // TARGET READ
-    output logic                  rd_req,
-    output logic [BANK_IDX_W-1:0] rd_bank,
-    output logic [ ROW_IDX_W-1:0] rd_row,
-    input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
+    output logic                      rd_req,
+    output logic [    BANK_IDX_W-1:0] rd_bank,
+    output logic [     ROW_IDX_W-1:0] rd_row,
+    input  logic                      rd_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
 
     // OPERAND TAKEN, CREDIT BACK TO THE TRACKER
     output logic             take_valid,
@@ -205,16 +208,13 @@ module lhn_databuf_atomic
     end
   end
 
-  lhn_databuf_dec u_target_dec (
-      .row   (bank_rdata[issue_bank]),
-      .data  (issue_target),
-      .poison(issue_target_poison),
-      .ce    (issue_ce),
-      .ue    (issue_ue)
-  );
+  assign issue_target        = bank_data[issue_bank];
+  assign issue_target_poison = bank_poison[issue_bank];
+  assign issue_ce            = bank_ce[issue_bank];
+  assign issue_ue            = bank_ue[issue_bank];
 
-  assign take_valid = issue_valid;
-  assign take_trk   = issue_trk;
+  assign take_valid          = issue_valid;
+  assign take_trk            = issue_trk;
 
   always_comb begin
     err       = '0;

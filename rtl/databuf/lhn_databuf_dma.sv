@@ -42,7 +42,12 @@ module lhn_databuf_dma
     output logic [BANK_IDX_W-1:0] rd_bank,
     output logic [ ROW_IDX_W-1:0] rd_row,
     input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata  [4],
+
+    // CHECKED BANK ROWS
+    input logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input logic [               3:0] bank_ce,
+    input logic [               3:0] bank_ue,
 
     // STROBES OF A MEMORY WRITE FLIT
     input  logic [     TRK_W-1:0] strb_trk,
@@ -94,7 +99,10 @@ module lhn_databuf_dma
       .rd_bank        (mrg_rd_bank),
       .rd_row         (mrg_rd_row),
       .rd_grant       (mrg_rd_grant),
-      .bank_rdata     (bank_rdata),
+      .bank_data      (bank_data),
+      .bank_poison    (bank_poison),
+      .bank_ce        (bank_ce),
+      .bank_ue        (bank_ue),
       .wr_req         (mrg_wr_req),
       .wr_bank        (mrg_wr_bank),
       .wr_row         (mrg_wr_row),
@@ -145,13 +153,10 @@ module lhn_databuf_dma
     end
   end
 
-  lhn_databuf_dec u_rd_dec (
-      .row   (bank_rdata[rd_inflight_bank]),
-      .data  (rd_data),
-      .poison(rd_poison),
-      .ce    (rd_ce),
-      .ue    (rd_ue)
-  );
+  assign rd_data   = bank_data[rd_inflight_bank];
+  assign rd_poison = bank_poison[rd_inflight_bank];
+  assign rd_ce     = bank_ce[rd_inflight_bank];
+  assign rd_ue     = bank_ue[rd_inflight_bank];
 
   lhn_fifo #(
       .WIDTH(FLIT_DATA_W + WORDS_PER_FLIT),

@@ -28,12 +28,15 @@ module lhn_databuf_mem
     input  logic             evt_push_ready,
 
     // W FLITS OUT OF THE BANKS
-    output logic                  w_req,
-    output logic [BANK_IDX_W-1:0] w_bank,
-    output logic [ ROW_IDX_W-1:0] w_row,
-    input  logic                  w_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
-    input  logic [FLIT_BYTES-1:0] strb,
+    output logic                      w_req,
+    output logic [    BANK_IDX_W-1:0] w_bank,
+    output logic [     ROW_IDX_W-1:0] w_row,
+    input  logic                      w_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
+    input  logic [    FLIT_BYTES-1:0] strb,
 
     output lhn_err_evt_t err
 );
@@ -115,13 +118,10 @@ module lhn_databuf_mem
   logic [WORDS_PER_FLIT-1:0] wr_word_used;
   logic                      wr_used;
 
-  lhn_databuf_dec u_wr_dec (
-      .row   (bank_rdata[wr_inflight_bank]),
-      .data  (wr_push.data),
-      .poison(wr_poison),
-      .ce    (wr_ce),
-      .ue    (wr_ue)
-  );
+  assign wr_push.data = bank_data[wr_inflight_bank];
+  assign wr_poison    = bank_poison[wr_inflight_bank];
+  assign wr_ce        = bank_ce[wr_inflight_bank];
+  assign wr_ue        = bank_ue[wr_inflight_bank];
 
   // A DMA flit without strobes was never written, so its stale word is
   // neither checked nor marked.

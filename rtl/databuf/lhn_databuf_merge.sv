@@ -41,16 +41,19 @@ module lhn_databuf_merge
     output logic                      snp_divert,       // taken into the merge queue
 
     // BANK PORTS
-    output logic                  rd_req,
-    output logic [BANK_IDX_W-1:0] rd_bank,
-    output logic [ ROW_IDX_W-1:0] rd_row,
-    input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
-    output logic                  wr_req,
-    output logic [BANK_IDX_W-1:0] wr_bank,
-    output logic [ ROW_IDX_W-1:0] wr_row,
-    output logic [     RAM_W-1:0] wr_data,
-    input  logic                  wr_grant,
+    output logic                      rd_req,
+    output logic [    BANK_IDX_W-1:0] rd_bank,
+    output logic [     ROW_IDX_W-1:0] rd_row,
+    input  logic                      rd_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
+    output logic                      wr_req,
+    output logic [    BANK_IDX_W-1:0] wr_bank,
+    output logic [     ROW_IDX_W-1:0] wr_row,
+    output logic [         RAM_W-1:0] wr_data,
+    input  logic                      wr_grant,
 
     // STROBES OF A MEMORY WRITE FLIT
     input  logic [     TRK_W-1:0] strb_trk,
@@ -361,13 +364,10 @@ module lhn_databuf_merge
   logic                         old_ue;
   merged_t                      merged;
 
-  lhn_databuf_dec u_old_dec (
-      .row   (bank_rdata[{d_op.trk[0], d_op.idx}]),
-      .data  (old_data),
-      .poison(old_poison),
-      .ce    (old_ce),
-      .ue    (old_ue)
-  );
+  assign old_data   = bank_data[{d_op.trk[0], d_op.idx}];
+  assign old_poison = bank_poison[{d_op.trk[0], d_op.idx}];
+  assign old_ce     = bank_ce[{d_op.trk[0], d_op.idx}];
+  assign old_ue     = bank_ue[{d_op.trk[0], d_op.idx}];
 
   always_comb begin
     merged.snoop       = d_op.snoop;

@@ -3,7 +3,6 @@ module lhn_databuf_out
   import lhn_pkg::*;
 #(
     parameter  int unsigned NUM_TRACKERS = 128,
-    parameter  int unsigned RAM_W        = 292,
     parameter  int unsigned CD_DEPTH     = 2,
     parameter  int unsigned OUT_DEPTH    = 4,
     localparam int unsigned TRK_IDX_W    = $clog2(NUM_TRACKERS),
@@ -22,11 +21,14 @@ module lhn_databuf_out
     input  lhn_state_e               cd_state,
 
     // BANK PORT
-    output logic                  rd_req,
-    output logic [BANK_IDX_W-1:0] rd_bank,
-    output logic [ ROW_IDX_W-1:0] rd_row,
-    input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
+    output logic                      rd_req,
+    output logic [    BANK_IDX_W-1:0] rd_bank,
+    output logic [     ROW_IDX_W-1:0] rd_row,
+    input  logic                      rd_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
 
     // ATOMIC OLD VALUES
     input  logic                      old_valid,
@@ -132,16 +134,13 @@ module lhn_databuf_out
   logic out_ce;
   logic out_ue;
 
-  lhn_databuf_dec u_out_dec (
-      .row   (bank_rdata[out_inflight_bank]),
-      .data  (out_push.data),
-      .poison(out_push.poison),
-      .ce    (out_ce),
-      .ue    (out_ue)
-  );
+  assign out_push.data   = bank_data[out_inflight_bank];
+  assign out_push.poison = bank_poison[out_inflight_bank];
+  assign out_ce          = bank_ce[out_inflight_bank];
+  assign out_ue          = bank_ue[out_inflight_bank];
 
-  assign out_push.job = out_inflight_job;
-  assign out_push.idx = out_inflight_idx;
+  assign out_push.job    = out_inflight_job;
+  assign out_push.idx    = out_inflight_idx;
 
   lhn_fifo #(
       .WIDTH($bits(out_t)),
