@@ -433,12 +433,12 @@ The merge event register shares the event port with DAT in and memory R. Its eve
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
+The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
 
 DAT in and RSP in
 -----------------
 
-Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
+Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The FIFO keeps a flit as it came, and the head is encoded on its way to its bank, so the entries hold no check bits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
 
 .. list-table::
    :header-rows: 1

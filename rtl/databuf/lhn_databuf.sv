@@ -68,16 +68,17 @@ module lhn_databuf
   localparam int unsigned ATOMIC_DEPTH = 4;
 
   typedef struct packed {
-    logic [TRK_W-1:0]   trk;
-    logic               idx;
-    lhn_buf_evt_e       kind;
-    logic               cancel;
-    logic               poisoned;  // some word of this flit
-    logic               dirty;
-    logic               atomic;    // operand for the ALU, not stored
-    logic [AGENT_W-1:0] agent;
-    logic [TXN_W-1:0]   txn;
-    logic [RAM_W-1:0]   row;
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    lhn_buf_evt_e              kind;
+    logic                      cancel;
+    logic                      poisoned;  // some word of this flit
+    logic                      dirty;
+    logic                      atomic;    // operand for the ALU, not stored
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          txn;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
   } din_t;
 
   logic [NUM_PORTS-1:0] port_req;
@@ -155,8 +156,7 @@ module lhn_databuf
   /* verilator lint_on UNUSEDSIGNAL */
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
   logic                           din_divert;  // snoop data for a DMA write line
-  logic [        FLIT_DATA_W-1:0] din_data;
-  logic [     WORDS_PER_FLIT-1:0] din_poison;
+  logic [              RAM_W-1:0] din_row;
 
   always_comb begin
     din_push.trk      = din_in_trk;
@@ -168,13 +168,9 @@ module lhn_databuf
     din_push.atomic   = din_in_atomic;
     din_push.agent    = din_in_agent;
     din_push.txn      = din_in_txn;
+    din_push.data     = din_in_data;
+    din_push.poison   = din_in_poison;
   end
-
-  lhn_databuf_enc u_din_enc (
-      .data  (din_in_data),
-      .poison(din_in_poison),
-      .row   (din_push.row)
-  );
 
   lhn_fifo #(
       .WIDTH($bits(din_t)),
@@ -206,14 +202,13 @@ module lhn_databuf
       port_grant[PORT_DAT_IN]);
   assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
 
-  // Snoop data for the merge is sliced from its freshly encoded row, which has
-  // no error to correct.
-  always_comb begin
-    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-      din_data[w*WORD_W+:WORD_W] = din_head.row[w*CELL_W+:WORD_W];
-      din_poison[w]              = din_head.row[w*CELL_W+CELL_W-1];
-    end
-  end
+  // The head is encoded on its way to the bank. The FIFO keeps the flit as it
+  // came, which saves the check bits of every entry.
+  lhn_databuf_enc u_din_enc (
+      .data  (din_head.data),
+      .poison(din_head.poison),
+      .row   (din_row)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,8 +293,8 @@ module lhn_databuf
       .operand_agent  (din_head.agent),
       .operand_txn    (din_head.txn),
       .operand_idx    (din_head.idx),
-      .operand_data   (din_data),
-      .operand_poison (din_poison),
+      .operand_data   (din_head.data),
+      .operand_poison (din_head.poison),
       .rd_req         (port_req[PORT_ATOMIC_RD]),
       .rd_bank        (port_bank[PORT_ATOMIC_RD]),
       .rd_row         (port_row[PORT_ATOMIC_RD]),
@@ -407,8 +402,8 @@ module lhn_databuf
       .snp_idx        (din_head.idx),
       .snp_dirty      (din_head.dirty),
       .snp_line_poison(din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
-      .snp_data       (din_data),
-      .snp_poison     (din_poison),
+      .snp_data       (din_head.data),
+      .snp_poison     (din_head.poison),
       .snp_divert     (din_divert),
       .mrg_rd_req     (port_req[PORT_MERGE_RD]),
       .mrg_rd_bank    (port_bank[PORT_MERGE_RD]),
@@ -469,7 +464,7 @@ module lhn_databuf
         bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
     always_comb begin
-      if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
+      if (bank_grant[b][PORT_DAT_IN]) wdata = din_row;
       else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
       else if (bank_grant[b][PORT_MERGE_WR]) wdata = merge_wdata;
       else wdata = mem_row;

@@ -91,9 +91,10 @@ module lhn_databuf_atomic
   } side_t;
 
   typedef struct packed {
-    logic [TRK_W-1:0] trk;
-    logic             idx;
-    logic [RAM_W-1:0] row;
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
   } wb_t;
 
   typedef struct packed {
@@ -301,14 +302,10 @@ module lhn_databuf_atomic
   logic               old_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wb_push.trk = out_trk;
-  assign wb_push.idx = side_pipe[LATENCY-1].idx;
-
-  lhn_databuf_enc u_wb_enc (
-      .data  (out_line),
-      .poison(out_line_poison),
-      .row   (wb_push.row)
-  );
+  assign wb_push.trk    = out_trk;
+  assign wb_push.idx    = side_pipe[LATENCY-1].idx;
+  assign wb_push.data   = out_line;
+  assign wb_push.poison = out_line_poison;
 
   lhn_fifo #(
       .WIDTH($bits(wb_t)),
@@ -327,7 +324,13 @@ module lhn_databuf_atomic
 
   assign wb_trk = wb_head.trk;
   assign wb_idx = wb_head.idx;
-  assign wb_row = wb_head.row;
+
+  // The head is encoded on its way to the bank, so the queue holds no check bits.
+  lhn_databuf_enc u_wb_enc (
+      .data  (wb_head.data),
+      .poison(wb_head.poison),
+      .row   (wb_row)
+  );
 
   // The tracker may write the line to memory once the result is in the bank.
   always_ff @(posedge clk) begin
