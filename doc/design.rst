@@ -427,7 +427,7 @@ At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks
 * The strobe read of the memory write goes through the entry number, which adds a 128-to-1 selection of 5 bits in front of the 32-to-1 selection of the mask.
 * The mask read at issue uses an entry number that was looked up when the W beat entered its FIFO or the snoop flit entered the merge queue, so the issue stage has no selection by tracker. The entry of a line cannot change while its beats or snoop flits wait, because it is taken at allocation, before any of them, and returned after the memory write.
 
-The table size is the DMA_LINES parameter of lhn_databuf_merge (32), which must match the tracker's DMA quota. The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line and carries the entry number that the line holds, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
+The table size is the DMA_LINES parameter of lhn_databuf_merge (32), which must match the tracker's DMA quota. The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The clear sets an empty flag for each flit of the entry, and a mask reads as zero while its flag is set. The first merge of the flit writes its mask and clears the flag. The 2,048 mask bits then have the merge update as their only write, and only the 64 flags take the allocation as a second one. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line and carries the entry number that the line holds, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
 
 The merge event register shares the event port with DAT in and memory R. Its event goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
 

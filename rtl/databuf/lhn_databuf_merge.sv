@@ -167,8 +167,14 @@ module lhn_databuf_merge
     if (entry_alloc) entry_of[al_trk[TRK_IDX_W-1:0]] <= entry_new;
   end
 
+  // A flit's mask reads as empty from the allocation of its line until its
+  // first merge writes it, so allocation sets a flag and leaves the mask alone.
+  logic [ENTRIES-1:0][1:0] mask_empty;
+  logic [FLIT_BYTES-1:0] strb_mask;
+
   assign strb_entry = entry_of[strb_trk[TRK_IDX_W-1:0]];
-  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? mask[strb_entry][strb_idx] : '1;
+  assign strb_mask = mask_empty[strb_entry][strb_idx] ? '0 : mask[strb_entry][strb_idx];
+  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? strb_mask : '1;
 
   // MERGE QUEUE
   // Snoop data of a DMA write line leaves the DAT-in head at once. The tracker
@@ -249,19 +255,20 @@ module lhn_databuf_merge
   // ISSUE
   // Snoop data goes ahead of W beats. A merge that reads its flit waits while
   // an older operation on that flit has not written it yet.
-  op_t                            head;
-  logic                           head_valid;
-  logic [FLIT_BYTES-1:0]          other_mask;
-  logic [FLIT_BYTES-1:0]          mask_next;
-  logic                           hazard;
-  logic                           room;
-  logic                           issue;
-  logic                           retire;
-  logic [     SLOTS-1:0]          slot_valid;
-  logic [     SLOTS-1:0][TRK_W:0] slot_flit;
-  logic [SLOT_IDX_W-1:0]          slot_tail;
-  logic [SLOT_IDX_W-1:0]          slot_head;
-  logic [SLOT_CNT_W-1:0]          slot_count;
+  op_t                                   head;
+  logic                                  head_valid;
+  logic [FLIT_BYTES-1:0]                 other_mask;
+  logic [FLIT_BYTES-1:0]                 mask_next;
+  logic [           1:0][FLIT_BYTES-1:0] line_mask;  // both flits of the head's line
+  logic                                  hazard;
+  logic                                  room;
+  logic                                  issue;
+  logic                                  retire;
+  logic [     SLOTS-1:0]                 slot_valid;
+  logic [     SLOTS-1:0][       TRK_W:0] slot_flit;
+  logic [SLOT_IDX_W-1:0]                 slot_tail;
+  logic [SLOT_IDX_W-1:0]                 slot_head;
+  logic [SLOT_CNT_W-1:0]                 slot_count;
 
   always_comb begin
     head       = '0;
@@ -283,8 +290,12 @@ module lhn_databuf_merge
       head.event_due = beat_head.last;
       head_entry     = beat_head.entry;
     end
-    head.mask  = mask[head_entry][head.idx];
-    other_mask = mask[head_entry][!head.idx];
+    // One selection by entry serves both flits of the line.
+    for (int f = 0; f < 2; f++) begin
+      line_mask[f] = mask_empty[head_entry][f] ? '0 : mask[head_entry][f];
+    end
+    head.mask  = line_mask[head.idx];
+    other_mask = line_mask[!head.idx];
     head.write = !(head.snoop && (&head.mask));
     head.read  = head.write && (head.mask != '0);
     if (head.snoop) mask_next = (queue_head_valid && queue_head.dirty) ? '1 : head.mask;
@@ -335,10 +346,15 @@ module lhn_databuf_merge
   // The mask changes at issue, so the next operation on the flit sees it.
   // Dirty snoop data makes the flit whole, so the memory write carries all
   // strobes. Clean data leaves the DMA strobes in place. The entries need no
-  // reset because a line clears its entry when it takes it.
+  // reset because a line marks its entry empty when it takes it. Clearing the
+  // mask itself would give each of its bits a second write port.
   always_ff @(posedge clk) begin
     if (issue) mask[head_entry][head.idx] <= mask_next;
-    if (entry_alloc) mask[entry_new] <= '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) mask_empty[head_entry][head.idx] <= 1'b0;
+    if (entry_alloc) mask_empty[entry_new] <= '1;
   end
 
   // READ STAGE
