@@ -415,7 +415,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 
 Up to four operations are in flight, each holding a slot from issue to retire. The FIFO of merged flits has one entry less than the slots. An operation in the merge stage or in the encode register holds a slot too, and the encode register is empty only while the FIFO holds at most the flit merged in the cycle before, so a merged flit always finds room. The merge checker asserts that the slots equal the operations in the three places (a_slots_held) and that the FIFO never refuses a merged flit. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port use a bank port of their own and a four-entry answer FIFO, with room reserved before the bank is read. CompData flits for DAT out and flits for memory W wait in FIFOs of three entries, which reserve room in the same way. A flit holds its entry from the bank grant to its send or W handshake, two cycles later at the earliest, so three entries keep one flit a cycle. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
