@@ -420,7 +420,7 @@ R reads for the port use a bank port of their own and a four-entry answer FIFO, 
 Byte masks
 ----------
 
-At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks sit in a table of 32 entries of 64 bits, and every line keeps the 5-bit number of its entry beside its DMA-write flag. The table, the entry numbers and the free vector take 2,720 flops, against 8,192 for a mask per line (an estimate from the RTL, see `Storage outside the RAM macros`_).
+At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks sit in a table of 32 entries of 64 bits, and every line keeps the 5-bit number of its entry beside its DMA-write flag. The table with its 64 empty flags, the entry numbers and the free vector take 2,784 flops, against 8,192 for a mask per line (an estimate from the RTL, see `Storage outside the RAM macros`_).
 
 * An allocation with al_dma_write takes the lowest free entry, which a priority encoder finds in a 32-bit free vector, writes its number for the line and clears the entry's masks.
 * wr_release from the I/O port returns the entry and clears the flag. The port sends it after the memory B response, so the memory write has read its strobes and every merge of the line has retired.
@@ -469,7 +469,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
      - a_dat_bad_opcode
 
-Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room. It had eight entries before, of which the upper three were never used. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
+Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
 
 unit_databuf holds DAT out without credits for 600 cycles while it sends 16 Atomics under the credit rule, with WriteData and snoop data of other lines on three cycles in four. It checks that the head waits at most eight cycles, that the FIFO stays at or below four flits, that an operand waited for a full ALU while DAT in ran, and every old value and result line against the C reference of the operations.
 
@@ -1164,7 +1164,7 @@ On the placed slice the worst path is the crossing from the data buffer's DMA me
 Storage outside the RAM macros
 ------------------------------
 
-RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit f1f6e00, and the array sizes from the declarations.
+RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit f1f6e00, and the array sizes from the declarations. The data buffer's count is older than its operand queue and its area cuts (below), and its arrays are listed as they are declared now.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1176,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Access
    * - lhn_databuf
      - 22,057
-     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), atomic operand queue 13 x 281 (3,653, added after this count), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - atomic operand queue 13 x 281 (3,653), merge queue 8 x 275 (2,200), byte masks 32 x 64 (2,048) with 64 empty flags and 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), DAT-in FIFO 5 x 287 (1,435), write-back queue 4 x 268 (1,072), R answer FIFO 4 x 260 (1,040), memory-write FIFO 3 x 292 (876), DAT-out FIFO 3 x 284 (852), merged-flit FIFO 3 x 273 (819), W beat FIFO 2 x 302 (604), old-value queue 4 x 150 (600), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
      - 12,317
@@ -1207,7 +1207,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - write-job FIFO 32 x 71 (2,272), R beat FIFO 4 x 268 (1,072)
      - FIFOs, a row at a time
 
-At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
+At the layout size the I/O port, the tracker and the filter split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic. The data buffer follows in a table of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1218,61 +1218,6 @@ At the layout size the four largest units split as below, from make synth-layout
      - Cells
      - Flops
      - Macros
-   * - lhn_databuf
-     - u_dma (DMA masks and merge)
-     - 68,097
-     - 7,952
-     -
-   * -
-     - u_atomic
-     - 31,918
-     - 5,241
-     -
-   * -
-     - u_din_fifo (DAT-in FIFO)
-     - 14,579
-     - 2,565
-     -
-   * -
-     - unit's own logic
-     - 13,210
-     - 613
-     -
-   * -
-     - u_mem (memory R and W)
-     - 12,915
-     - 1,250
-     -
-   * -
-     - u_out (DAT out)
-     - 12,442
-     - 1,513
-     -
-   * -
-     - u_evt (buffer events)
-     - 4,399
-     - 811
-     -
-   * -
-     - u_atomic_dec (four SECDED decoders)
-     - 2,780
-     - 0
-     -
-   * -
-     - u_din_enc (SECDED encoder)
-     - 1,339
-     - 0
-     -
-   * -
-     - four bank wrappers
-     - 12
-     - 0
-     - 8 (fakeram7_64x256)
-   * -
-     - total
-     - 161,691
-     - 19,945
-     - 8
    * - lhn_ioport
      - u_wr_order (write order unit)
      - 19,324
@@ -1363,6 +1308,145 @@ At the layout size the four largest units split as below, from make synth-layout
      - 44,780
      - 5,806
      - 24
+
+Data buffer area cuts
+^^^^^^^^^^^^^^^^^^^^^
+
+The data buffer was the largest unit at the layout size, so we cut what it held twice or larger than its rules need, without giving up a function, a check, or a throughput or latency figure. The cuts, one commit each, are:
+
+* The DAT-in FIFO has five entries instead of eight, one more than the urgent level that bounds it (see `DAT in and RSP in`_).
+* The old-value queue of the atomic path keeps the low 16 bytes and one poison bit, because the rest of an old value is zero and its poison covers the whole flit.
+* The FIFO of merged flits has three entries, one less than the merge slots (see `Data buffer`_).
+* Each bank has one SECDED decoder, which its readers share, instead of one decoder a reader (four instead of five).
+* The DAT-in FIFO and the atomic write-back queue keep their flits unencoded, and the encoder sits behind the queue head. This saves 32 check bits an entry.
+* A new DMA write line sets an empty flag for each flit of its mask entry instead of clearing the 64 mask bytes, so the 2,048 mask bits lose their second write port.
+* The DAT-out and memory-write FIFOs have three entries instead of four, which keeps one flit a cycle (see `Data buffer`_).
+
+make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit before the cuts (80bfd53) and on each cut. Every run kept positive setup slack at the slow corner with no port path end that misses. The four bank decoders took between 8,468 and 10,732 cells in these runs with the same decoder RTL, because Yosys and ABC map them differently from run to run, so the cell figure of a single cut is good to about 2,000 cells. The flop counts are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 52 12 12 12
+
+   * - Commit
+     - Cut
+     - Cells
+     - Flops
+     - Setup slack
+   * - 80bfd53
+     - before the cuts
+     - 177,130
+     - 23,618
+     - +157.2 ps
+   * - ee61250
+     - DAT-in FIFO of five entries
+     - 171,277
+     - 22,660
+     - +157.2 ps
+   * - 7174343
+     - old values of 16 bytes and one poison bit
+     - 167,957
+     - 22,136
+     - +140.0 ps
+   * - 47b12a4
+     - merged-flit FIFO of three entries
+     - 164,447
+     - 21,862
+     - +158.0 ps
+   * - 9c7a8d2
+     - one decoder a bank
+     - 162,213
+     - 21,862
+     - +155.4 ps
+   * - d901a7f
+     - unencoded DAT-in and write-back queues
+     - 158,288
+     - 21,574
+     - +165.0 ps
+   * - 50e3758
+     - empty flags for the byte masks
+     - 153,043
+     - 21,638
+     - +172.0 ps
+   * - 7d6ab88
+     - DAT-out and memory-write FIFOs of three entries
+     - 147,821
+     - 21,060
+     - +168.4 ps
+
+Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88). The eight RAM macros (fakeram7_64x256) sit in the four bank wrappers in both runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Submodule
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+   * - u_dma (DMA masks, merge and R reads)
+     - 67,981
+     - 7,952
+     - 52,073
+     - 7,742
+   * - u_atomic (operand queue, ALU, write-back and old-value queues)
+     - 55,508
+     - 9,192
+     - 48,816
+     - 8,540
+   * - u_din_fifo (DAT-in FIFO)
+     - 14,579
+     - 2,565
+     - 7,860
+     - 1,447
+   * - u_out (DAT out)
+     - 12,586
+     - 1,513
+     - 7,291
+     - 1,228
+   * - u_mem (memory R and W)
+     - 12,578
+     - 1,250
+     - 7,179
+     - 957
+   * - four bank decoders (inside the readers before)
+     -
+     -
+     - 10,732
+     - 0
+   * - unit's own logic
+     - 7,449
+     - 319
+     - 7,513
+     - 319
+   * - u_evt (buffer events)
+     - 4,432
+     - 811
+     - 4,432
+     - 811
+   * - u_din_enc (SECDED encoder)
+     - 1,339
+     - 0
+     - 1,339
+     - 0
+   * - u_bank_arb (bank arbiters)
+     - 666
+     - 16
+     - 574
+     - 16
+   * - four bank wrappers
+     - 12
+     - 0
+     - 12
+     - 0
+   * - total
+     - 177,130
+     - 23,618
+     - 147,821
+     - 21,060
+
+The full-size figure of make synth (190,486 cells on the release RTL) has not been measured again after the cuts.
 
 The arrays of the data buffer and the memory port are written and read a row at a time, but each is below the macro limit, so the wrapper would keep them in flops as well. The FIFOs also present their head without a read cycle, which a RAM with a registered read could only do with a prefetch register. We left them in lhn_fifo.
 
