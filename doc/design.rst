@@ -433,7 +433,7 @@ The merge event register shares the event port with DAT in and memory R. Its eve
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
+The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit is registered, and in the same cycle the operand flit is read from its queue slot into the register stage beside it, so the operand needs no register between the queue and the atomic unit. The queue keeps the operand's header in a FIFO and its flit in the slot of the same number, which a push can reuse only from the cycle of that read on. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
 
 DAT in and RSP in
 -----------------
@@ -1176,7 +1176,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Access
    * - lhn_databuf
      - 22,057
-     - atomic operand queue 13 x 281 (3,653), merge queue 8 x 275 (2,200), byte masks 32 x 64 (2,048) with 64 empty flags and 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), DAT-in FIFO 5 x 287 (1,435), write-back queue 4 x 268 (1,072), R answer FIFO 4 x 260 (1,040), memory-write FIFO 3 x 292 (876), DAT-out FIFO 3 x 284 (852), merged-flit FIFO 3 x 273 (819), W beat FIFO 2 x 302 (604), old-value queue 4 x 150 (600), flit registers of the ALU and the merge pipeline
+     - atomic operand queue 13 x 21 headers and 13 x 260 flits (3,653), merge queue 8 x 275 (2,200), byte masks 32 x 64 (2,048) with 64 empty flags and 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), DAT-in FIFO 5 x 287 (1,435), write-back queue 4 x 268 (1,072), R answer FIFO 4 x 260 (1,040), memory-write FIFO 3 x 292 (876), DAT-out FIFO 3 x 284 (852), merged-flit FIFO 3 x 273 (819), W beat FIFO 2 x 302 (604), old-value queue 4 x 150 (600), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
      - 12,317

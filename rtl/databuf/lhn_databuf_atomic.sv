@@ -77,6 +77,8 @@ module lhn_databuf_atomic
   localparam int unsigned LATENCY = 3;  // of lhn_atomic
   localparam int unsigned FLIGHT_W = 4;  // bank read, issue register and the ALU stages
   localparam int unsigned OLD_W = 128;  // old value of a 16-byte CAS, the widest
+  localparam int unsigned SLOT_W = $clog2(ATOMIC_CREDITS);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(ATOMIC_CREDITS - 1);
 
   typedef struct packed {
     lhn_atomic_op_e        op;
@@ -105,13 +107,16 @@ module lhn_databuf_atomic
   } old_t;
 
   typedef struct packed {
-    logic [TRK_W-1:0]          trk;
-    logic [AGENT_W-1:0]        agent;
-    logic [TXN_W-1:0]          txn;
-    logic                      idx;
+    logic [TRK_W-1:0]   trk;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic               idx;
+  } operand_t;
+
+  typedef struct packed {
     logic [FLIT_DATA_W-1:0]    data;
     logic [WORDS_PER_FLIT-1:0] poison;
-  } operand_t;
+  } flit_t;
 
   // OPERAND TABLE
   // The decision writes the operation, and the GoWrite arms the tracker. Only
@@ -139,23 +144,28 @@ module lhn_databuf_atomic
 
   // OPERAND QUEUE
   // The operand leaves the DAT-in head in the cycle it gets there and waits
-  // here for room in the ALU.
-  operand_t                                operand_in;
-  operand_t                                operand_head;
-  logic                                    operand_valid;
+  // here for room in the ALU. The FIFO holds the header, and the flit sits in
+  // the slot of the same number until the ALU's input register takes it in
+  // the cycle after the target read, so it needs no register of its own on
+  // the way. A push can reuse that slot in the cycle of the read at the
+  // earliest, and the read takes the old flit before the write lands.
+  operand_t operand_in;
+  operand_t operand_head;
+  logic operand_valid;
+  logic operand_push_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    operand_push_ready;  // read by the bound checker
-  logic     [$clog2(ATOMIC_CREDITS+1)-1:0] operand_count;
+  logic [$clog2(ATOMIC_CREDITS+1)-1:0] operand_count;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    space;
+  logic space;
+  flit_t operand_flit[ATOMIC_CREDITS];
+  logic [SLOT_W-1:0] flit_write_slot;
+  logic [SLOT_W-1:0] flit_read_slot;  // of the queue head
 
   assign operand_in = '{
           trk: operand_trk,
           agent: operand_agent,
           txn: operand_txn,
-          idx: operand_idx,
-          data: operand_data,
-          poison: operand_poison
+          idx: operand_idx
       };
 
   lhn_fifo #(
@@ -173,6 +183,25 @@ module lhn_databuf_atomic
       .count     (operand_count)
   );
 
+  // The slots follow the FIFO's own pointers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flit_write_slot <= '0;
+      flit_read_slot  <= '0;
+    end else begin
+      if (operand_push && operand_push_ready) begin
+        flit_write_slot <= (flit_write_slot == SLOT_LAST) ? '0 : flit_write_slot + 1'b1;
+      end
+      if (rd_grant) flit_read_slot <= (flit_read_slot == SLOT_LAST) ? '0 : flit_read_slot + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (operand_push && operand_push_ready) begin
+      operand_flit[flit_write_slot] <= '{data: operand_data, poison: operand_poison};
+    end
+  end
+
   // TARGET READ
   // The target flit sits where the operand would have been written.
   logic                      issue_start;
@@ -181,8 +210,7 @@ module lhn_databuf_atomic
   logic [         TRK_W-1:0] issue_trk;
   logic [       AGENT_W-1:0] issue_agent;
   logic [         TXN_W-1:0] issue_txn;
-  logic [   FLIT_DATA_W-1:0] issue_operand;
-  logic [WORDS_PER_FLIT-1:0] issue_operand_poison;
+  logic [        SLOT_W-1:0] issue_slot;
   logic [   FLIT_DATA_W-1:0] issue_target;
   logic [WORDS_PER_FLIT-1:0] issue_target_poison;
   logic                      issue_ce;
@@ -200,12 +228,11 @@ module lhn_databuf_atomic
 
   always_ff @(posedge clk) begin
     if (issue_start) begin
-      issue_bank           <= rd_bank;
-      issue_trk            <= operand_head.trk;
-      issue_agent          <= operand_head.agent;
-      issue_txn            <= operand_head.txn;
-      issue_operand        <= operand_head.data;
-      issue_operand_poison <= operand_head.poison;
+      issue_bank  <= rd_bank;
+      issue_trk   <= operand_head.trk;
+      issue_agent <= operand_head.agent;
+      issue_txn   <= operand_head.txn;
+      issue_slot  <= flit_read_slot;
     end
   end
 
@@ -250,8 +277,8 @@ module lhn_databuf_atomic
       in_side           <= '{agent: issue_agent, txn: issue_txn, idx: issue_param.offset[5]};
       in_target         <= issue_target;
       in_target_poison  <= issue_target_poison;
-      in_operand        <= issue_operand;
-      in_operand_poison <= issue_operand_poison;
+      in_operand        <= operand_flit[issue_slot].data;
+      in_operand_poison <= operand_flit[issue_slot].poison;
     end
   end
 

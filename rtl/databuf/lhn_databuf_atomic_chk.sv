@@ -2,7 +2,8 @@
 module lhn_databuf_atomic_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_TRACKERS = 128
+    parameter  int unsigned NUM_TRACKERS = 128,
+    localparam int unsigned SLOT_W       = $clog2(ATOMIC_CREDITS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +13,13 @@ module lhn_databuf_atomic_chk
     input logic [NUM_TRACKERS-1:0] armed,
     input logic                    operand_push,
     input logic                    operand_push_ready,
+    input logic [       TRK_W-1:0] operand_trk,
+    input logic [      SLOT_W-1:0] flit_write_slot,
+    input logic [      SLOT_W-1:0] flit_read_slot,
+    input logic [      SLOT_W-1:0] fifo_write_ptr,
+    input logic [      SLOT_W-1:0] fifo_read_ptr,
+    input logic [      SLOT_W-1:0] issue_slot,
+    input logic [       TRK_W-1:0] issue_trk,
     input logic                    rd_req,
     input logic                    space,
     input logic                    issue_start,
@@ -43,6 +51,20 @@ module lhn_databuf_atomic_chk
   assert property (@(posedge clk) disable iff (!rst_n) operand_push |-> operand_push_ready);
   a_armed_within_credits :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(armed) <= int'(ATOMIC_CREDITS));
+
+  // The operand flits sit in the slots of their headers, and the flit that
+  // the ALU takes belongs to the operand whose target was read.
+  logic [TRK_W-1:0] slot_trk[ATOMIC_CREDITS];
+
+  always_ff @(posedge clk) begin
+    if (operand_push && operand_push_ready) slot_trk[flit_write_slot] <= operand_trk;
+  end
+
+  a_flit_slots_follow_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_write_slot == fifo_write_ptr && flit_read_slot == fifo_read_ptr);
+  a_flit_of_issued_operand :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> slot_trk[issue_slot] == issue_trk);
 
   // ISSUE
   a_read_with_space :
