@@ -1321,6 +1321,7 @@ The data buffer was the largest unit at the layout size, so we cut what it held 
 * The DAT-in FIFO and the atomic write-back queue keep their flits unencoded, and the encoder sits behind the queue head. This saves 32 check bits an entry.
 * A new DMA write line sets an empty flag for each flit of its mask entry instead of clearing the 64 mask bytes, so the 2,048 mask bits lose their second write port.
 * The DAT-out and memory-write FIFOs have three entries instead of four, which keeps one flit a cycle (see `Data buffer`_).
+* An atomic operand flit goes from its queue slot straight into the ALU's input register, without the register that it passed through after the target read.
 
 make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit before the cuts (80bfd53) and on each cut. Every run kept positive setup slack at the slow corner with no port path end that misses. The four bank decoders took between 8,468 and 10,732 cells in these runs with the same decoder RTL, because Yosys and ABC map them differently from run to run, so the cell figure of a single cut is good to about 2,000 cells. The flop counts are exact.
 
@@ -1373,8 +1374,13 @@ make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit befor
      - 147,821
      - 21,060
      - +168.4 ps
+   * - 03a0035
+     - operand flit read from its queue slot
+     - 146,560
+     - 20,812
+     - +165.8 ps
 
-Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88). The eight RAM macros (fakeram7_64x256) sit in the four bank wrappers in both runs.
+Per submodule, before the cuts (commit 80bfd53) and after them (commit 03a0035). The eight RAM macros (fakeram7_64x256) sit in the four bank wrappers in both runs.
 
 .. list-table::
    :header-rows: 1
@@ -1388,13 +1394,13 @@ Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88).
    * - u_dma (DMA masks, merge and R reads)
      - 67,981
      - 7,952
-     - 52,073
+     - 52,067
      - 7,742
    * - u_atomic (operand queue, ALU, write-back and old-value queues)
      - 55,508
      - 9,192
-     - 48,816
-     - 8,540
+     - 48,630
+     - 8,292
    * - u_din_fifo (DAT-in FIFO)
      - 14,579
      - 2,565
@@ -1413,7 +1419,7 @@ Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88).
    * - four bank decoders (inside the readers before)
      -
      -
-     - 10,732
+     - 9,652
      - 0
    * - unit's own logic
      - 7,449
@@ -1433,7 +1439,7 @@ Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88).
    * - u_bank_arb (bank arbiters)
      - 666
      - 16
-     - 574
+     - 585
      - 16
    * - four bank wrappers
      - 12
@@ -1443,8 +1449,8 @@ Per submodule, before the cuts (commit 80bfd53) and after them (commit 7d6ab88).
    * - total
      - 177,130
      - 23,618
-     - 147,821
-     - 21,060
+     - 146,560
+     - 20,812
 
 The full-size figure of make synth (190,486 cells on the release RTL) has not been measured again after the cuts.
 
