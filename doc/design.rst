@@ -385,7 +385,7 @@ Data buffer
 
 The buffer has 128 lines of two flits, with line n belonging to tracker n. Flit storage is split into four one-port banks selected by (tracker bit 0, flit idx), so the two flits of one line sit in different banks. Each 64-bit word carries SECDED (72 bits) and a poison bit. Writers are DAT in, memory R, the AXI slave W and the atomic unit. Readers are DAT out, memory W, the AXI slave R and the atomic unit. Each bank serves one access a cycle, and small FIFOs in front of the writers that cannot be stalled (DAT in) absorb bank conflicts. Memory R may be held with RREADY.
 
-A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode (CompData or opcode 3) is dropped and logged as ERR_BAD_OPCODE. It cannot wait, so its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison, cancel and the agent of a DAT-in message).
+Each bank has one SECDED decoder behind its read port. A bank's row goes to one reader a cycle, so every reader takes the checked row, poison and error flags of the bank it read in the cycle before, and no reader has a decoder of its own. A double-bit error poisons its word and is logged. The buffer sends one error event a cycle to the register block. Every bank reader (DAT out, memory W, AXI R, the atomic target read and the merge read) has a two-entry queue for its events and stops reading while the queue holds one, so no event is lost when several readers correct words in one cycle. A DAT-in flit with a bad opcode (CompData or opcode 3) is dropped and logged as ERR_BAD_OPCODE. It cannot wait, so its event goes first. When both flits of a message are stored, the buffer reports a line event to the tracker (snoop data, write data or memory data, with poison, cancel and the agent of a DAT-in message).
 
 The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits in lhn_databuf_dma, and its merge pipeline in lhn_databuf_merge. The pipeline keeps a DMA-write flag for every line and a 64-bit byte mask for each DMA write line. Partial data merges by read-modify-write under the mask, because the RAM has no write mask. W beats and SnpRespData flits of DMA write lines enter the pipeline in one order, one a cycle, and pass four stages:
 
@@ -398,7 +398,7 @@ The memory R beats and W flits pass through lhn_databuf_mem. The DMA path sits i
    * - Issue
      - The flit's mask decides the operation, and the mask is updated at once, so the next operation on the flit sees it. An operation that merges reads its flit through the merge read port in this cycle.
    * - Merge
-     - The stored flit is decoded and merged with the new bytes. The result goes into a four-entry FIFO.
+     - The stored flit is decoded and merged with the new bytes. The result goes into a three-entry FIFO.
    * - Encode
      - The merged flit is encoded into a register.
    * - Write
@@ -413,32 +413,32 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 * Snoop data for a flit that the DMA wrote whole passes the pipeline without a bank access.
 * The snoop line event is raised when flit 1 retires, so it follows the writes of both flits. It shares the event register of the DMA data event.
 
-Up to four operations are in flight, each holding a slot from issue to retire. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
+Up to four operations are in flight, each holding a slot from issue to retire. The FIFO of merged flits has one entry less than the slots. An operation in the merge stage or in the encode register holds a slot too, and the encode register is empty only while the FIFO holds at most the flit merged in the cycle before, so a merged flit always finds room. The merge checker asserts that the slots equal the operations in the three places (a_slots_held) and that the FIFO never refuses a merged flit. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). CompData flits for DAT out and flits for memory W wait in FIFOs of three entries, which reserve room in the same way. A flit holds its entry from the bank grant to its send or W handshake, two cycles later at the earliest, so three entries keep one flit a cycle. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
 
-At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks sit in a table of 32 entries of 64 bits, and every line keeps the 5-bit number of its entry beside its DMA-write flag. The table, the entry numbers and the free vector take 2,720 flops, against 8,192 for a mask per line (an estimate from the RTL, see `Storage outside the RAM macros`_).
+At most 32 DMA trackers are held at once (the tracker's DMA quota), so the masks sit in a table of 32 entries of 64 bits, and every line keeps the 5-bit number of its entry beside its DMA-write flag. The table with its 64 empty flags, the entry numbers and the free vector take 2,784 flops, against 8,192 for a mask per line (an estimate from the RTL, see `Storage outside the RAM macros`_).
 
 * An allocation with al_dma_write takes the lowest free entry, which a priority encoder finds in a 32-bit free vector, writes its number for the line and clears the entry's masks.
 * wr_release from the I/O port returns the entry and clears the flag. The port sends it after the memory B response, so the memory write has read its strobes and every merge of the line has retired.
 * The strobe read of the memory write goes through the entry number, which adds a 128-to-1 selection of 5 bits in front of the 32-to-1 selection of the mask.
 * The mask read at issue uses an entry number that was looked up when the W beat entered its FIFO or the snoop flit entered the merge queue, so the issue stage has no selection by tracker. The entry of a line cannot change while its beats or snoop flits wait, because it is taken at allocation, before any of them, and returned after the memory write.
 
-The table size is the DMA_LINES parameter of lhn_databuf_merge (32), which must match the tracker's DMA quota. The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line and carries the entry number that the line holds, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
+The table size is the DMA_LINES parameter of lhn_databuf_merge (32), which must match the tracker's DMA quota. The entries have no reset, because a line clears its entry when it takes it, and nothing reads an entry that no live line holds. The clear sets an empty flag for each flit of the entry, and a mask reads as zero while its flag is set. The first merge of the flit writes its mask and clears the flag. The 2,048 mask bits then have the merge update as their only write, and only the 64 flags take the allocation as a second one. The merge checker keeps the owner of every entry and asserts that an allocation finds a free entry, that a line takes and returns its entry once, that no two live lines share an entry, that the count of live lines and free entries adds up to 32, that every issued operation belongs to a live DMA write line and carries the entry number that the line holds, and that no operation of a line is in flight when it is released. unit_databuf_dma holds 32 write lines open at once and finishes them in random order, each release followed by a new line, so entries are reused while the others hold their bytes.
 
 The merge event register shares the event port with DAT in and memory R. Its event goes when the others are idle or when its turn comes, and never ahead of a half-full DAT-in event FIFO.
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit and the operand are registered and enter the atomic unit. The result flit waits in a write-back queue for its bank, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
+The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit is registered, and in the same cycle the operand flit is read from its queue slot into the register stage beside it, so the operand needs no register between the queue and the atomic unit. The queue keeps the operand's header in a FIFO and its flit in the slot of the same number, which a push can reuse only from the cycle of that read on. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
 
 DAT in and RSP in
 -----------------
 
-Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of eight flits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
+Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The FIFO keeps a flit as it came, and the head is encoded on its way to its bank, so the entries hold no check bits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +469,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
      - a_dat_bad_opcode
 
-Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
+Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
 
 unit_databuf holds DAT out without credits for 600 cycles while it sends 16 Atomics under the credit rule, with WriteData and snoop data of other lines on three cycles in four. It checks that the head waits at most eight cycles, that the FIFO stays at or below four flits, that an operand waited for a full ALU while DAT in ran, and every old value and result line against the C reference of the operations.
 
@@ -1164,7 +1164,7 @@ On the placed slice the worst path is the crossing from the data buffer's DMA me
 Storage outside the RAM macros
 ------------------------------
 
-RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit f1f6e00, and the array sizes from the declarations.
+RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM macro for an array of more than 4,096 bits and flops for a smaller one. Everything else is flops. The table lists every unit with more than 2,000 flops at full size. The flop counts are from make synth at 4,096 sets on the RTL of commit f1f6e00, and the array sizes from the declarations. The data buffer's count is older than its operand queue and its area cuts (below), and its arrays are listed as they are declared now.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1176,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
      - Access
    * - lhn_databuf
      - 22,057
-     - DAT-in FIFO 8 x 319 (2,552), merge queue 8 x 275 (2,200), W beat FIFO 2 x 302 (604), byte masks 32 x 64 (2,048) with 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), atomic operand queue 13 x 281 (3,653, added after this count), six flit FIFOs of four entries (1,040 to 1,200 each), flit registers of the ALU and the merge pipeline
+     - atomic operand queue 13 x 21 headers and 13 x 260 flits (3,653), merge queue 8 x 275 (2,200), byte masks 32 x 64 (2,048) with 64 empty flags and 640 bits of entry numbers, atomic operand table 128 x 13 (1,664), DAT-in FIFO 5 x 287 (1,435), write-back queue 4 x 268 (1,072), R answer FIFO 4 x 260 (1,040), memory-write FIFO 3 x 292 (876), DAT-out FIFO 3 x 284 (852), merged-flit FIFO 3 x 273 (819), W beat FIFO 2 x 302 (604), old-value queue 4 x 150 (600), flit registers of the ALU and the merge pipeline
      - FIFOs and tables, a row at a time
    * - lhn_ingress
      - 12,317
@@ -1209,7 +1209,7 @@ RAMs sit behind lhn_ram_1p and lhn_ram_1r1w, which place a register-file or SRAM
 
 The I/O port's count is from before two later changes: each order unit lost its tail table (1,504 flops fewer per unit at the layout size, make synth-layout LAYOUT_UNIT=ioport), and the R beat and answer FIFOs gained an entry (292 flops). make synth at full size has not been run since.
 
-At the layout size the four largest units split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5, and for the I/O port of commit 12dd1d1. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic.
+At the layout size the I/O port, the tracker and the filter split as below, from make synth-layout LAYOUT_UNIT=<unit> on the RTL of commit 644b9e5, and for the I/O port of commit 12dd1d1. The flow keeps a submodule as its own block only above its size limit, so the cells of smaller submodules (the tracker's response unit, the filter's SECDED coders, the FIFOs of the I/O port's top) are counted in the unit's own logic. The data buffer follows in a table of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1220,61 +1220,6 @@ At the layout size the four largest units split as below, from make synth-layout
      - Cells
      - Flops
      - Macros
-   * - lhn_databuf
-     - u_dma (DMA masks and merge)
-     - 68,097
-     - 7,952
-     -
-   * -
-     - u_atomic
-     - 31,918
-     - 5,241
-     -
-   * -
-     - u_din_fifo (DAT-in FIFO)
-     - 14,579
-     - 2,565
-     -
-   * -
-     - unit's own logic
-     - 13,210
-     - 613
-     -
-   * -
-     - u_mem (memory R and W)
-     - 12,915
-     - 1,250
-     -
-   * -
-     - u_out (DAT out)
-     - 12,442
-     - 1,513
-     -
-   * -
-     - u_evt (buffer events)
-     - 4,399
-     - 811
-     -
-   * -
-     - u_atomic_dec (four SECDED decoders)
-     - 2,780
-     - 0
-     -
-   * -
-     - u_din_enc (SECDED encoder)
-     - 1,339
-     - 0
-     -
-   * -
-     - four bank wrappers
-     - 12
-     - 0
-     - 8 (fakeram7_64x256)
-   * -
-     - total
-     - 161,691
-     - 19,945
-     - 8
    * - lhn_ioport
      - unit's own logic, with the AW, AR, candidate and B FIFOs
      - 16,043
@@ -1365,6 +1310,151 @@ At the layout size the four largest units split as below, from make synth-layout
      - 44,780
      - 5,806
      - 24
+
+Data buffer area cuts
+^^^^^^^^^^^^^^^^^^^^^
+
+The data buffer was the largest unit at the layout size, so we cut what it held twice or larger than its rules need, without giving up a function, a check, or a throughput or latency figure. The cuts, one commit each, are:
+
+* The DAT-in FIFO has five entries instead of eight, one more than the urgent level that bounds it (see `DAT in and RSP in`_).
+* The old-value queue of the atomic path keeps the low 16 bytes and one poison bit, because the rest of an old value is zero and its poison covers the whole flit.
+* The FIFO of merged flits has three entries, one less than the merge slots (see `Data buffer`_).
+* Each bank has one SECDED decoder, which its readers share, instead of one decoder a reader (four instead of five).
+* The DAT-in FIFO and the atomic write-back queue keep their flits unencoded, and the encoder sits behind the queue head. This saves 32 check bits an entry.
+* A new DMA write line sets an empty flag for each flit of its mask entry instead of clearing the 64 mask bytes, so the 2,048 mask bits lose their second write port.
+* The DAT-out and memory-write FIFOs have three entries instead of four, which keeps one flit a cycle (see `Data buffer`_).
+* An atomic operand flit goes from its queue slot straight into the ALU's input register, without the register that it passed through after the target read.
+
+make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit before the cuts (80bfd53) and on each cut. Every run kept positive setup slack at the slow corner with no port path end that misses. The four bank decoders took between 8,468 and 10,732 cells in these runs with the same decoder RTL, because Yosys and ABC map them differently from run to run, so the cell figure of a single cut is good to about 2,000 cells. The flop counts are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 52 12 12 12
+
+   * - Commit
+     - Cut
+     - Cells
+     - Flops
+     - Setup slack
+   * - 80bfd53
+     - before the cuts
+     - 177,130
+     - 23,618
+     - +157.2 ps
+   * - ee61250
+     - DAT-in FIFO of five entries
+     - 171,277
+     - 22,660
+     - +157.2 ps
+   * - 7174343
+     - old values of 16 bytes and one poison bit
+     - 167,957
+     - 22,136
+     - +140.0 ps
+   * - 47b12a4
+     - merged-flit FIFO of three entries
+     - 164,447
+     - 21,862
+     - +158.0 ps
+   * - 9c7a8d2
+     - one decoder a bank
+     - 162,213
+     - 21,862
+     - +155.4 ps
+   * - d901a7f
+     - unencoded DAT-in and write-back queues
+     - 158,288
+     - 21,574
+     - +165.0 ps
+   * - 50e3758
+     - empty flags for the byte masks
+     - 153,043
+     - 21,638
+     - +172.0 ps
+   * - 7d6ab88
+     - DAT-out and memory-write FIFOs of three entries
+     - 147,821
+     - 21,060
+     - +168.4 ps
+   * - 03a0035
+     - operand flit read from its queue slot
+     - 146,560
+     - 20,812
+     - +165.8 ps
+
+Per submodule, before the cuts (commit 80bfd53) and after them (commit 03a0035). The eight RAM macros (fakeram7_64x256) sit in the four bank wrappers in both runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Submodule
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+   * - u_dma (DMA masks, merge and R reads)
+     - 67,981
+     - 7,952
+     - 52,067
+     - 7,742
+   * - u_atomic (operand queue, ALU, write-back and old-value queues)
+     - 55,508
+     - 9,192
+     - 48,630
+     - 8,292
+   * - u_din_fifo (DAT-in FIFO)
+     - 14,579
+     - 2,565
+     - 7,860
+     - 1,447
+   * - u_out (DAT out)
+     - 12,586
+     - 1,513
+     - 7,291
+     - 1,228
+   * - u_mem (memory R and W)
+     - 12,578
+     - 1,250
+     - 7,179
+     - 957
+   * - four bank decoders (inside the readers before)
+     -
+     -
+     - 9,652
+     - 0
+   * - unit's own logic
+     - 7,449
+     - 319
+     - 7,513
+     - 319
+   * - u_evt (buffer events)
+     - 4,432
+     - 811
+     - 4,432
+     - 811
+   * - u_din_enc (SECDED encoder)
+     - 1,339
+     - 0
+     - 1,339
+     - 0
+   * - u_bank_arb (bank arbiters)
+     - 666
+     - 16
+     - 585
+     - 16
+   * - four bank wrappers
+     - 12
+     - 0
+     - 12
+     - 0
+   * - total
+     - 177,130
+     - 23,618
+     - 146,560
+     - 20,812
+
+The full-size figure of make synth (190,486 cells on the release RTL) has not been measured again after the cuts.
 
 The arrays of the data buffer and the memory port are written and read a row at a time, but each is below the macro limit, so the wrapper would keep them in flops as well. The FIFOs also present their head without a read cycle, which a RAM with a registered read could only do with a prefetch register. We left them in lhn_fifo.
 

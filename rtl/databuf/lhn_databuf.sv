@@ -57,24 +57,28 @@ module lhn_databuf
   localparam int unsigned ERR_MERGE_RD = 4;
   localparam int unsigned ERR_DMA_READ = 5;
 
-  localparam int unsigned DIN_DEPTH = 8;
-  localparam int unsigned DIN_URGENT = DIN_DEPTH / 2;
+  // From the urgent level on the head leaves every cycle, so the FIFO holds at
+  // most DIN_URGENT flits. The extra entry takes the flit that arrives in the
+  // cycle the head leaves at that level, because lhn_fifo refuses a push when full.
+  localparam int unsigned DIN_URGENT = 4;
+  localparam int unsigned DIN_DEPTH = DIN_URGENT + 1;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned CD_DEPTH = 2;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 3;  // grant to send takes two cycles
   localparam int unsigned ATOMIC_DEPTH = 4;
 
   typedef struct packed {
-    logic [TRK_W-1:0]   trk;
-    logic               idx;
-    lhn_buf_evt_e       kind;
-    logic               cancel;
-    logic               poisoned;  // some word of this flit
-    logic               dirty;
-    logic               atomic;    // operand for the ALU, not stored
-    logic [AGENT_W-1:0] agent;
-    logic [TXN_W-1:0]   txn;
-    logic [RAM_W-1:0]   row;
+    logic [TRK_W-1:0]          trk;
+    logic                      idx;
+    lhn_buf_evt_e              kind;
+    logic                      cancel;
+    logic                      poisoned;  // some word of this flit
+    logic                      dirty;
+    logic                      atomic;    // operand for the ALU, not stored
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          txn;
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
   } din_t;
 
   logic [NUM_PORTS-1:0] port_req;
@@ -82,6 +86,10 @@ module lhn_databuf
   logic [ROW_IDX_W-1:0] port_row[NUM_PORTS];
   logic [NUM_PORTS-1:0] port_grant;
   logic [RAM_W-1:0] bank_rdata[NUM_BANKS];
+  logic [FLIT_DATA_W-1:0] bank_data[NUM_BANKS];  // checked and corrected
+  logic [WORDS_PER_FLIT-1:0] bank_poison[NUM_BANKS];
+  logic [NUM_BANKS-1:0] bank_ce;
+  logic [NUM_BANKS-1:0] bank_ue;
   logic [NUM_PORTS-1:0] port_hold;  // error event of the port not yet logged
 
   // DAT IN REGISTER
@@ -148,8 +156,7 @@ module lhn_databuf
   /* verilator lint_on UNUSEDSIGNAL */
   logic [       NUM_TRACKERS-1:0] din_poison_saved;
   logic                           din_divert;  // snoop data for a DMA write line
-  logic [        FLIT_DATA_W-1:0] din_data;
-  logic [     WORDS_PER_FLIT-1:0] din_poison;
+  logic [              RAM_W-1:0] din_row;
 
   always_comb begin
     din_push.trk      = din_in_trk;
@@ -161,13 +168,9 @@ module lhn_databuf
     din_push.atomic   = din_in_atomic;
     din_push.agent    = din_in_agent;
     din_push.txn      = din_in_txn;
+    din_push.data     = din_in_data;
+    din_push.poison   = din_in_poison;
   end
-
-  lhn_databuf_enc u_din_enc (
-      .data  (din_in_data),
-      .poison(din_in_poison),
-      .row   (din_push.row)
-  );
 
   lhn_fifo #(
       .WIDTH($bits(din_t)),
@@ -199,14 +202,13 @@ module lhn_databuf
       port_grant[PORT_DAT_IN]);
   assign din_evt_push = din_pop && din_head.idx && !din_head.atomic && !din_divert;
 
-  // Snoop data for the merge is sliced from its freshly encoded row, which has
-  // no error to correct.
-  always_comb begin
-    for (int w = 0; w < WORDS_PER_FLIT; w++) begin
-      din_data[w*WORD_W+:WORD_W] = din_head.row[w*CELL_W+:WORD_W];
-      din_poison[w]              = din_head.row[w*CELL_W+CELL_W-1];
-    end
-  end
+  // The head is encoded on its way to the bank. The FIFO keeps the flit as it
+  // came, which saves the check bits of every entry.
+  lhn_databuf_enc u_din_enc (
+      .data  (din_head.data),
+      .poison(din_head.poison),
+      .row   (din_row)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -246,7 +248,10 @@ module lhn_databuf
       .w_bank        (port_bank[PORT_MEM_WR]),
       .w_row         (port_row[PORT_MEM_WR]),
       .w_grant       (port_grant[PORT_MEM_WR]),
-      .bank_rdata    (bank_rdata),
+      .bank_data     (bank_data),
+      .bank_poison   (bank_poison),
+      .bank_ce       (bank_ce),
+      .bank_ue       (bank_ue),
       .strb          (wr_strb),
       .err           (wr_err)
   );
@@ -288,13 +293,16 @@ module lhn_databuf
       .operand_agent  (din_head.agent),
       .operand_txn    (din_head.txn),
       .operand_idx    (din_head.idx),
-      .operand_data   (din_data),
-      .operand_poison (din_poison),
+      .operand_data   (din_head.data),
+      .operand_poison (din_head.poison),
       .rd_req         (port_req[PORT_ATOMIC_RD]),
       .rd_bank        (port_bank[PORT_ATOMIC_RD]),
       .rd_row         (port_row[PORT_ATOMIC_RD]),
       .rd_grant       (port_grant[PORT_ATOMIC_RD]),
-      .bank_rdata     (bank_rdata),
+      .bank_data      (bank_data),
+      .bank_poison    (bank_poison),
+      .bank_ce        (bank_ce),
+      .bank_ue        (bank_ue),
       .take_valid     (dout.at_take_valid),
       .take_trk       (dout.at_take_trk),
       .wb_valid       (atomic_wb_valid),
@@ -331,7 +339,6 @@ module lhn_databuf
 
   lhn_databuf_out #(
       .NUM_TRACKERS(NUM_TRACKERS),
-      .RAM_W       (RAM_W),
       .CD_DEPTH    (CD_DEPTH),
       .OUT_DEPTH   (OUT_DEPTH)
   ) u_out (
@@ -347,7 +354,10 @@ module lhn_databuf
       .rd_bank       (port_bank[PORT_DAT_OUT]),
       .rd_row        (port_row[PORT_DAT_OUT]),
       .rd_grant      (port_grant[PORT_DAT_OUT]),
-      .bank_rdata    (bank_rdata),
+      .bank_data     (bank_data),
+      .bank_poison   (bank_poison),
+      .bank_ce       (bank_ce),
+      .bank_ue       (bank_ue),
       .old_valid     (old_valid),
       .old_pop       (old_pop),
       .old_trk       (old_trk),
@@ -392,8 +402,8 @@ module lhn_databuf
       .snp_idx        (din_head.idx),
       .snp_dirty      (din_head.dirty),
       .snp_line_poison(din_head.poisoned || din_poison_saved[din_head.trk[TRK_IDX_W-1:0]]),
-      .snp_data       (din_data),
-      .snp_poison     (din_poison),
+      .snp_data       (din_head.data),
+      .snp_poison     (din_head.poison),
       .snp_divert     (din_divert),
       .mrg_rd_req     (port_req[PORT_MERGE_RD]),
       .mrg_rd_bank    (port_bank[PORT_MERGE_RD]),
@@ -408,7 +418,10 @@ module lhn_databuf
       .rd_bank        (port_bank[PORT_DMA_READ]),
       .rd_row         (port_row[PORT_DMA_READ]),
       .rd_grant       (port_grant[PORT_DMA_READ]),
-      .bank_rdata     (bank_rdata),
+      .bank_data      (bank_data),
+      .bank_poison    (bank_poison),
+      .bank_ce        (bank_ce),
+      .bank_ue        (bank_ue),
       .strb_trk       (mem_wdata.req_trk),
       .strb_idx       (mem_wdata.req_idx),
       .strb           (wr_strb),
@@ -451,7 +464,7 @@ module lhn_databuf
         bank_grant[b][PORT_ATOMIC] || bank_grant[b][PORT_MERGE_WR];
 
     always_comb begin
-      if (bank_grant[b][PORT_DAT_IN]) wdata = din_head.row;
+      if (bank_grant[b][PORT_DAT_IN]) wdata = din_row;
       else if (bank_grant[b][PORT_ATOMIC]) wdata = atomic_wb_row;
       else if (bank_grant[b][PORT_MERGE_WR]) wdata = merge_wdata;
       else wdata = mem_row;
@@ -474,6 +487,16 @@ module lhn_databuf
         .addr (addr),
         .wdata(wdata),
         .rdata(bank_rdata[b])
+    );
+
+    // A bank's row goes to one reader a cycle, so the readers share one
+    // decoder a bank and each takes the result of the bank it read.
+    lhn_databuf_dec u_dec (
+        .row   (bank_rdata[b]),
+        .data  (bank_data[b]),
+        .poison(bank_poison[b]),
+        .ce    (bank_ce[b]),
+        .ue    (bank_ue[b])
     );
   end
 

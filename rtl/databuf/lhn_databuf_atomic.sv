@@ -35,11 +35,14 @@ module lhn_databuf_atomic
     input logic [WORDS_PER_FLIT-1:0] operand_poison,
 
     // TARGET READ
-    output logic                  rd_req,
-    output logic [BANK_IDX_W-1:0] rd_bank,
-    output logic [ ROW_IDX_W-1:0] rd_row,
-    input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
+    output logic                      rd_req,
+    output logic [    BANK_IDX_W-1:0] rd_bank,
+    output logic [     ROW_IDX_W-1:0] rd_row,
+    input  logic                      rd_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
 
     // OPERAND TAKEN, CREDIT BACK TO THE TRACKER
     output logic             take_valid,
@@ -73,6 +76,9 @@ module lhn_databuf_atomic
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LATENCY = 3;  // of lhn_atomic
   localparam int unsigned FLIGHT_W = 4;  // bank read, issue register and the ALU stages
+  localparam int unsigned OLD_W = 128;  // old value of a 16-byte CAS, the widest
+  localparam int unsigned SLOT_W = $clog2(ATOMIC_CREDITS);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(ATOMIC_CREDITS - 1);
 
   typedef struct packed {
     lhn_atomic_op_e        op;
@@ -87,26 +93,30 @@ module lhn_databuf_atomic
   } side_t;
 
   typedef struct packed {
-    logic [TRK_W-1:0] trk;
-    logic             idx;
-    logic [RAM_W-1:0] row;
-  } wb_t;
-
-  typedef struct packed {
     logic [TRK_W-1:0]          trk;
-    side_t                     side;
-    logic [FLIT_DATA_W-1:0]    data;
-    logic [WORDS_PER_FLIT-1:0] poison;
-  } old_t;
-
-  typedef struct packed {
-    logic [TRK_W-1:0]          trk;
-    logic [AGENT_W-1:0]        agent;
-    logic [TXN_W-1:0]          txn;
     logic                      idx;
     logic [FLIT_DATA_W-1:0]    data;
     logic [WORDS_PER_FLIT-1:0] poison;
+  } wb_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    side_t            side;
+    logic [OLD_W-1:0] data;
+    logic             poison;
+  } old_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0]   trk;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic               idx;
   } operand_t;
+
+  typedef struct packed {
+    logic [FLIT_DATA_W-1:0]    data;
+    logic [WORDS_PER_FLIT-1:0] poison;
+  } flit_t;
 
   // OPERAND TABLE
   // The decision writes the operation, and the GoWrite arms the tracker. Only
@@ -134,23 +144,28 @@ module lhn_databuf_atomic
 
   // OPERAND QUEUE
   // The operand leaves the DAT-in head in the cycle it gets there and waits
-  // here for room in the ALU.
-  operand_t                                operand_in;
-  operand_t                                operand_head;
-  logic                                    operand_valid;
+  // here for room in the ALU. The FIFO holds the header, and the flit sits in
+  // the slot of the same number until the ALU's input register takes it in
+  // the cycle after the target read, so it needs no register of its own on
+  // the way. A push can reuse that slot in the cycle of the read at the
+  // earliest, and the read takes the old flit before the write lands.
+  operand_t operand_in;
+  operand_t operand_head;
+  logic operand_valid;
+  logic operand_push_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    operand_push_ready;  // read by the bound checker
-  logic     [$clog2(ATOMIC_CREDITS+1)-1:0] operand_count;
+  logic [$clog2(ATOMIC_CREDITS+1)-1:0] operand_count;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    space;
+  logic space;
+  flit_t operand_flit[ATOMIC_CREDITS];
+  logic [SLOT_W-1:0] flit_write_slot;
+  logic [SLOT_W-1:0] flit_read_slot;  // of the queue head
 
   assign operand_in = '{
           trk: operand_trk,
           agent: operand_agent,
           txn: operand_txn,
-          idx: operand_idx,
-          data: operand_data,
-          poison: operand_poison
+          idx: operand_idx
       };
 
   lhn_fifo #(
@@ -168,6 +183,25 @@ module lhn_databuf_atomic
       .count     (operand_count)
   );
 
+  // The slots follow the FIFO's own pointers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flit_write_slot <= '0;
+      flit_read_slot  <= '0;
+    end else begin
+      if (operand_push && operand_push_ready) begin
+        flit_write_slot <= (flit_write_slot == SLOT_LAST) ? '0 : flit_write_slot + 1'b1;
+      end
+      if (rd_grant) flit_read_slot <= (flit_read_slot == SLOT_LAST) ? '0 : flit_read_slot + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (operand_push && operand_push_ready) begin
+      operand_flit[flit_write_slot] <= '{data: operand_data, poison: operand_poison};
+    end
+  end
+
   // TARGET READ
   // The target flit sits where the operand would have been written.
   logic                      issue_start;
@@ -176,8 +210,7 @@ module lhn_databuf_atomic
   logic [         TRK_W-1:0] issue_trk;
   logic [       AGENT_W-1:0] issue_agent;
   logic [         TXN_W-1:0] issue_txn;
-  logic [   FLIT_DATA_W-1:0] issue_operand;
-  logic [WORDS_PER_FLIT-1:0] issue_operand_poison;
+  logic [        SLOT_W-1:0] issue_slot;
   logic [   FLIT_DATA_W-1:0] issue_target;
   logic [WORDS_PER_FLIT-1:0] issue_target_poison;
   logic                      issue_ce;
@@ -195,25 +228,21 @@ module lhn_databuf_atomic
 
   always_ff @(posedge clk) begin
     if (issue_start) begin
-      issue_bank           <= rd_bank;
-      issue_trk            <= operand_head.trk;
-      issue_agent          <= operand_head.agent;
-      issue_txn            <= operand_head.txn;
-      issue_operand        <= operand_head.data;
-      issue_operand_poison <= operand_head.poison;
+      issue_bank  <= rd_bank;
+      issue_trk   <= operand_head.trk;
+      issue_agent <= operand_head.agent;
+      issue_txn   <= operand_head.txn;
+      issue_slot  <= flit_read_slot;
     end
   end
 
-  lhn_databuf_dec u_target_dec (
-      .row   (bank_rdata[issue_bank]),
-      .data  (issue_target),
-      .poison(issue_target_poison),
-      .ce    (issue_ce),
-      .ue    (issue_ue)
-  );
+  assign issue_target        = bank_data[issue_bank];
+  assign issue_target_poison = bank_poison[issue_bank];
+  assign issue_ce            = bank_ce[issue_bank];
+  assign issue_ue            = bank_ue[issue_bank];
 
-  assign take_valid = issue_valid;
-  assign take_trk   = issue_trk;
+  assign take_valid          = issue_valid;
+  assign take_trk            = issue_trk;
 
   always_comb begin
     err       = '0;
@@ -248,8 +277,8 @@ module lhn_databuf_atomic
       in_side           <= '{agent: issue_agent, txn: issue_txn, idx: issue_param.offset[5]};
       in_target         <= issue_target;
       in_target_poison  <= issue_target_poison;
-      in_operand        <= issue_operand;
-      in_operand_poison <= issue_operand_poison;
+      in_operand        <= operand_flit[issue_slot].data;
+      in_operand_poison <= operand_flit[issue_slot].poison;
     end
   end
 
@@ -300,14 +329,10 @@ module lhn_databuf_atomic
   logic               old_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wb_push.trk = out_trk;
-  assign wb_push.idx = side_pipe[LATENCY-1].idx;
-
-  lhn_databuf_enc u_wb_enc (
-      .data  (out_line),
-      .poison(out_line_poison),
-      .row   (wb_push.row)
-  );
+  assign wb_push.trk    = out_trk;
+  assign wb_push.idx    = side_pipe[LATENCY-1].idx;
+  assign wb_push.data   = out_line;
+  assign wb_push.poison = out_line_poison;
 
   lhn_fifo #(
       .WIDTH($bits(wb_t)),
@@ -326,7 +351,13 @@ module lhn_databuf_atomic
 
   assign wb_trk = wb_head.trk;
   assign wb_idx = wb_head.idx;
-  assign wb_row = wb_head.row;
+
+  // The head is encoded on its way to the bank, so the queue holds no check bits.
+  lhn_databuf_enc u_wb_enc (
+      .data  (wb_head.data),
+      .poison(wb_head.poison),
+      .row   (wb_row)
+  );
 
   // The tracker may write the line to memory once the result is in the bank.
   always_ff @(posedge clk) begin
@@ -339,6 +370,8 @@ module lhn_databuf_atomic
   end
 
   // OLD VALUE QUEUE
+  // The ALU's old value is zero above its low 16 bytes and poisoned as a whole
+  // (a_old_zero_above and a_old_poison_whole), so the queue keeps only those.
   old_t               old_push;
   old_t               old_head;
   logic [COUNT_W-1:0] old_count;
@@ -346,8 +379,8 @@ module lhn_databuf_atomic
   assign old_push = '{
           trk: out_trk,
           side: side_pipe[LATENCY-1],
-          data: out_old,
-          poison: out_old_poison
+          data: out_old[OLD_W-1:0],
+          poison: out_old_poison[0]
       };
 
   lhn_fifo #(
@@ -369,8 +402,8 @@ module lhn_databuf_atomic
   assign old_agent  = old_head.side.agent;
   assign old_txn    = old_head.side.txn;
   assign old_idx    = old_head.side.idx;
-  assign old_data   = old_head.data;
-  assign old_poison = old_head.poison;
+  assign old_data   = FLIT_DATA_W'(old_head.data);
+  assign old_poison = {WORDS_PER_FLIT{old_head.poison}};
 
   // RESERVATION
   // An operation takes room in both queues when its target read is granted,
@@ -386,6 +419,8 @@ module lhn_databuf_atomic
 
   // UNUSED
   logic unused_applied;
+  logic unused_old;
   assign unused_applied = out_applied;
+  assign unused_old = |{out_old[FLIT_DATA_W-1:OLD_W], out_old_poison[WORDS_PER_FLIT-1:1]};
 
 endmodule

@@ -41,16 +41,19 @@ module lhn_databuf_merge
     output logic                      snp_divert,       // taken into the merge queue
 
     // BANK PORTS
-    output logic                  rd_req,
-    output logic [BANK_IDX_W-1:0] rd_bank,
-    output logic [ ROW_IDX_W-1:0] rd_row,
-    input  logic                  rd_grant,
-    input  logic [     RAM_W-1:0] bank_rdata[4],
-    output logic                  wr_req,
-    output logic [BANK_IDX_W-1:0] wr_bank,
-    output logic [ ROW_IDX_W-1:0] wr_row,
-    output logic [     RAM_W-1:0] wr_data,
-    input  logic                  wr_grant,
+    output logic                      rd_req,
+    output logic [    BANK_IDX_W-1:0] rd_bank,
+    output logic [     ROW_IDX_W-1:0] rd_row,
+    input  logic                      rd_grant,
+    input  logic [   FLIT_DATA_W-1:0] bank_data  [4],
+    input  logic [WORDS_PER_FLIT-1:0] bank_poison[4],
+    input  logic [               3:0] bank_ce,
+    input  logic [               3:0] bank_ue,
+    output logic                      wr_req,
+    output logic [    BANK_IDX_W-1:0] wr_bank,
+    output logic [     ROW_IDX_W-1:0] wr_row,
+    output logic [         RAM_W-1:0] wr_data,
+    input  logic                      wr_grant,
 
     // STROBES OF A MEMORY WRITE FLIT
     input  logic [     TRK_W-1:0] strb_trk,
@@ -75,6 +78,7 @@ module lhn_databuf_merge
   localparam int unsigned SLOTS = 4;  // operations from issue to bank write
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned MERGED_DEPTH = SLOTS - 1;
   localparam int unsigned ENTRIES = (DMA_LINES < NUM_TRACKERS) ? DMA_LINES : NUM_TRACKERS;
   localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
@@ -163,8 +167,14 @@ module lhn_databuf_merge
     if (entry_alloc) entry_of[al_trk[TRK_IDX_W-1:0]] <= entry_new;
   end
 
+  // A flit's mask reads as empty from the allocation of its line until its
+  // first merge writes it, so allocation sets a flag and leaves the mask alone.
+  logic [ENTRIES-1:0][1:0] mask_empty;
+  logic [FLIT_BYTES-1:0] strb_mask;
+
   assign strb_entry = entry_of[strb_trk[TRK_IDX_W-1:0]];
-  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? mask[strb_entry][strb_idx] : '1;
+  assign strb_mask = mask_empty[strb_entry][strb_idx] ? '0 : mask[strb_entry][strb_idx];
+  assign strb = dma_line[strb_trk[TRK_IDX_W-1:0]] ? strb_mask : '1;
 
   // MERGE QUEUE
   // Snoop data of a DMA write line leaves the DAT-in head at once. The tracker
@@ -245,19 +255,20 @@ module lhn_databuf_merge
   // ISSUE
   // Snoop data goes ahead of W beats. A merge that reads its flit waits while
   // an older operation on that flit has not written it yet.
-  op_t                            head;
-  logic                           head_valid;
-  logic [FLIT_BYTES-1:0]          other_mask;
-  logic [FLIT_BYTES-1:0]          mask_next;
-  logic                           hazard;
-  logic                           room;
-  logic                           issue;
-  logic                           retire;
-  logic [     SLOTS-1:0]          slot_valid;
-  logic [     SLOTS-1:0][TRK_W:0] slot_flit;
-  logic [SLOT_IDX_W-1:0]          slot_tail;
-  logic [SLOT_IDX_W-1:0]          slot_head;
-  logic [SLOT_CNT_W-1:0]          slot_count;
+  op_t                                   head;
+  logic                                  head_valid;
+  logic [FLIT_BYTES-1:0]                 other_mask;
+  logic [FLIT_BYTES-1:0]                 mask_next;
+  logic [           1:0][FLIT_BYTES-1:0] line_mask;  // both flits of the head's line
+  logic                                  hazard;
+  logic                                  room;
+  logic                                  issue;
+  logic                                  retire;
+  logic [     SLOTS-1:0]                 slot_valid;
+  logic [     SLOTS-1:0][       TRK_W:0] slot_flit;
+  logic [SLOT_IDX_W-1:0]                 slot_tail;
+  logic [SLOT_IDX_W-1:0]                 slot_head;
+  logic [SLOT_CNT_W-1:0]                 slot_count;
 
   always_comb begin
     head       = '0;
@@ -279,8 +290,12 @@ module lhn_databuf_merge
       head.event_due = beat_head.last;
       head_entry     = beat_head.entry;
     end
-    head.mask  = mask[head_entry][head.idx];
-    other_mask = mask[head_entry][!head.idx];
+    // One selection by entry serves both flits of the line.
+    for (int f = 0; f < 2; f++) begin
+      line_mask[f] = mask_empty[head_entry][f] ? '0 : mask[head_entry][f];
+    end
+    head.mask  = line_mask[head.idx];
+    other_mask = line_mask[!head.idx];
     head.write = !(head.snoop && (&head.mask));
     head.read  = head.write && (head.mask != '0);
     if (head.snoop) mask_next = (queue_head_valid && queue_head.dirty) ? '1 : head.mask;
@@ -331,10 +346,15 @@ module lhn_databuf_merge
   // The mask changes at issue, so the next operation on the flit sees it.
   // Dirty snoop data makes the flit whole, so the memory write carries all
   // strobes. Clean data leaves the DMA strobes in place. The entries need no
-  // reset because a line clears its entry when it takes it.
+  // reset because a line marks its entry empty when it takes it. Clearing the
+  // mask itself would give each of its bits a second write port.
   always_ff @(posedge clk) begin
     if (issue) mask[head_entry][head.idx] <= mask_next;
-    if (entry_alloc) mask[entry_new] <= '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) mask_empty[head_entry][head.idx] <= 1'b0;
+    if (entry_alloc) mask_empty[entry_new] <= '1;
   end
 
   // READ STAGE
@@ -360,13 +380,10 @@ module lhn_databuf_merge
   logic                         old_ue;
   merged_t                      merged;
 
-  lhn_databuf_dec u_old_dec (
-      .row   (bank_rdata[{d_op.trk[0], d_op.idx}]),
-      .data  (old_data),
-      .poison(old_poison),
-      .ce    (old_ce),
-      .ue    (old_ue)
-  );
+  assign old_data   = bank_data[{d_op.trk[0], d_op.idx}];
+  assign old_poison = bank_poison[{d_op.trk[0], d_op.idx}];
+  assign old_ce     = bank_ce[{d_op.trk[0], d_op.idx}];
+  assign old_ue     = bank_ue[{d_op.trk[0], d_op.idx}];
 
   always_comb begin
     merged.snoop       = d_op.snoop;
@@ -392,18 +409,20 @@ module lhn_databuf_merge
   end
 
   // MERGED FLITS
-  // Every operation in flight holds a slot, so the FIFO always has room.
-  merged_t                       merged_head;
-  logic                          merged_head_valid;
-  logic                          merged_pop;
+  // Every operation in flight holds a slot, and the encode register is empty
+  // only while this FIFO holds at most the flit just merged. A merged flit
+  // therefore finds at most SLOTS - 2 others here besides the encode register.
+  merged_t                              merged_head;
+  logic                                 merged_head_valid;
+  logic                                 merged_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          merged_push_ready;  // read by the bound checker
-  logic    [$clog2(SLOTS+1)-1:0] merged_count;
+  logic                                 merged_push_ready;  // read by the bound checker
+  logic    [$clog2(MERGED_DEPTH+1)-1:0] merged_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lhn_fifo #(
       .WIDTH($bits(merged_t)),
-      .DEPTH(SLOTS)
+      .DEPTH(MERGED_DEPTH)
   ) u_merged_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
