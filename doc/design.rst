@@ -1157,9 +1157,11 @@ The first make pnr runs, before the release. Those under the 30% budget let a pa
      - stopped at 1 h 09 min, 2
      - 2.2 GB when stopped
 
-make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement and global placement, from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement. We turn timing-driven and routability-driven placement off to keep the run short. The flow stops before resizing, so a long net between units has no repeaters and its wire delay is pessimistic. The clock is ideal, and the reset net is left out as in synthesis. The report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory. syn/place_check.sh fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
+make place-slice is the one run that sees the wires between units. It takes the whole layout configuration through the stock flow's floorplan, macro placement, global placement and the buffering and sizing step after it (repair_design), from the same config and SDC as the unit runs, and times it at WC with wire parasitics estimated from the placement, once after global placement and once after buffering. We turn timing-driven and routability-driven placement off to keep the run short. Right after global placement a long net between units has no repeaters, so its wire delay is pessimistic. The buffering step adds repeaters and sizes drivers for slew, capacitance and fanout, but not for timing, which the flow repairs only in the clock tree step. The clock is ideal, and the reset net is left out as in synthesis. Each report gives the worst setup slack and its path (start, end, the units it crosses by instance name, its cells, and the split of its delay between wires and cells), with the run time and peak memory of the step. syn/place_check.sh checks the report after buffering and fails on a missing report, a line it cannot parse, an unplaced cell or negative setup slack.
 
-On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. The crossing now has a register (the request FIFO of the data buffer's R reads, see `Data buffer`_). make place-slice has not been run since, so the figures above are from before that change.
+On the placed slice the worst path is the crossing from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue: -2,345.4 ps after global placement, and -1,863.5 ps after the flow's repair_design step, which we ran by hand on the same placement (13,120 buffers inserted). The path has 74 cells and 4,853.4 ps of delay, 347.5 ps of it in wires, so the loss is mostly in cells driving their placed loads. The same path has +533.3 ps at full size on the netlist without wires. The crossing now has a register (the request FIFO of the data buffer's R reads, see `Data buffer`_).
+
+With that register (commit 5a93c11, before the data buffer's area cuts) the worst path after global placement is -1,501.7 ps, from ingress's candidate register through the tracker's P1 into the address of a filter bank macro (37 cells, 4,451.7 ps, 1,494.9 ps of it in wires). That is the P1 handshake whose unit budgets already miss (see above). After buffering the worst path is -684.7 ps inside the data buffer: the merge queue's head decides the merge issue, which requests the merge read port from the bank arbiter, and the grant comes back to pop the queue and update its count in the same cycle (65 cells, 3,662.1 ps, 200.2 ps in wires). The unit's netlist has +165.8 ps on it without wires. The run took 40 min 40 s to global placement and 20 min 6 s for buffering, with a peak of 3.5 GB. Closing the second path needs the merge issue to request the bank from registered state, so that the grant only pops the queue, and the first needs the tracker's candidate register per source (known issues in the README).
 
 Storage outside the RAM macros
 ------------------------------

@@ -125,8 +125,8 @@ Second review
      - Every unit port had 30% of the period as its maximum input and output delay. A unit may then spend 70% of the period from a register to an output and the next unit 70% from that input to a register, so a path between two units can need 140% of a period while both unit runs pass.
      - target missed
      - Every port carries 55%, which leaves 45% to each side and 10% to the wire between them, and a path from an input to an output of one unit gets its own share with set_max_delay (Port budgets of the unit layouts in the design notes). The whole slice is also placed and timed with wires estimated from placement, which no unit run sees.
-     - make pnr LAYOUT_UNIT=<unit> under the 55% budgets (regs, hazard, walker and memport passed), make synth-layout LAYOUT_UNIT=<unit> (tracker -929.3 ps and ingress -176.0 ps on the P1 handshake, the other eight meet), and make place-slice, which fails: after global placement the worst setup slack at WC is -2,345.4 ps, and -1,863.5 ps after the flow's buffering step run by hand, from the data buffer's DMA merge queue into the I/O port's read order queue (74 cells, 7% of the delay in wires). Both misses are known issues of the release
-     - regs, hazard, walker and memport routed and passed; tracker and ingress miss their budgets and make place-slice fails (known issues)
+     - make pnr LAYOUT_UNIT=<unit> under the 55% budgets, make synth-layout LAYOUT_UNIT=<unit> (tracker -929.3 ps and ingress -176.0 ps on the P1 handshake, the other eight meet), and make place-slice, which fails. On the release RTL the placed slice missed by 2,345.4 ps after global placement and by 1,863.5 ps after the flow's buffering step, on the crossing from the data buffer's DMA merge queue into the I/O port's read order queue, which now has a register. With it the placed slice misses by 1,501.7 ps after global placement (ingress through the tracker's P1 into the filter) and by 684.7 ps after buffering (a request and grant loop inside the data buffer's merge issue)
+     - regs, hazard, walker, memport, snoop and the I/O port routed and passed; the filter run stopped in the clock tree step; tracker and ingress miss their budgets and make place-slice fails (known issues)
 
 Hazard pipeline review
 ======================

@@ -1,6 +1,6 @@
 # Louiseville-HN
 
-Version 1.0. The release notes are in doc/release.rst.
+Version 1.0, with the changes listed after the release notes in doc/release.rst (the VERSION register still reads 1.0).
 
 Louiseville-HN is one home-node slice of a 32-cluster server processor. It is the point of coherence and serialization for a hashed sixteenth of physical memory. Agents (the cluster L2 caches) reach it over a credited four-channel protocol of our own, memory sits behind a 256-bit AXI4 master, and software configures it over APB. The RTL is hand-written SystemVerilog.
 
@@ -100,7 +100,7 @@ The requirements' layout is the slice with a 4,096-entry filter (256 sets). The 
 
 We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice. A path between two units must fit in one period, with 45% of it in the sender, 10% for the wire and 45% in the receiver, so every port but the clock has 55% of the period as its maximum input and output delay, 5% as its minimum input delay and 0 as its minimum output delay. A path from an input to an output of one unit gets its own share of the period with set_max_delay, taken from its place in the slice, and its neighbours on that path get matching port delays. A port driven straight from a register gets 15% as its output share, so that its receiver may take 75%. The SDC names each such path with its shares, and doc/design.rst (Port budgets of the unit layouts) gives the rule and every share. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, or negative setup or hold slack at either corner.
 
-The wiring between units is not routed. make place-slice takes the whole layout configuration through floorplan, macro placement and global placement and times it at the WC corner with wire parasitics estimated from the placement, so the paths between units are timed with wires there (below).
+The wiring between units is not routed. make place-slice takes the whole layout configuration through floorplan, macro placement, global placement and the buffering and sizing step after it, and times it at the WC corner with wire parasitics estimated from the placement, so the paths between units are timed with wires there (below).
 
 ```
 make synth-layout BUILD=build           # whole slice, cells and flops per unit
@@ -118,15 +118,20 @@ The units of the layout configuration that have been through make pnr under the 
 | hazard | 1bbdba7 | 13,456 / 14,162 | passed | 0 | +146.9 / +27.5 ps | +817.9 / +49.6 ps | 56 min, 2 | 5.5 GB |
 | memport | 1bbdba7 | 20,954 / 23,049 | passed | 0 | +60.2 / +40.0 ps | +240.6 / +49.0 ps | 53 min, 3 | 8.1 GB |
 | walker | 14178c5 | 2,661 / 3,409 | passed | 0 | +135.0 / +45.3 ps | +300.2 / +46.1 ps | 6 min, 2 | 1.8 GB |
+| snoop | 80bfd53 | 39,417 / 40,651 | passed | 0 | +69.1 / +76.1 ps | +263.7 / +47.4 ps | 1 h 32 min, 4 | 14.0 GB |
+| ioport | 36abd82 | 45,413 / 52,586 | passed | 0 | +53.3 / +87.9 ps | +188.8 / +47.8 ps | 52 min, 5 | 16.6 GB |
+| filter | 80bfd53 | 44,780 / not reached | stopped in the clock tree step's hold repair | not reached | -547.0 ps setup at the csr.init_done output after clock tree synthesis and setup repair, 6,133 hold violations (worst -806.3 ps) when stopped | not reached | stopped at 1 h 01 min, 4 | not recorded |
 
-The RTL and the SDC of the hazard and memory port units are the same on the release commit as on 1bbdba7, and the regs and walker runs are on the release RTL of those units. The runs shared the 8-core host with other builds (load average 12 to 21). Earlier runs, under the 30% budget that let a path between two units take 140% of a period, are listed in doc/design.rst (Port budgets of the unit layouts). Under it the snoop and ingress runs were stopped in detailed routing (+623.0 and +85.1 ps at WC after global routing, ingress with 1,827 router violations at 80% of its second iteration), and those two units have not been run under the 55% budgets.
+The RTL and the SDC of the hazard, memory port, regs, walker, snoop and I/O port units are the same on the current commit as on the commits of their runs. The runs shared the 8-core host with other builds (load average 12 to 21). Earlier runs, under the 30% budget that let a path between two units take 140% of a period, are listed in doc/design.rst (Port budgets of the unit layouts). Under it the snoop and ingress runs were stopped in detailed routing. Snoop has now passed under the 55% budgets. Ingress has not been run under them: syn/config.mk gives it 20% utilization and a placement density of 0.40 instead of 30% and 0.55, against the 1,827 router violations of its earlier run, and make synth-layout LAYOUT_UNIT=ingress already misses its port budgets (below), so its run would fail its setup check.
+
+The filter run shows what the unit runs leave out. Its 24 RAM macros make a core of about 380 um on a side at 30% utilization, and its clock tree had to reach them, so the clock arrived at its registers with a large insertion delay. The SDC times every port against the ideal clock edge, so the whole insertion delay counts against each output (the csr.init_done miss) and in favour of each input's hold check (the 6,133 hold violations, which the flow's hold repair was still working through when we stopped it). In the slice the neighbours' registers see a balanced tree with about the same insertion delay. The fix is to time the ports of a unit run against a virtual clock whose latency is the unit's own insertion delay, which the flow gives only after the clock tree step. We have not made that change, and the other units, with smaller trees (snoop about 330 ps), absorbed the delay within their budgets. Before the clock tree the filter already missed by 166.4 ps after detailed placement, from the flt.wr_a_valid input into the write enable of a bank macro.
 
 make synth-layout LAYOUT_UNIT=<unit> synthesizes one unit of the layout configuration and times it at the slow corner with an ideal clock against the same SDC, and prints the worst path at every port:
 
 | unit | commit | cells | flops | worst setup slack | port path ends that miss |
 |---|---|---|---|---|---|
-| data buffer | 9406fdf | 176,402 (8 macros) | 23,618 | +58.6 ps | 0 |
-| I/O port | f808610 | 68,216 | 9,902 | +51.5 ps | 0 |
+| data buffer | 03a0035 | 146,560 (8 macros) | 20,812 | +165.8 ps | 0 |
+| I/O port | 12dd1d1 | 45,413 | 7,186 | +145.9 ps | 0 |
 | tracker | 40d77e6 | 59,381 | 8,446 | -929.3 ps | 120 |
 | filter | f808610 | 44,780 (24 macros) | 5,806 | +341.3 ps | 0 |
 | snoop | f808610 | 39,417 | 6,157 | +160.1 ps | 0 |
@@ -136,9 +141,16 @@ make synth-layout LAYOUT_UNIT=<unit> synthesizes one unit of the layout configur
 | regs | 40d77e6 | 3,745 | 341 | +163.6 ps | 0 |
 | walker | 40d77e6 | 2,661 | 463 | +155.8 ps | 0 |
 
-The I/O port, filter, snoop, memory port and hazard figures are from commit f808610. Their own RTL is the same on the release commit, and the package and interface changes since then concern other units. The data buffer row has the 13 atomic credits of the release (164,396 cells and 21,082 flops with four) but not yet the move of its bank arbiters into their own module, which keeps their logic. The tracker and ingress rows are from the port-budget changes before the 13 atomic credits, which widen the tracker's credit count by one bit. The tracker and ingress misses are paths through the tracker's P1 handshake (known issue). The cells and flops per submodule of the four largest units are in the storage section of doc/design.rst. The filter, tracker, I/O port and data buffer are above the guide and have not been run through make pnr. At about 0.35 GB per thousand cells in detailed routing (the memory port took 8.1 GB for 23,000 cells), the tracker, the I/O port and the data buffer would need about 21, 24 and 62 GB.
+The filter, snoop, memory port and hazard figures are from commit f808610, and their own RTL is the same on the current commit. The tracker and ingress rows are from the port-budget changes before the 13 atomic credits, which widen the tracker's credit count by one bit. The tracker and ingress misses are paths through the tracker's P1 handshake (known issue). The data buffer row is the last of eight area cuts (177,130 cells and 23,618 flops before them, on the release RTL) and the I/O port row follows the order units' smaller tail search (68,216 cells and 9,902 flops on the release RTL). Each row is on its own branch's commit, before the two were merged: the merged data buffer also has the buffer-read request FIFO (78 cells and 21 flops on its own commit). doc/design.rst (Storage outside the RAM macros) gives every cut with its figures and the cells and flops per submodule. The tracker and data buffer are still above the 45,000 cells that one layout run can take, and have not been run through make pnr, whole or in parts.
 
-make place-slice (syn/place.sh) runs the stock flow for the whole layout configuration through floorplan, macro placement and global placement, with timing-driven and routability-driven placement off to keep the run short, then estimates the wire parasitics from the placement, times the slice at WC and writes syn/place_report.tcl's short report (cells, macros, die, utilization, worst setup slack, the worst path with its units, cells and wire share), with the run time and peak memory. syn/place_check.sh fails on a missing or unparsed report, unplaced cells or negative setup slack. On commit 1bbdba7 it placed all 456,932 cells and 32 macros on a 605.3 by 605.3 um die in 33 min 20 s with a peak of 3.5 GB, and it fails its check with -2,345.4 ps at WC, from the data buffer's DMA merge queue into the I/O port's read order queue (65 cells, 8.8% of the delay in wires). Nothing buffers or sizes the cells after global placement, so we continued the same run by hand through the flow's next step (3_4_place_resized, repair_design, which inserted 13,120 buffers) and timed it with the same report script: -1,863.5 ps on the same path, 74 cells, 4,853.4 ps of which 347.5 ps in wires. That path is +533.3 ps at full size on the netlist without wires (make synth). Its cells are slowed by the loads of their placed wires, and timing repair, which the flow does later, was not run. The target itself still stops at global placement. This crossing between the data buffer and the I/O port is the slice's worst path with wires, and it is a known issue.
+make place-slice (syn/place.sh) runs the stock flow for the whole layout configuration through floorplan, macro placement, global placement and the buffering and sizing step that follows (3_4_place_resized, repair_design), with timing-driven and routability-driven placement off to keep the run short. After global placement and again after buffering it estimates the wire parasitics from the placement, times the slice at WC and writes syn/place_report.tcl's short report (cells, macros, die, utilization, worst setup slack, the worst path with its units, cells and wire share), with the run time and peak memory of the step. syn/place_check.sh checks the report after buffering, and fails on a missing or unparsed report, unplaced cells or negative setup slack. The flow's timing repair comes later, in the clock tree step, and is not run.
+
+| stage | commit | cells | worst setup slack at WC | worst path | path cells, delay, wire | wall time, peak memory |
+|---|---|---|---|---|---|---|
+| after global placement | 5a93c11 | 446,587 and 32 macros, 602.6 by 602.6 um, 30.1% | -1,501.7 ps | ingress candidate register (u_admit.cand_row_q) through the tracker's P1 into a filter bank macro's address | 37 cells, 4,451.7 ps, 1,494.9 ps in wires | 40 min 40 s, 3.3 GB |
+| after buffering and sizing | 5a93c11 | 459,618, 30.8% | -684.7 ps | inside the data buffer: merge queue head, merge issue, bank arbiter, grant back to the queue's pop and count | 65 cells, 3,662.1 ps, 200.2 ps in wires | 20 min 6 s, 3.5 GB |
+
+Commit 5a93c11 has the register on the crossing from the data buffer's merge issue into the I/O port (the request FIFO of the buffer's R reads), but not the data buffer's area cuts. Before that register the worst path, on commit 1bbdba7, was that crossing: -2,345.4 ps after global placement, and -1,863.5 ps after the buffering step run by hand. Both paths that remain are known issues. The first is the tracker's P1 handshake, whose unit budgets already miss. The second is a request and grant loop inside the data buffer, where the merge queue's pop waits for the bank arbiter's grant in the same cycle. It has +165.8 ps on the unit's netlist without wires, and the buffering step adds fanout buffers on it without sizing for speed.
 
 make netlist-test first has Yosys replace every cell of the netlist by its function in the ASAP7 RVT Liberty files, inside the units, which keep their hierarchy and instance names. Verilator is not given the cell instances themselves, because its inlining decision on the 440,000 cells had not finished after an hour. The result is compiled with the fakeram models of syn/models and the top-level testbench, and a 4,000-cycle random test with DMA runs in MOESI with direct transfer at the layout size. The test passes only on the testbench's PASS line. The Liberty functions are the ones synthesis mapped to, so an error in one of them would not show in this test, while make netlist-xprop simulates the ASAP7 Verilog cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, the RVT files and empty.v). dv/gate/lhn_gate_top.sv wraps the netlist under the RTL's name. It gives the inclusion checker the filter rows from the macro models, and it stops with an error where a test pokes the filter or reads or pokes the data buffer, so tests that inject errors cannot run on the netlist. The bound assertion checkers of rtl/ are not compiled. make netlist-xprop starts the same netlist in Icarus with every register and RAM unknown and every input known and idle. dv/gate/lhn_gate_xprop.sv checks that the valid, ready, credit and interrupt outputs (and pslverr) are known in every cycle from the first clock edge in reset to 64 cycles after the credit return, and that the valid and ready outputs, irq and pready are low in reset.
 
@@ -160,10 +172,10 @@ The test figures are from the 8-core .ci/run of the release commit (115a23d). Th
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 43,549 cycles while the other agents went from 509.5 to 528.6 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +405.2 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the release RTL (commit 9e93914). Path: from the read pointer of ingress's retry queue through the tracker's P1 choice back into the write address of ingress's payload register file, 75 cells. 1,063 s and 2.1 GB for the run | make synth |
-| Size | none given (40,000-cell layout guide) | 744,032 cells, 88,468 flops, 111 RAM macros and 371,584.4 um2 at 4,096 sets, on the release RTL (commit 9e93914). Largest units: data buffer 190,486, tracker 108,695, ingress 102,815, filter 95,914, snoop 88,567 | make synth |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 467,046 cells, 65,852 flops, 32 RAM macros and 110,243.7 um2 for the whole slice, worst setup slack +607.9 ps at the slow corner on the netlist (paddr into the register block's error counters, 21 cells), on the release RTL (commit 9e93914), 377 s and 1.4 GB. Largest units: data buffer 177,932, I/O port 68,444, tracker 58,919, filter 45,129 | make synth-layout |
-| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker and memory port units under the 55% budgets, 40,910 of the 467,046 cells of make synth-layout (8.8%), counting the synthesis cells of each unit run. The snoop, ingress, filter, tracker, I/O port and data buffer have not been routed under these budgets (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport |
-| The whole layout configuration placed and timed with wires | no negative setup slack at WC | after global placement and the flow's buffering and sizing step, 470,052 cells and 32 macros placed on a 605.3 by 605.3 um die at 30.8% utilization, worst setup slack -1,863.5 ps at WC: from the data buffer's DMA merge queue into the I/O port's read order queue, 74 cells, 4,853.4 ps of which 347.5 ps in wires. Right after global placement, before buffering, -2,345.4 ps on the same path. 33 min 20 s and 3.5 GB to global placement, 12 min 22 s and 3.6 GB for the buffering step, on commit 1bbdba7 (the RTL on that path is the same on the release commit) (known issue) | make place-slice |
+| Size | none given (40,000-cell layout guide) | 692,003 cells, 82,967 flops, 111 RAM macros and 365,496.5 um2 at 4,096 sets (commit 6b8e5b9; the release RTL gave 744,032 cells and 88,468 flops), worst setup slack +339.8 ps at the slow corner on the netlist, from ingress's retry queue read pointer through the tracker's P1 into ingress's payload write address (77 cells), 1,462 s and 2.0 GB. Largest units: data buffer 160,904, tracker 108,667, ingress 102,916, filter 95,926, snoop 89,196 | make synth |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 414,323 cells, 60,351 flops, 32 RAM macros and 104,205.1 um2 for the whole slice (commit 6b8e5b9; the release RTL gave 467,046 cells), worst setup slack +607.9 ps at the slow corner on the netlist (paddr into the register block's error counters, 21 cells), 364 s and 1.3 GB. Largest units: data buffer 147,315, tracker 58,922, I/O port 45,606, filter 45,387 | make synth-layout |
+| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker, memory port, snoop and I/O port units under the 55% budgets, 125,740 of the 414,323 cells of make synth-layout (30.3%), counting the synthesis cells of each unit run. The filter run stopped in the clock tree step, and ingress, the tracker and the data buffer have not been routed under these budgets (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport, snoop, ioport |
+| The whole layout configuration placed and timed with wires | no negative setup slack at WC | after the flow's buffering and sizing step, 459,618 cells and 32 macros placed on a 602.6 by 602.6 um die at 30.8% utilization, worst setup slack -684.7 ps at WC, inside the data buffer from the merge queue head through the bank arbiter's grant back to the queue's count (65 cells, 3,662.1 ps of which 200.2 ps in wires). Right after global placement -1,501.7 ps, from ingress's candidate register through the tracker's P1 into a filter bank macro (37 cells, 1,494.9 ps in wires). 40 min 40 s and 3.3 GB to global placement, 20 min 6 s and 3.5 GB for the buffering step, on commit 5a93c11, with the register on the data buffer to I/O port crossing and before the data buffer's area cuts (known issue) | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout on the release RTL (commit 9e93914) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 701 requests by cycle 4,092, 221 Retry, 217 DMA writes, 148 reads of DMA data checked for same-ID order, 20 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the same netlist (13 min wall time with the cell mapping and the build) | make netlist-test |
 | CI time | half an hour on 8 cores, and within 100 minutes on 2 | 21.8 minutes (1,306 s) on 8 cores for .ci/run from a clean clone with an empty HOME and a cold compiler cache, with no other work running: lint 35 s, elab 56 s, formal 75 s and make test coverage 577 s (unit tests 212 s, top-level tests 567 s) side by side, then make mutants in 729 s, 117.6 CPU minutes. On 2 cores (taskset -c 0,1 for the whole run, the other cores running the netlist tests for part of it) 61.5 minutes (3,693 s), passed: lint 108 s, elab 200 s, formal 220 s, make test coverage 2,158 s, make mutants 1,535 s, 122.2 CPU minutes. Both on commit 115a23d | .ci/run |
@@ -178,9 +190,13 @@ The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 47
 
 Targets and layout:
 
-- make pnr has met its checks on the registers, hazard, walker and memory port units under the 55% port budgets. The snoop and ingress units were run only under the earlier 30% budget and stopped in detailed routing. The filter (44,780 cells), tracker (59,381), I/O port (68,216) and data buffer (176,402) are above the 40,000-cell guide at the layout size and have not been placed and routed, whole or by partitions, because a run must fit the 24 GB of the layout host and finish in a few hours, and by the memory port's figure the tracker, the I/O port and the data buffer would need about 21, 24 and 62 GB in detailed routing. So the requirement that every standard cell of the layout configuration is placed and routed is not met: the routed units hold 40,910 of the 467,046 cells of make synth-layout (8.8%). Layout runs have been made twice over, so the miss is listed here with the best figures in the table under Synthesis and layout.
+- make pnr has met its checks under the 55% port budgets on the registers, hazard, walker, memory port, snoop and I/O port units, 125,740 of the 414,323 cells of make synth-layout (30.3%). The rest is not laid out, so the requirement that every standard cell of the layout configuration is placed and routed is not met:
+  - The filter (44,780 cells) stopped in the clock tree step. Its ports are timed against the ideal clock while its own tree, which must reach 24 RAM macros, adds a large insertion delay, so its csr.init_done output missed by 547.0 ps after the clock tree's setup repair and 6,133 inputs had hold violations (worst -806.3 ps) when we stopped the run after 61 minutes. Before the clock tree it missed by 166.4 ps from the flt.wr_a_valid input into a bank macro's write enable. Timing each unit's ports against a virtual clock with the unit's own insertion delay would remove the first two, and the third needs a register or a budget share on the write port. Neither was done.
+  - Ingress (37,172 cells) was not run under the 55% budgets, because make synth-layout LAYOUT_UNIT=ingress already misses them (next item). Its lower utilization and density in syn/config.mk, set against the router violations of its earlier run, have not been tried in a run.
+  - The tracker (58,922 cells) and the data buffer (147,315 after its area cuts) are above the 45,000 cells that one run can take on this host (the I/O port's 45,413 cells took 16.6 GB), and neither has been split so that its top module holds wiring only, nor laid out with its submodules hardened in the flow's hierarchical mode.
+  Layout runs have now been made in two rounds under the 55% budgets, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - Under the 55% port budgets, make synth-layout LAYOUT_UNIT=tracker misses by 929.3 ps (120 port path ends) and LAYOUT_UNIT=ingress by 176.0 ps (88 ends). The tracker's P1 takes a candidate from the walker, ingress or the I/O port and drives the filter read, the hazard insert, the data-out allocation and the take back to the sender in the same cycle, about 630 ps of logic inside the tracker, and no share fits because the walker side already uses 55% of the period before P1. Ingress's misses are from the free count through admission to the offered candidate, and in the slice they end in the same P1 group. The fix is a candidate register per source in the tracker with a ready that depends only on tracker state, which adds a cycle to every pass (snoop latency would reach its limit of 8) and changes the retry accounting, so it was not made in this release. Three other crossings were cut in the RTL or budgeted (doc/design.rst, Port budgets of the unit layouts). The whole slice meets timing on its netlist in make synth-layout (+607.9 ps on the release RTL, without wires), so these are budget misses of the unit layouts, not slice misses. This has had two attempts, so it is listed with its best figures.
-- make place-slice fails its check. With wires estimated from the placement of the whole layout configuration, the path from the data buffer's DMA merge queue through the merge issue into the I/O port's read order queue misses by 2,345.4 ps after global placement and by 1,863.5 ps after the flow's buffering step (run by hand), against +533.3 ps on the full-size netlist without wires. The crossing has since been registered in the RTL (a request FIFO in front of the data buffer's R read port, see Data buffer in the design notes), but make place-slice has not been run on that RTL, so the miss stays listed until it is. The flow's timing repair was not run on the placed slice.
+- make place-slice fails its check. On the release RTL the worst path with placement wires was the crossing from the data buffer's DMA merge queue into the I/O port's read order queue (-2,345.4 ps after global placement, -1,863.5 ps after buffering), which now has a register (a request FIFO in front of the data buffer's R read port). With it the placed slice misses by 1,501.7 ps after global placement, on the tracker's P1 handshake from ingress into a filter bank (the item above), and by 684.7 ps after the buffering step, on a request and grant loop inside the data buffer: the merge queue's head issues, requests the merge read port from the bank arbiter, and pops on its grant in the same cycle (65 cells). The unit's netlist has +165.8 ps on that loop without wires. A merge issue that requests the bank from registered state would cut the loop, and it was not made. The flow's timing repair, which comes in the clock tree step, was not run on the placed slice. This is the second round of make place-slice, so the miss is listed with its best figure.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In the CI run of the release it reaches 87.8% (0.439 lines a cycle) against a bound of 94.8%, with the share held in 96.7% of the reads and no Retry. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.443 Atomics a cycle with the 13 atomic credits, against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it at 0.44 has not been traced. The interface specification gives no Atomic target.
 - CI on 2 cores took 61.5 minutes, within the 100-minute limit, and on 8 cores 21.8 minutes. The 2-core figure was taken with taskset on an 8-core host with 24 GB, so a 2-core machine with less memory may be slower.
@@ -191,6 +207,7 @@ Verification gaps:
 - The single-sharer preference of policy 0 is checked where the victim and a single-sharer line of the set were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles. That holds in the victim_policy tests and in random_quiet_mesi and random_quiet_moesi_dct (9 and 14 victims checked), and never in the other random tests. Policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled), because they cannot be reached while the agents keep the agent rules (doc/verification.rst). After a merge of dirty data the reference model names the served partial write by the data written and checks WUSER against that write's strobes, however many partial writes wait on the line. Two waiting writes that would leave the same merged line cannot be told apart, and the model then takes the first. No test builds that case. The testbench agents drop the poison of a fill from their copy, so poisoned dirty data comes only from agents that a test tells to poison their snoop data (dma_merge_poison, dma_stream_stress_*).
 - With 13 atomic credits, atomic_dat_out_starved and atomic_both_out_starved send eight Atomics and do not run the credits out. atomic_credits_out does: with DAT out withheld and the GoWrites reaching the agents 600 cycles late, 13 Atomics hold a GoWrite without their operand for 475 cycles (atomic_credits_out in make test, measured on the coverage build that dv/mutants/run.sh uses as its baseline), a port probe fails when more than 13 do, and six WriteBacks and eight Evicts sent meanwhile get their GoWrite or Comp and complete. The copies of M80 and M81 against it (M95, M96) are still killed first by the assertion a_atomic_offer. Run on with a raised error limit, M96 fails the test's own check that 13 GoWrites go out, and M95 fails in the home model on a stray Comp during the filter sweep, before any Atomic, so its port failure does not come from the credits. A copy with only the mask removed, which is not in the table, is reported by the probe one cycle after the assertion a_atomic_go_with_credit. M79 survives atomic_credits_out and is still killed only by a_msg_turn (fairness_retry). M88 (a CreditGrant that skips the head's agent) is first caught by the RTL assertion a_grant_msg_retried, and the port monitor reports it one cycle later.
 - A grant condition that fires only while fewer than eight trackers are free (M93) survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota. retry_grant_hold kills it with its own check: an earlier grant on a set, held 400 cycles in the mesh, holds back the next pair of the queue while 16 more trackers free, and after that grant's resend no CreditGrant follows. The other way a grant is held back while trackers free, the DMA turn, has no such test.
+- The data buffer's DAT-out and memory-write FIFOs hold three flits, which keeps one flit a cycle because a flit holds its entry for two cycles at the earliest (doc/design.rst, Data buffer). The throughput tests give the same figures as with four entries, but no test reports whether a fourth entry was ever needed, so a stream with bank conflicts could lose a cycle there unseen. The per-cut cell figures of the data buffer's area work vary by about 2,000 cells between synthesis runs of the same RTL, so the small cuts are not measured more finely than that.
 - The databuf_arb proof assumes that the DAT-in head keeps its request and bank until it is granted and is never held for the error log. Both are asserted in simulation (a_din_req_kept, a_din_never_held), not proved.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
 - The walker keeps one pass in the pipeline at a time, so a flush visits about one set in eleven cycles.
