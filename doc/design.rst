@@ -415,7 +415,7 @@ W beats from the port wait in a two-entry W beat FIFO in front of the issue stag
 
 Up to four operations are in flight, each holding a slot from issue to retire. The FIFO of merged flits has one entry less than the slots. An operation in the merge stage or in the encode register holds a slot too, and the encode register is empty only while the FIFO holds at most the flit merged in the cycle before, so a merged flit always finds room. The merge checker asserts that the slots equal the operations in the three places (a_slots_held) and that the FIFO never refuses a merged flit. An operation that reads its flit waits at issue while an older operation on the same flit holds a slot, because that one has not written the flit yet. The merge queue needs no backpressure: the tracker lets at most DMA_MERGE_LINES partial writes that may receive snoop data wait for it, and each receives one message of two flits. The checker asserts that the queue never overflows.
 
-R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). CompData flits for DAT out and flits for memory W wait in FIFOs of three entries, which reserve room in the same way. A flit holds its entry from the bank grant to its send or W handshake, two cycles later at the earliest, so three entries keep one flit a cycle. The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
+R reads for the port enter a two-entry request FIFO, read the bank through a port of their own and leave through a four-entry answer FIFO, with room reserved before the bank is read. br_req_ready is the request FIFO's not-full flag, so the port never sees a bank grant in the cycle it is given, and two entries keep one read a cycle. The FIFO adds one cycle between a buffer read request and its answer. The DMA checker asserts that the ready is the FIFO's not-full flag and that every bank read is the oldest accepted request, with its tracker carried to the error event. We registered this crossing because the path from the merge queue through the merge read-port grant and the bank arbitration, back into the port's R engine and on into its read order queue, was the worst path of the placed slice (make place-slice). The memory-write path reads the strobes of its flit from the mask: all ones for a line that is not a DMA write, and the mask otherwise. A word without strobes is not checked and carries no poison, because a flit that no DMA beat touched was never written.
 
 Byte masks
 ----------
@@ -1324,7 +1324,7 @@ The data buffer was the largest unit at the layout size, so we cut what it held 
 * Each bank has one SECDED decoder, which its readers share, instead of one decoder a reader (four instead of five).
 * The DAT-in FIFO and the atomic write-back queue keep their flits unencoded, and the encoder sits behind the queue head. This saves 32 check bits an entry.
 * A new DMA write line sets an empty flag for each flit of its mask entry instead of clearing the 64 mask bytes, so the 2,048 mask bits lose their second write port.
-* The DAT-out and memory-write FIFOs have three entries instead of four, which keeps one flit a cycle (see `Data buffer`_).
+* The DAT-out and memory-write FIFOs had three entries instead of four (commit 7d6ab88). We put them back to four, because random_adm_stress_small_removal_6 then stopped in the coverage build of make test with no request completed for 20,000 cycles while an agent was in removal. The build without coverage points passed the same test, and the cut before it (commit d901a7f) passed both. We have not traced the hang.
 * An atomic operand flit goes from its queue slot straight into the ALU's input register, without the register that it passed through after the target read.
 
 make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit before the cuts (80bfd53) and on each cut. Every run kept positive setup slack at the slow corner with no port path end that misses. The four bank decoders took between 8,468 and 10,732 cells in these runs with the same decoder RTL, because Yosys and ABC map them differently from run to run, so the cell figure of a single cut is good to about 2,000 cells. The flop counts are exact.
@@ -1374,7 +1374,7 @@ make synth-layout LAYOUT_UNIT=databuf gave the figures below on the commit befor
      - 21,638
      - +172.0 ps
    * - 7d6ab88
-     - DAT-out and memory-write FIFOs of three entries
+     - DAT-out and memory-write FIFOs of three entries (reverted, see above)
      - 147,821
      - 21,060
      - +168.4 ps
