@@ -84,7 +84,7 @@ These changes are on the main branch and in no release yet. The VERSION register
 
 * The data buffer's R reads from the I/O port wait in a two-entry request FIFO, so the buffer's bank grant no longer reaches the I/O port's read order queue in the cycle it is given. A buffer read is answered one cycle later, and the I/O port's R beat and answer FIFOs have one more entry each to keep one beat a cycle. dma_throughput keeps its figures.
 * The I/O port's same-ID order units find a burst's predecessor by comparing the IDs of the 32 slots instead of keeping a tail per AXI ID, which takes the I/O port from 68,216 to 45,413 cells at the layout size.
-* Eight area cuts in the data buffer (FIFO depths set from their stated need, one SECDED decoder a bank shared by the readers, flits kept unencoded in the DAT-in and atomic write-back queues, a flag a flit to clear the DMA byte masks) take it from 177,130 to 146,560 cells at the layout size, with the same throughput figures.
+* Seven area cuts in the data buffer (the DAT-in and merged-flit FIFO depths set from their stated need, one SECDED decoder a bank shared by the readers, flits kept unencoded in the DAT-in and atomic write-back queues, a flag a flit to clear the DMA byte masks, a shorter atomic old-value queue and one register less before the ALU) take it from 177,130 to about 151,800 cells at the layout size, with the same throughput figures. An eighth, the DAT-out and memory-write FIFOs at three entries, was reverted after a test hung on it (known issue).
 * The retry choice of ingress (AO1) is proved by k-induction (ingress_retry in make formal).
 * New top-level tests: retry_grant_hold (a queued grant held back while trackers free), atomic_credits_out (every atomic credit held, seen at the ports), dma_merge_poison and dma_stream_stress_mesi, _moesi_dct and _small (DMA reads streaming while partial writes merge, under random backpressure). The reference model checks the WUSER of a merged memory write however many partial writes wait on the line. Planted faults M93, M95 and M96 are in the table.
 * make place-slice continues through the flow's buffering step and checks its report there. The snoop unit is routed under the 55% port budgets.

@@ -141,7 +141,7 @@ make synth-layout LAYOUT_UNIT=<unit> synthesizes one unit of the layout configur
 | regs | 40d77e6 | 3,745 | 341 | +163.6 ps | 0 |
 | walker | 40d77e6 | 2,661 | 463 | +155.8 ps | 0 |
 
-The filter, snoop, memory port and hazard figures are from commit f808610, and their own RTL is the same on the current commit. The tracker and ingress rows are from the port-budget changes before the 13 atomic credits, which widen the tracker's credit count by one bit. The tracker and ingress misses are paths through the tracker's P1 handshake (known issue). The data buffer row is the last of eight area cuts (177,130 cells and 23,618 flops before them, on the release RTL) and the I/O port row follows the order units' smaller tail search (68,216 cells and 9,902 flops on the release RTL). Each row is on its own branch's commit, before the two were merged: the merged data buffer also has the buffer-read request FIFO (78 cells and 21 flops on its own commit). doc/design.rst (Storage outside the RAM macros) gives every cut with its figures and the cells and flops per submodule. The tracker and data buffer are still above the 45,000 cells that one layout run can take, and have not been run through make pnr, whole or in parts.
+The filter, snoop, memory port and hazard figures are from commit f808610, and their own RTL is the same on the current commit. The tracker and ingress rows are from the port-budget changes before the 13 atomic credits, which widen the tracker's credit count by one bit. The tracker and ingress misses are paths through the tracker's P1 handshake (known issue). The data buffer row is the last of eight area cuts (177,130 cells and 23,618 flops before them, on the release RTL). One of them, the DAT-out and memory-write FIFOs at three entries (5,222 cells and 578 flops on its own commit), was reverted afterwards (known issue), so the current data buffer is about that much larger and the I/O port row follows the order units' smaller tail search (68,216 cells and 9,902 flops on the release RTL). Each row is on its own branch's commit, before the two were merged: the merged data buffer also has the buffer-read request FIFO (78 cells and 21 flops on its own commit). doc/design.rst (Storage outside the RAM macros) gives every cut with its figures and the cells and flops per submodule. The tracker and data buffer are still above the 45,000 cells that one layout run can take, and have not been run through make pnr, whole or in parts.
 
 make place-slice (syn/place.sh) runs the stock flow for the whole layout configuration through floorplan, macro placement, global placement and the buffering and sizing step that follows (3_4_place_resized, repair_design), with timing-driven and routability-driven placement off to keep the run short. After global placement and again after buffering it estimates the wire parasitics from the placement, times the slice at WC and writes syn/place_report.tcl's short report (cells, macros, die, utilization, worst setup slack, the worst path with its units, cells and wire share), with the run time and peak memory of the step. syn/place_check.sh checks the report after buffering, and fails on a missing or unparsed report, unplaced cells or negative setup slack. The flow's timing repair comes later, in the clock tree step, and is not run.
 
@@ -172,8 +172,8 @@ The test figures are from the 8-core .ci/run of the release commit (115a23d). Th
 | DMA throughput, 32 IDs, 120-cycle memory | none | reads 0.214 lines a cycle, full-line writes 0.500 lines a cycle | make test (dma_throughput) |
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 43,549 cycles while the other agents went from 509.5 to 528.6 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +405.2 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on the release RTL (commit 9e93914). Path: from the read pointer of ingress's retry queue through the tracker's P1 choice back into the write address of ingress's payload register file, 75 cells. 1,063 s and 2.1 GB for the run | make synth |
-| Size | none given (40,000-cell layout guide) | 692,003 cells, 82,967 flops, 111 RAM macros and 365,496.5 um2 at 4,096 sets (commit 6b8e5b9; the release RTL gave 744,032 cells and 88,468 flops), worst setup slack +339.8 ps at the slow corner on the netlist, from ingress's retry queue read pointer through the tracker's P1 into ingress's payload write address (77 cells), 1,462 s and 2.0 GB. Largest units: data buffer 160,904, tracker 108,667, ingress 102,916, filter 95,926, snoop 89,196 | make synth |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 414,323 cells, 60,351 flops, 32 RAM macros and 104,205.1 um2 for the whole slice (commit 6b8e5b9; the release RTL gave 467,046 cells), worst setup slack +607.9 ps at the slow corner on the netlist (paddr into the register block's error counters, 21 cells), 364 s and 1.3 GB. Largest units: data buffer 147,315, tracker 58,922, I/O port 45,606, filter 45,387 | make synth-layout |
+| Size | none given (40,000-cell layout guide) | 692,003 cells, 82,967 flops, 111 RAM macros and 365,496.5 um2 at 4,096 sets (commit 6b8e5b9, with the DAT-out and memory-write FIFOs at three entries, later put back to four; the release RTL gave 744,032 cells and 88,468 flops), worst setup slack +339.8 ps at the slow corner on the netlist, from ingress's retry queue read pointer through the tracker's P1 into ingress's payload write address (77 cells), 1,462 s and 2.0 GB. Largest units: data buffer 160,904, tracker 108,667, ingress 102,916, filter 95,926, snoop 89,196 | make synth |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 414,323 cells, 60,351 flops, 32 RAM macros and 104,205.1 um2 for the whole slice (commit 6b8e5b9, with the three-entry FIFOs above; the release RTL gave 467,046 cells), worst setup slack +607.9 ps at the slow corner on the netlist (paddr into the register block's error counters, 21 cells), 364 s and 1.3 GB. Largest units: data buffer 147,315, tracker 58,922, I/O port 45,606, filter 45,387 | make synth-layout |
 | Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | met by the register, hazard, walker, memory port, snoop and I/O port units under the 55% budgets, 125,740 of the 414,323 cells of make synth-layout (30.3%), counting the synthesis cells of each unit run. The filter run stopped in the clock tree step, and ingress, the tracker and the data buffer have not been routed under these budgets (known issue) | make pnr LAYOUT_UNIT=regs, hazard, walker, memport, snoop, ioport |
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | after the flow's buffering and sizing step, 459,618 cells and 32 macros placed on a 602.6 by 602.6 um die at 30.8% utilization, worst setup slack -684.7 ps at WC, inside the data buffer from the merge queue head through the bank arbiter's grant back to the queue's count (65 cells, 3,662.1 ps of which 200.2 ps in wires). Right after global placement -1,501.7 ps, from ingress's candidate register through the tracker's P1 into a filter bank macro (37 cells, 1,494.9 ps in wires). 40 min 40 s and 3.3 GB to global placement, 20 min 6 s and 3.5 GB for the buffering step, on commit 5a93c11, with the register on the data buffer to I/O port crossing and before the data buffer's area cuts (known issue) | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout on the release RTL (commit 9e93914) | make netlist-xprop |
@@ -193,7 +193,7 @@ Targets and layout:
 - make pnr has met its checks under the 55% port budgets on the registers, hazard, walker, memory port, snoop and I/O port units, 125,740 of the 414,323 cells of make synth-layout (30.3%). The rest is not laid out, so the requirement that every standard cell of the layout configuration is placed and routed is not met:
   - The filter (44,780 cells) stopped in the clock tree step. Its ports are timed against the ideal clock while its own tree, which must reach 24 RAM macros, adds a large insertion delay, so its csr.init_done output missed by 547.0 ps after the clock tree's setup repair and 6,133 inputs had hold violations (worst -806.3 ps) when we stopped the run after 61 minutes. Before the clock tree it missed by 166.4 ps from the flt.wr_a_valid input into a bank macro's write enable. Timing each unit's ports against a virtual clock with the unit's own insertion delay would remove the first two, and the third needs a register or a budget share on the write port. Neither was done.
   - Ingress (37,172 cells) was not run under the 55% budgets, because make synth-layout LAYOUT_UNIT=ingress already misses them (next item). Its lower utilization and density in syn/config.mk, set against the router violations of its earlier run, have not been tried in a run.
-  - The tracker (58,922 cells) and the data buffer (147,315 after its area cuts) are above the 45,000 cells that one run can take on this host (the I/O port's 45,413 cells took 16.6 GB), and neither has been split so that its top module holds wiring only, nor laid out with its submodules hardened in the flow's hierarchical mode.
+  - The tracker (58,922 cells) and the data buffer (147,315 on commit 6b8e5b9, about 152,500 with its FIFOs back at four entries) are above the 45,000 cells that one run can take on this host (the I/O port's 45,413 cells took 16.6 GB), and neither has been split so that its top module holds wiring only, nor laid out with its submodules hardened in the flow's hierarchical mode.
   Layout runs have now been made in two rounds under the 55% budgets, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - Under the 55% port budgets, make synth-layout LAYOUT_UNIT=tracker misses by 929.3 ps (120 port path ends) and LAYOUT_UNIT=ingress by 176.0 ps (88 ends). The tracker's P1 takes a candidate from the walker, ingress or the I/O port and drives the filter read, the hazard insert, the data-out allocation and the take back to the sender in the same cycle, about 630 ps of logic inside the tracker, and no share fits because the walker side already uses 55% of the period before P1. Ingress's misses are from the free count through admission to the offered candidate, and in the slice they end in the same P1 group. The fix is a candidate register per source in the tracker with a ready that depends only on tracker state, which adds a cycle to every pass (snoop latency would reach its limit of 8) and changes the retry accounting, so it was not made in this release. Three other crossings were cut in the RTL or budgeted (doc/design.rst, Port budgets of the unit layouts). The whole slice meets timing on its netlist in make synth-layout (+607.9 ps on the release RTL, without wires), so these are budget misses of the unit layouts, not slice misses. This has had two attempts, so it is listed with its best figures.
 - make place-slice fails its check. On the release RTL the worst path with placement wires was the crossing from the data buffer's DMA merge queue into the I/O port's read order queue (-2,345.4 ps after global placement, -1,863.5 ps after buffering), which now has a register (a request FIFO in front of the data buffer's R read port). With it the placed slice misses by 1,501.7 ps after global placement, on the tracker's P1 handshake from ingress into a filter bank (the item above), and by 684.7 ps after the buffering step, on a request and grant loop inside the data buffer: the merge queue's head issues, requests the merge read port from the bank arbiter, and pops on its grant in the same cycle (65 cells). The unit's netlist has +165.8 ps on that loop without wires. A merge issue that requests the bank from registered state would cut the loop, and it was not made. The flow's timing repair, which comes in the clock tree step, was not run on the placed slice. This is the second round of make place-slice, so the miss is listed with its best figure.
