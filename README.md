@@ -178,13 +178,13 @@ The test figures are from the 8-core .ci/run of the release commit (115a23d). Th
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | after the flow's buffering and sizing step, 459,618 cells and 32 macros placed on a 602.6 by 602.6 um die at 30.8% utilization, worst setup slack -684.7 ps at WC, inside the data buffer from the merge queue head through the bank arbiter's grant back to the queue's count (65 cells, 3,662.1 ps of which 200.2 ps in wires). Right after global placement -1,501.7 ps, from ingress's candidate register through the tracker's P1 into a filter bank macro (37 cells, 1,494.9 ps in wires). 40 min 40 s and 3.3 GB to global placement, 20 min 6 s and 3.5 GB for the buffering step, on commit 5a93c11, with the register on the data buffer to I/O port crossing and before the data buffer's area cuts (known issue) | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout on the release RTL (commit 9e93914) | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 701 requests by cycle 4,092, 221 Retry, 217 DMA writes, 148 reads of DMA data checked for same-ID order, 20 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the same netlist (13 min wall time with the cell mapping and the build) | make netlist-test |
-| CI time | half an hour on 8 cores, and within 100 minutes on 2 | 21.8 minutes (1,306 s) on 8 cores for .ci/run from a clean clone with an empty HOME and a cold compiler cache, with no other work running: lint 35 s, elab 56 s, formal 75 s and make test coverage 577 s (unit tests 212 s, top-level tests 567 s) side by side, then make mutants in 729 s, 117.6 CPU minutes. On 2 cores (taskset -c 0,1 for the whole run, the other cores running the netlist tests for part of it) 61.5 minutes (3,693 s), passed: lint 108 s, elab 200 s, formal 220 s, make test coverage 2,158 s, make mutants 1,535 s, 122.2 CPU minutes. Both on commit 115a23d | .ci/run |
-| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (620/626) of line points and 98.7% (938/950) of branch points over 17 unit benches and 284 top-level tests (per unit in doc/verification.rst) | make coverage (CI stage) |
-| Planted faults | every fault killed, at most two waived | 86 of 88 rows killed, M23 and M25 waived (commit 115a23d, in the CI run above) | make mutants |
+| CI time | half an hour on 8 cores, and within 100 minutes on 2 | 19.2 minutes (1,149 s) on 8 cores for .ci/run from a clean clone with an empty HOME and a cold compiler cache, with no other work running, on commit 60a21d4: lint 40 s, elab 58 s, formal 65 s and make test coverage 501 s side by side, then make mutants in 648 s, 103.0 CPU minutes. On 2 cores (taskset -c 0,1 for the whole run, the other cores running the netlist tests for part of it) 61.5 minutes (3,693 s) on commit 115a23d, the release: lint 108 s, elab 200 s, formal 220 s, make test coverage 2,158 s, make mutants 1,535 s, 122.2 CPU minutes. The 2-core run was not repeated on the current commit, which has six more top-level tests, one more proof and three more planted faults | .ci/run |
+| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.0% (624/630) of line points and 98.8% (950/962) of branch points over 17 unit benches and 290 top-level tests, in the CI run above on commit 60a21d4 (per unit, on the release, in doc/verification.rst) | make coverage (CI stage) |
+| Planted faults | every fault killed, at most two waived | 89 of 91 rows killed, M23 and M25 waived (commit 60a21d4, in the CI run above) | make mutants |
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst. make model was not run again for the release, and the models do not cover the changes since (the atomic credits, the port-budget cuts in the tracker).
 
-The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 47 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M93, M95 and M96 came after the CI run in the table above. They were run alone with dv/mutants/run.sh, and all three were killed.
+The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 47 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv.
 
 ## Known issues
 
@@ -199,7 +199,7 @@ Targets and layout:
 - make place-slice fails its check. On the release RTL the worst path with placement wires was the crossing from the data buffer's DMA merge queue into the I/O port's read order queue (-2,345.4 ps after global placement, -1,863.5 ps after buffering), which now has a register (a request FIFO in front of the data buffer's R read port). With it the placed slice misses by 1,501.7 ps after global placement, on the tracker's P1 handshake from ingress into a filter bank (the item above), and by 684.7 ps after the buffering step, on a request and grant loop inside the data buffer: the merge queue's head issues, requests the merge read port from the bank arbiter, and pops on its grant in the same cycle (65 cells). The unit's netlist has +165.8 ps on that loop without wires. A merge issue that requests the bank from registered state would cut the loop, and it was not made. The flow's timing repair, which comes in the clock tree step, was not run on the placed slice. This is the second round of make place-slice, so the miss is listed with its best figure.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In the CI run of the release it reaches 87.8% (0.439 lines a cycle) against a bound of 94.8%, with the share held in 96.7% of the reads and no Retry. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.443 Atomics a cycle with the 13 atomic credits, against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it at 0.44 has not been traced. The interface specification gives no Atomic target.
-- CI on 2 cores took 61.5 minutes, within the 100-minute limit, and on 8 cores 21.8 minutes. The 2-core figure was taken with taskset on an 8-core host with 24 GB, so a 2-core machine with less memory may be slower.
+- CI on 2 cores took 61.5 minutes on the release, within the 100-minute limit, and on 8 cores 19.2 minutes on the current commit. The 2-core figure was taken with taskset on an 8-core host with 24 GB, so a 2-core machine with less memory may be slower.
 
 Verification gaps:
 
