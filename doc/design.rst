@@ -991,7 +991,7 @@ The rest of the slice is expected to need about 70,000 cells, above the layout g
 Port budgets of the unit layouts
 --------------------------------
 
-A unit that is laid out alone sees the rest of the slice only through the port delays of the SDC, so those delays must add up across every boundary. A path between two units must fit in one period of 3,000 ps: at most 45% (1,350 ps) in the sender from its register to the output port, 10% (300 ps) for the wire, and 45% in the receiver from the input port to its register. Every data port of a unit therefore carries a maximum input or output delay of 55% of the period (1,650 ps), with a minimum input delay of 5% and a minimum output delay of 0. The ports of the slice (lhn_top) follow the same rule.
+A unit that is laid out alone sees the rest of the slice only through the port delays of the SDC, so those delays must add up across every boundary. A path between two units must fit in one period of 3,000 ps: at most 45% (1,350 ps) in the sender from its register to the output port, 10% (300 ps) for the wire, and 45% in the receiver from the input port to its register. Every data port of a unit therefore carries a maximum input or output delay of 55% of the period (1,650 ps), with minimum input and output delays of 0 (Port clock gives the hold rule). The ports of the slice (lhn_top) follow the same rule.
 
 A path from an input to an output of one unit, with no register between, would have no time left under these delays. Each such path gets its own share of the period from its place in the slice, as a set_max_delay between its ports, and the units at its ends get matching port delays on the ports of that path. OpenSTA adds the external delays of both ports to a set_max_delay limit, so the SDC sets the limit to the share plus both 55% port delays (for the walker's 20%, 600 + 1,650 + 1,650 ps), plus the early latency of the port clock (below). Before the port clock, a share that ended at a register's output also had to hold the clock tree latency at that register, because the port delays were taken from the ideal clock. The window registers of the register block first had 10% (300 ps), and their routed output missed it by 5 ps with 162 ps of clock latency, so they have 15%.
 
@@ -1056,7 +1056,7 @@ A path from an input to an output of one unit, with no register between, would h
      - 20%
      - scrub registers 15% (register block output delay 85%), two wires of 10%, tracker 45% into its walk stage register
 
-A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, free count, candidate stage readies and take, give-back and allocation reports, the tracker's P6 row write to the filter (flt.wr_*), the admission register of ingress, the walker's removal and out flags, the filter's init_done, the scrub registers of the register block and the data buffer's read ready to the I/O port (the not-full flag of its request FIFO). The I/O port's buffer read requests come from its R engine's registers and enter that FIFO, so they keep the 55% port delays.
+A port driven straight from a register gets an output share of 15% (output delay 85%), and the unit that receives it then has 75% (input delay 25%). This applies to the tracker's stage sets, free count, candidate stage readies and take, give-back and allocation reports, the tracker's P6 row write to the filter (flt.wr_* of the whole tracker, and flt_wr_valid, flt_wr_a_valid and flt_wr_b_valid of the tracker_pipe partition), the admission register of ingress, the walker's removal and out flags, the filter's init_done, the scrub registers of the register block and the data buffer's read ready to the I/O port (the not-full flag of its request FIFO). The I/O port's buffer read requests come from its R engine's registers and enter that FIFO, so they keep the 55% port delays.
 
 The row write had the 55% port delays until the filter's run showed the cost. The tracker drives it from its P6 action register, through one AND for the valids. In the filter, wr_a_valid selects the way, the new tag and word are merged into the row held since P4, and both SECDED encoders run before the bank macro's write pins. That path missed its 45% by 166.4 ps after detailed placement. At 75% it gains 900 ps, so it should meet with about 730 ps to spare, but it has not been timed in a run yet. A register at the filter's input would also close it, and the write would then land at P7. The interlock would have to move with it, because P1 must avoid the bank that is being written. The tracker's blk_bank (lhn_tracker_pipe) would then come from a register that holds the bank of the P6 write for one cycle, instead of from the action register. The set interlock over P2 to P6 could stay as it is: a pass at P7 that writes blocks its bank, and so its set, and a pass that does not write has nothing left to land. The filter would also hold its row, or the encoded row, for one more stage. The share changes no function, so we took the share and left the register out.
 
@@ -1154,6 +1154,7 @@ Every unit and every partition of the data buffer follows the same rule, and no 
 * Right after the flow builds the tree, syn/port_latency.tcl takes the mean clock arrival over every register and macro clock pin of the unit, with the clock wires estimated from placement, and reads the SDC again with that mean as the port clock's source latency. The flow sources the script before its clock tree step (PRE_CTS_TCL), and the script wraps the tree command, because the flow has no hook between the tree and the timing repair of that step.
 * The SDC serves both corners at once. The early latency is the mean at BC and the late latency the mean at WC. OpenSTA launches an input's hold check and captures an output's setup check with the early latency, and uses the late latency for the other two, so an input is timed exactly at the corner that decides each check (setup at WC, hold at BC).
 * An output would be captured at the BC latency in its WC setup check and at the WC latency in its BC hold check. The SDC therefore lowers every maximum output delay by the spread between the two latencies and gives every output that spread as its minimum output delay. An output's setup check is then exact at WC and its hold check exact at BC, and at the other corner each is looser by the spread, where the slower or faster cells leave more room. Without this the first register block run under the port clock took 85 hold buffers and still missed hold at BC by 15.0 ps after routing, on a register-driven output. With a 25 ps hold margin it took 248 and passed, the first walker run stopped in the clock tree step's hold repair at the buffer limit (677 hold buffers), and the tracker_pipe run took 3,853. With the output delays moved, none of these three runs needed a hold buffer.
+* Hold budgets meet at the early latency. An output's BC hold check asks only that the output changes no earlier than the port clock's early latency, so that is all a receiver may assume, and every input has a minimum input delay of 0. The sender's clock-to-Q and the wire between the units are margin that neither side counts.
 * A set_max_delay limit of a path through a unit counts the port clock's late latency at its input and no clock at its end. The lowered output delay gives back the spread, so the SDC adds the early latency to the limit, and the share holds exactly at both corners.
 
 The flow keeps a source latency when it propagates the clocks after the tree, while it drops the network latency of a virtual clock, which is why the SDC uses source latency. The figures of a run therefore come from its own tree in its own make pnr run, and are never taken over from another unit or an earlier run. The script writes them to 4_port_latency.rpt in the run's reports, syn/pnr_report.tcl reads them back from the SDC of the routed design and gives the mean clock arrival of the routed tree beside them, and syn/pnr_check.sh fails the run if either report is missing or the routed design carries other figures. A figure enters the table below from the 4_port_latency.rpt of a run that passed syn/pnr_check.sh.

@@ -61,8 +61,12 @@ proc output_delay {share} {
   return [expr {[period_share $share] - $port_latency_spread}]
 }
 
+# Hold budgets meet at the port clock's early latency. A sender's BC hold check
+# holds its output no earlier than that latency, and nothing later on the path
+# is counted on, so a receiver's input may change at that latency itself and
+# takes no minimum delay. The clock-to-Q of the sender and the wire are margin.
 set_input_delay -clock port_clk -max [period_share $port_share] $data_inputs
-set_input_delay -clock port_clk -min [period_share 0.05] $data_inputs
+set_input_delay -clock port_clk -min 0.0 $data_inputs
 set_output_delay -clock port_clk -max [output_delay $port_share] [all_outputs]
 set_output_delay -clock port_clk -min $port_latency_spread [all_outputs]
 
@@ -392,6 +396,7 @@ if {$design eq "lhn_tracker_pipe"} {
   through_unit 0.30 $tracker_p1_state pend_take_* 0.25 0.45
 
   output_share 0.15 act*
+  output_share 0.15 {flt_wr_valid flt_wr_a_valid flt_wr_b_valid}
   input_share 0.55 merge_room
 }
 

@@ -98,7 +98,7 @@ make test builds the unit benches and the testbench with Verilator's coverage po
 
 The requirements' layout is the slice with a 4,096-entry filter (256 sets). The layout configuration is FILTER_SETS=256, NUM_AGENTS=8 and NUM_TRACKERS=32 (LAYOUT_SETS, LAYOUT_AGENTS and LAYOUT_TRACKERS in the Makefile). The tracker's DMA quota stays at 32, so at that size DMA bursts may hold every general tracker. Even so the whole slice synthesizes to about 470,000 cells, more than ten times the 40,000-cell layout guide. The data buffer (256-bit flit FIFOs, SECDED around its banks and the atomic operand queue), the I/O port (32 burst slots) and the filter do not shrink with the agent and tracker counts, so no reduced whole slice comes near the guide.
 
-We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf) or one of the six partitions of the data buffer (databuf_core, databuf_merge, databuf_atomic, atomic, databuf_out, databuf_dma) or the two of the tracker (tracker_pipe, tracker_state), whose top modules hold wiring only (doc/design.rst, Partitions of the data buffer, Partitions of the tracker). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice. A path between two units must fit in one period, with 45% of it in the sender, 10% for the wire and 45% in the receiver, so every port but the clock has 55% of the period as its maximum input and output delay, 5% as its minimum input delay and 0 as its minimum output delay while the clock is ideal. The port delays refer to a virtual port clock that stands for the neighbours' registers. It has no latency while the clock is ideal, and right after the flow builds the unit's clock tree syn/port_latency.tcl gives it the mean clock arrival of the unit's register and macro clock pins as source latency, early from the BC corner and late from the WC corner, and every output's maximum delay is lowered by the spread between the two, which becomes its minimum delay, so that an output is timed exactly at WC for setup and at BC for hold (doc/design.rst, Port clock). A path from an input to an output of one unit gets its own share of the period with set_max_delay, taken from its place in the slice, and its neighbours on that path get matching port delays. A port driven straight from a register gets 15% as its output share, so that its receiver may take 75%. The SDC names each such path with its shares, and doc/design.rst (Port budgets of the unit layouts) gives the rule and every share. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a port clock latency that is missing or differs in the routed design from the clock tree step's.
+We therefore take the second allowed form and lay the slice out unit by unit at that size, from one config (syn/config.mk) and one SDC (syn/constraints.sdc). LAYOUT_UNIT names the unit (hazard, regs, walker, memport, ingress, snoop, filter, tracker, ioport, databuf) or one of the six partitions of the data buffer (databuf_core, databuf_merge, databuf_atomic, atomic, databuf_out, databuf_dma) or the two of the tracker (tracker_pipe, tracker_state), whose top modules hold wiring only (doc/design.rst, Partitions of the data buffer, Partitions of the tracker). Its interface ports become plain ports, and the SDC's port delays stand for the rest of the slice. A path between two units must fit in one period, with 45% of it in the sender, 10% for the wire and 45% in the receiver, so every port but the clock has 55% of the period as its maximum input and output delay and 0 as its minimum input and output delay while the clock is ideal. The port delays refer to a virtual port clock that stands for the neighbours' registers. It has no latency while the clock is ideal, and right after the flow builds the unit's clock tree syn/port_latency.tcl gives it the mean clock arrival of the unit's register and macro clock pins as source latency, early from the BC corner and late from the WC corner, and every output's maximum delay is lowered by the spread between the two, which becomes its minimum delay, so that an output is timed exactly at WC for setup and at BC for hold (doc/design.rst, Port clock). A path from an input to an output of one unit gets its own share of the period with set_max_delay, taken from its place in the slice, and its neighbours on that path get matching port delays. A port driven straight from a register gets 15% as its output share, so that its receiver may take 75%. The SDC names each such path with its shares, and doc/design.rst (Port budgets of the unit layouts) gives the rule and every share. The flow runs the WC and BC corners at 333 MHz, places the fakeram macros with a 2 um halo, and writes the worst setup and hold slack per corner after the final report. syn/pnr_check.sh fails on a missing report, an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a port clock latency that is missing or differs in the routed design from the clock tree step's.
 
 The wiring between units is not routed. make place-slice takes the whole layout configuration through floorplan, macro placement, global placement and the buffering and sizing step after it, and times it at the WC corner with wire parasitics estimated from the placement, so the paths between units are timed with wires there (below).
 
