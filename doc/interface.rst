@@ -443,7 +443,7 @@ Credits
 
 SNP out, RSP out and DAT out each have a link-credit counter of 5 bits. The counter is zero after reset, and the mesh hands out its initial credits (at most 31 a channel) by pulsing ``*_lcrd`` once a cycle. The slice sends a flit only when the counter is above zero, and one flit uses one credit, so a CompData uses two. A pulse and a send in the same cycle leave the counter unchanged. RSP in and DAT in have no credits and no backpressure, because the slice has reserved room for every answer it can receive.
 
-Each agent has two request credits at this slice. After reset and the filter sweep the slice returns two credits to every agent that is not out on ``req_crd_valid`` and ``req_crd_agent``, one credit a cycle. A REQ flit uses one credit, except a resend, which uses its grant instead. The slice returns the credit when the request leaves its ingress buffer: when the coherence pipeline takes it, when it gets Retry, when it gets CompErr without a tracker, or when it is dropped as malformed.
+Each agent has two request credits at this slice. After reset and the filter sweep the slice returns two credits to every agent that is not out on ``req_crd_valid`` and ``req_crd_agent``, one credit a cycle. A REQ flit uses one credit, except a resend, which uses its grant instead. The slice returns the credit when the request leaves its ingress buffer: when the coherence pipeline takes it, when it gets Retry, when it gets CompErr without a tracker, or when it is dropped as malformed. On an idle slice the credit of a request that the pipeline takes returns in the fifth cycle after its REQ flit.
 
 An agent may have at most four requests outstanding at this slice. A request is outstanding from its REQ flit until the agent has received its last home message (CompData, Comp or CompErr) and, for a WriteBack answered by GoWrite, has sent its WriteData. A retried request stays outstanding until its resend completes. The slice relies on this limit, which sizes its retry counts and resend slots, and does not check it.
 
@@ -962,7 +962,7 @@ Same tracker pool
 -----------------
 
 * Trackers 0 to 123 serve agent requests and DMA requests. Trackers 124 to 127 serve only back-invalidations, the walker's included. htrk values are opaque to agents.
-* DMA requests hold at most 32 trackers. When that quota is used, the I/O port holds its address channels not ready.
+* The I/O port holds at most 32 bursts from their address handshake to their B handshake or last R beat, and holds its address channels not ready while it holds 32. A burst waits for a general tracker while none is free.
 * A request without a grant is admitted under the rules of `Retry and fairness`_. A resend always allocates its promised tracker.
 * When a general tracker frees while both DMA requests and the retry queue wait, they take free trackers in turn.
 * A request holds its tracker from the cycle in which the coherence pipeline takes it until its transaction ends. A read answered with CompData ends with its CompAck, and an Evict ends with its Comp. A request that waits behind an earlier transaction on its line holds its tracker while it waits.
@@ -1032,7 +1032,7 @@ Memory port
    * - ``wstrb``
      - All ones, except a DMA partial write without dirty data, which carries the DMA's strobes (a beat may have none).
    * - ``wuser``, ``ruser``
-     - Poison, one bit per 64-bit word of the beat.
+     - Poison, one bit per 64-bit word of the beat. Memory takes a word's poison from WUSER only when all eight bytes of the word are strobed, so WUSER of a partly strobed word is free.
    * - ``wlast``
      - On the second beat.
    * - ``bready``, ``rready``
@@ -1050,7 +1050,7 @@ The port accepts bursts that stay within one 64-byte line, of any size up to 32 
 * A burst that crosses a line, is FIXED or of the reserved burst type, has a size above 32 bytes, or is an illegal WRAP gets SLVERR and does nothing. A read returns arlen+1 beats of SLVERR, and a write takes all its beats before B SLVERR. These responses keep the issue order of their ID and are not logged.
 * Exclusive accesses (``awlock``, ``arlock``) are served as normal accesses with OKAY, which tells the master that exclusives are not supported. AxCACHE and AxPROT are ignored.
 * W beats are taken only after their AW has been accepted.
-* An R beat that covers a poisoned word gets SLVERR (the data is still returned). A write whose memory write got an error response gets B SLVERR. Bytes written by the DMA clear the poison of a 64-bit word only when all eight bytes of the word are written.
+* An R beat gets SLVERR when one of its active byte lanes lies in a poisoned word (the data is still returned). A write whose memory write got an error response gets B SLVERR. Bytes written by the DMA clear the poison of a 64-bit word only when all eight bytes of the word are written.
 * A read returns the line as it is when the read's turn comes on the line. B is sent after the write is visible, that is, after its memory B response and its same-ID predecessor.
 
 Mode changes
@@ -1105,6 +1105,8 @@ Errors
 
 Every error event is counted, and the first one since ERR_STATUS was cleared is captured with its code, agent, tracker and line (the register map gives the log). Correctable errors are logged like the others. A filter error is reported by every pass that reads the word, so a quarantined way or an unrepaired state word is logged again at each lookup of its set. A pass reports one filter event: an uncorrectable tag word first, then an uncorrectable state word, then a correction. The event names the requester and the tracker of the pass (agent 0 for a back-invalidation, agent and tracker 0 for a walker pass). Its line is the line looked up for an uncorrectable tag word, and otherwise the line that the lowest way with that error holds. A walker pass looks up the line with tag zero in its set, so a logged line always gives the set.
 
+A REQ flit from an agent that is out is ERR_AGENT_OFF whatever its opcode. Otherwise a flit without a credit or a grant of its class is ERR_NO_CREDIT whatever its opcode.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 18 52
@@ -1120,10 +1122,10 @@ Every error event is counted, and the first one since ERR_STATUS was cleared is 
      - Dropped. No response.
    * - REQ opcode 6 or 7, RSP in opcode 3, DAT in opcode 3 or CompData
      - ERR_BAD_OPCODE
-     - Dropped. A malformed request returns its credit and gets no response.
+     - Dropped. A malformed request returns its credit and gets no response. Each malformed DAT-in flit is one event.
    * - Answer, CompAck or WriteData that no tracker waits for from that agent
      - ERR_UNEXPECTED
-     - Ignored, data not stored.
+     - Ignored, data not stored. An unexpected SnpRespData or WriteData is one event.
    * - Filter word with a correctable error
      - ERR_FLT_CE
      - Corrected in the pass, and the row is written back.

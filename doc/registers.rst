@@ -300,7 +300,7 @@ The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level fro
    * - AGENT_FLUSH_DONE
      - Writing 1 while AGENT_FLUSH_WAIT bit a is set makes the agent out as soon as no snoop flit is owed to it. Writing 1 to any other bit has no effect.
    * - AGENT_OUT
-     - Set when the agent is out. Cleared when the agent is enabled again, in the cycle after the write that sets AGENT_EN bit a (or, for a bit set during removal, in the cycle after the agent became out).
+     - Set when the agent is out. Cleared from the second cycle after the access cycle of the write that sets AGENT_EN bit a. For a bit set during removal, cleared from the cycle after the first cycle in which AGENT_OUT shows the agent, so the bit reads 1 in that one cycle.
 
 An agent that is enabled again is owed two request credits from cycle A+3, where A is the access cycle of the AGENT_EN write. They go back with the other credits, one credit a cycle and round-robin over the agents owed one, so the first pulse comes in cycles A+4 to A+4+(NUM_AGENTS-1) and the second at most NUM_AGENTS cycles after the first. When no other agent is owed a credit, the pulses come in cycles A+4 and A+5. For a bit set again before the agent is out, A is the cycle before the first cycle in which AGENT_OUT shows the agent. AGENT_REMOVING, AGENT_FLUSH_WAIT and AGENT_OUT are never set for an agent from NUM_AGENTS up.
 
@@ -390,7 +390,7 @@ An agent that is enabled again is owed two request credits from cycle A+3, where
      - Stored tag bits 31:0
    * - FLT_WIN_TAG_HI.tag
      - 1:0
-     - Stored tag bits 33:32 (zero when TAG_W is 32 or less)
+     - Stored tag bits 33:32 (zero when TAG_W is 32 or less). Tag bits above 33, which exist below 256 sets, are not shown.
    * - FLT_WIN_TAG_HI.check
      - 14:8
      - Stored tag check bits
@@ -450,7 +450,7 @@ Like every other read-only register, a write to either one is answered with PSLV
 Error log
 ---------
 
-Every unit reports at most one error event a cycle.
+Every event is counted, also when RSP in and DAT in bring one each in the same cycle.
 ERR_COUNT adds every event of every unit and stops at 0xFFFF. ERR_CNT_<name> adds the events of its code in the same way.
 While ERR_STATUS.valid is clear, the first event is logged into ERR_INFO0, ERR_LINE_LO and ERR_LINE_HI and valid is set.
 The line fields are zero for events of units that do not keep the line address: the data buffer, the memory port, the snoop unit and the tracker's unexpected-message events. Their tracker field names the transaction, which for the memory port is the AXI ID.
