@@ -172,6 +172,26 @@ module lhn_mesh
     return 1;
   endfunction
 
+  // Flits toward the home at a set cycle of the mesh, for tests that need exact input timing.
+  // They go behind the sender's queued flits and still take their round-robin turn.
+  function automatic void rsp_in_at(lhn_rspi_flit_t flit, longint due);
+    rspi_item_t item;
+    int a = int'(flit.src);
+    item.flit = flit;
+    item.due = (due < last_due_rsp_in[a]) ? last_due_rsp_in[a] : due;
+    last_due_rsp_in[a] = item.due;
+    to_home_rsp[a].push_back(item);
+  endfunction
+
+  function automatic void dat_in_at(lhn_dat_flit_t flit, longint due);
+    dat_item_t item;
+    int a = int'(flit.agent);
+    item.flit = flit;
+    item.due = (due < last_due_dat_in[a]) ? last_due_dat_in[a] : due;
+    last_due_dat_in[a] = item.due;
+    to_home_dat[a].push_back(item);
+  endfunction
+
   function automatic void take_credit(int ch, string name);
     if (credit_held[ch] == 0)
       tb_error($sformatf("%s flit sent by the home without a link credit", name));

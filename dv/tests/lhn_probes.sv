@@ -706,3 +706,25 @@ always @(posedge clk) begin
       serve_note(int'(rsp_out_flit.tgt), int'(rsp_out_flit.txn));
   end
 end
+
+// GOWRITE AND WRITEDATA OF ONE AGENT, AND THE INPUT FLITS OF A WINDOW
+int stray_agent = -1;
+int stray_go_trk = -1;  // htrk of the agent's last GoWrite
+int stray_write_flits;  // WriteData flits of the agent on DAT in
+bit stray_window;
+longint stray_rsp_in_at[$];
+longint stray_dat_in_at[$];
+always @(posedge clk) begin
+  if (rst_n && stray_agent >= 0) begin
+    if (rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE &&
+        int'(rsp_out_flit.tgt) == stray_agent)
+      stray_go_trk = int'(rsp_out_flit.htrk);
+    if (dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA &&
+        int'(dat_in_flit.agent) == stray_agent)
+      stray_write_flits++;
+  end
+  if (rst_n && stray_window) begin
+    if (rsp_in_valid) stray_rsp_in_at.push_back(cycle);
+    if (dat_in_valid) stray_dat_in_at.push_back(cycle);
+  end
+end
