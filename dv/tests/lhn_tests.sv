@@ -801,6 +801,7 @@ endtask
 `include "lhn_tests_candidates.sv"
 `include "lhn_tests_removal.sv"
 `include "lhn_tests_cex.sv"
+`include "lhn_tests_stray.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -906,6 +907,10 @@ task automatic run_test(string name);
     "cex_resend_held": t_cex_resend(1);
     "cex_same_id_evict": t_cex_same_id();
     "cex_removal_grant": t_cex_removal_grant();
+    "stray_writedata_compdata": t_stray_compdata(DAT_WRITE_DATA);
+    "stray_snpdata_compdata": t_stray_compdata(DAT_SNP_RESP_DATA);
+    "stray_writedata_writeback": t_stray_writeback();
+    "error_count_rsp_dat_burst": t_error_count_rsp_dat_burst();
     default:
     if (is_walk_mix_test(name)) run_walk_mix_test(name);
     else if (is_dma_test(name)) run_dma_test(name);
