@@ -46,6 +46,7 @@ task automatic expect_stray_logged(int htrk, string what);
   read_count(ERR_UNEXPECTED, count);
   check(count == 1 || count == FLITS_PER_LINE, $sformatf(
         "%s: ERR_CNT_UNEXPECTED %0d after one stray message of two flits", what, count));
+  $display("%s: %0d ERR_UNEXPECTED events", what, count);
   expect_logged(ERR_UNEXPECTED, STRAY_AGENT, htrk, '0, count, what);
 endtask
 
@@ -249,6 +250,7 @@ task automatic t_error_count_rsp_dat_burst();
   check(count == 4 || count == 8, $sformatf(
         "four SnpRespData alone: ERR_CNT_UNEXPECTED %0d, 4 or 8 due", count));
   per_message = (count == 8) ? 2 : 1;
+  $display("four SnpRespData alone: %0d ERR_UNEXPECTED events", count);
   expect_logged(ERR_UNEXPECTED, 5, 12, '0, 4 * per_message, "four SnpRespData alone");
 
   send_input_burst(1, 1, "SnpResp and SnpRespData together");
