@@ -62,6 +62,16 @@ always @(posedge clk) begin
     go_write_trks.push_back(rsp_out_flit.htrk);
 end
 
+// LAST GOWRITE TO EACH AGENT
+longint go_write_at[MAX_AGENTS];
+logic [TRK_W-1:0] go_write_htrk[MAX_AGENTS];
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.opcode == RSP_GO_WRITE) begin
+    go_write_at[int'(rsp_out_flit.tgt)]   = cycle;
+    go_write_htrk[int'(rsp_out_flit.tgt)] = rsp_out_flit.htrk;
+  end
+end
+
 // AGENT_EN WRITES AND THE REQUEST CREDITS OF ONE AGENT
 int credit_agent = -1;
 longint enable_access_at;  // access cycle of the last AGENT_EN write

@@ -794,6 +794,7 @@ endtask
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
 `include "lhn_tests_errors.sv"
+`include "lhn_tests_stray.sv"
 `include "lhn_tests_walker.sv"
 `include "lhn_tests_walk_mix.sv"
 `include "lhn_tests_victim.sv"
@@ -906,6 +907,9 @@ task automatic run_test(string name);
     "cex_resend_held": t_cex_resend(1);
     "cex_same_id_evict": t_cex_same_id();
     "cex_removal_grant": t_cex_removal_grant();
+    "stray_writedata_atomic": t_stray_writedata_atomic();
+    "stray_snpdata_dma_merge": t_stray_snpdata_dma_merge();
+    "stray_writedata_own": t_stray_writedata_own();
     default:
     if (is_walk_mix_test(name)) run_walk_mix_test(name);
     else if (is_dma_test(name)) run_dma_test(name);
