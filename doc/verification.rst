@@ -530,6 +530,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - the DMA rows with agents 0 to 3 only (a read of a miss and of an M line, a full-line write to a Shared line, a partial write over an M line), for configurations of four agents
    * - error_request_codes, error_malformed_inputs, error_unexpected, error_stray_comp_ack, error_axi_decerr, error_filter_codes
      - each error code alone, with ERR_STATUS, ERR_INFO0, the line, ERR_COUNT, the code's counter, IRQ_STATUS.err and ``irq`` checked and then cleared. Requests: a fresh REQ flit while both of the agent's credits wait at the ingress head (NO_CREDIT), and REQ opcodes 6 and 7 with the credit returned and no answer (BAD_OPCODE). Malformed inputs: RSP in opcode 3, DAT in opcode 3 and CompData on DAT in (BAD_OPCODE, code and agent only, because the specification names no tracker or line for them). Unexpected messages: SnpResp and CompAck to idle trackers, WriteData and SnpRespData (two flits each) to idle trackers, and a SnpResp from an agent that was not snooped while the owner holds its answer, which must not serve the requester. A CompAck from another agent while the requester holds its own, after which a later ReadUnique must still wait. DECERR on a memory read (words 0 to 3 of the fill poisoned) and on a memory write (AXI_RD, AXI_WR with the AXI ID). A corrected state word, an uncorrectable state word and an uncorrectable tag word met by a request, each logged with the requester, the tracker of its pass and the line. BUF_CE, BUF_UE, AXI_WR with SLVERR and AGENT_OFF are covered by buffer_*, axi_error, dma_write_error and removal_modified
+   * - stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own
+     - a DAT-in message that no tracker waits for from its agent, sent to a live tracker once the event it waits on has shown at the ports. A WriteData flit of another agent (txn 77, in the target's half) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late, a dirty SnpRespData of an agent that was not snooped after the SnpUnique of an 8-byte DMA partial write whose Modified owner holds its answer, a WriteData of the requester itself while its ReadShared waits only for the held CompAck, and a second WriteData of a WriteBack whose first was taken while memory holds AW and W. Each must be logged as ERR_UNEXPECTED with its agent, the tracker and a zero line, and change nothing else. The Atomic computes on its own operand and returns the old value to its requester only, the merged line is the DMA bytes over the owner's data, the reader gets E without a memory write, and the WriteBack writes its own data. The reference model checks the old value and every memory write
    * - dma_axi_errors
      - DMA reads whose memory read gets SLVERR or DECERR on its first beat: SLVERR on the first R beat only, the data returned, ERR_AXI_RD with the AXI ID, and OKAY on a later read of the line. A DMA write whose memory write gets DECERR: B SLVERR and ERR_AXI_WR, and OKAY on the next write. The illegal bursts and poisoned words are covered by dma_illegal and dma_poison
    * - comp_err_removal
