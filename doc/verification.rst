@@ -536,6 +536,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - memory holds AWREADY and WREADY low while agents 6 to 10 write back Modified lines. Agent 5 then writes back its Modified line L, and once its GoWrite and both WriteData flits have passed the ports, agent 3 sends two WriteData flits of random data to L's tracker. One or two ERR_UNEXPECTED events are logged with agent 3 and that tracker. When memory takes AW and W, every line must hold its writer's data (the reference model checks each memory write), and a later read of L must return agent 5's data
    * - error_count_rsp_dat_burst
      - agent 4 sends 14 SnpResp to idle trackers 7 to 10 in consecutive cycles, and from the fourth of these cycles agent 5 sends four SnpRespData to idle trackers 12 to 15, with idx 0 of 12, idx 0 of 13, idx 1 of 12 and idx 1 of 13, then 14 and 15 in the same way. A port probe checks that the flits took those cycles. The SnpResp alone must count 14 and the SnpRespData alone four or eight (the interface specification counts a message, the register map a flit). Both together must count the sum in ERR_COUNT and ERR_CNT_UNEXPECTED, with the first SnpResp logged and overflow set
+   * - stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own
+     - a DAT-in message that no tracker waits for from its agent, sent to a live tracker once the event it waits on has shown at the ports. A WriteData flit of another agent (txn 77, in the target's half) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late, a dirty SnpRespData of an agent that was not snooped after the SnpUnique of an 8-byte DMA partial write whose Modified owner holds its answer, a WriteData of the requester itself while its ReadShared waits only for the held CompAck, and a second WriteData of a WriteBack whose first was taken while memory holds AW and W. Each must be logged as ERR_UNEXPECTED with its agent, the tracker and a zero line, and change nothing else. The Atomic computes on its own operand and returns the old value to its requester only, the merged line is the DMA bytes over the owner's data, the reader gets E without a memory write, and the WriteBack writes its own data. The reference model checks the old value and every memory write
    * - dma_axi_errors
      - DMA reads whose memory read gets SLVERR or DECERR on its first beat: SLVERR on the first R beat only, the data returned, ERR_AXI_RD with the AXI ID, and OKAY on a later read of the line. A DMA write whose memory write gets DECERR: B SLVERR and ERR_AXI_WR, and OKAY on the next write. The illegal bursts and poisoned words are covered by dma_illegal and dma_poison
    * - comp_err_removal
@@ -752,6 +754,8 @@ Planted faults in the tests
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
 
+The table holds 88 rows, 45 of them in control logic and 43 in data paths. One row, M25, is waived in ``dv/mutants/waivers.tsv`` with its reason, and every other row must be killed.
+
 A row that names several top-level tests runs them one at a time, in the order of the table, and the first test that fails kills the row. The tests after it are not run, and the report names them after the kill (for example ``M30 killed by miss_mesi (211 s), not run: ru_shared_mesi``). A time-out or a crash of one test is no kill, so the next test still runs, and such an outcome is reported only when no later test fails. The report ends with the CPU time of the copies, split into builds and test runs.
 
 How the rows came in
@@ -761,7 +765,7 @@ Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, me
 
 M80 to M87 were drawn with draw.sh -f on the atomic credits of the tracker, the operand queue and the DAT-in head of the data buffer. M87, on the head's stall for line-event room, survived unit_databuf. The databuf_evt proof shows that the line-event FIFO never holds more than two of its four events, so that stall could never act. It was taken out of the RTL, a_din_evt_room still checks the room, and M87 left the table with its line. M32 moved with the arming of an atomic operand to the GoWrite, and M36 with the free count to its new line that counts the frees of the cycle. After the atomic credits and the free-count change were merged, M79 (the tracker's RSP-out turn) survived random_retry_mesi_9 and dr7_fairness_classes, and M83 (the credit return) survived atomic_dat_out_starved and atomic_random_dat_hold_1. They now run against fairness_retry and atomic_cas_mesi, which kill them through a_msg_turn and a_atomic_take_held. M80, M81 and M79 are killed by assertions that restate the rule they break, which is weaker evidence than a failure at the ports. M95 and M96 run M80 and M81 again against atomic_credits_out, which runs every atomic credit out, and they are still killed first by a_atomic_offer (see the table below for what the ports show).
 
-M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
+M25 survives its tests and is waived in dv/mutants/waivers.tsv. M23 turns the tracker's check of a WriteData event into an OR, so that a WriteData of a tracker's own requester counts as taken while the tracker waits for none. It runs first against stray_writedata_own, where the test's own check of the error log kills it, because under the fault neither the requester's WriteData at its ReadShared nor the second WriteData of its WriteBack is logged as ERR_UNEXPECTED. The memory checks of that test pass under the fault, so the stray data reaches memory in neither case. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 M36 and M38 moved again when the tracker's free count and its RSP-out ready were reworked for the port budgets (doc/design.rst, Port budgets of the unit layouts). They now sit on the lines that hold the early free count and the ready, and run against retry_headroom and random_retry_mesi_9, which kill them through a_free_count and a_msg_ready_credit. M88 to M92 came with the release checks below.
 

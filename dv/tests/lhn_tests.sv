@@ -794,6 +794,7 @@ endtask
 `include "lhn_tests_maint.sv"
 `include "lhn_tests_reduced.sv"
 `include "lhn_tests_errors.sv"
+`include "lhn_tests_stray.sv"
 `include "lhn_tests_walker.sv"
 `include "lhn_tests_walk_mix.sv"
 `include "lhn_tests_victim.sv"
@@ -801,7 +802,6 @@ endtask
 `include "lhn_tests_candidates.sv"
 `include "lhn_tests_removal.sv"
 `include "lhn_tests_cex.sv"
-`include "lhn_tests_stray.sv"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -911,6 +911,9 @@ task automatic run_test(string name);
     "stray_snpdata_compdata": t_stray_compdata(DAT_SNP_RESP_DATA);
     "stray_writedata_writeback": t_stray_writeback();
     "error_count_rsp_dat_burst": t_error_count_rsp_dat_burst();
+    "stray_writedata_atomic": t_stray_writedata_atomic();
+    "stray_snpdata_dma_merge": t_stray_snpdata_dma_merge();
+    "stray_writedata_own": t_stray_writedata_own();
     default:
     if (is_walk_mix_test(name)) run_walk_mix_test(name);
     else if (is_dma_test(name)) run_dma_test(name);
