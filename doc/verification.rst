@@ -531,11 +531,11 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - error_request_codes, error_malformed_inputs, error_unexpected, error_stray_comp_ack, error_axi_decerr, error_filter_codes
      - each error code alone, with ERR_STATUS, ERR_INFO0, the line, ERR_COUNT, the code's counter, IRQ_STATUS.err and ``irq`` checked and then cleared. Requests: a fresh REQ flit while both of the agent's credits wait at the ingress head (NO_CREDIT), and REQ opcodes 6 and 7 with the credit returned and no answer (BAD_OPCODE). Malformed inputs: RSP in opcode 3, DAT in opcode 3 and CompData on DAT in (BAD_OPCODE, code and agent only, because the specification names no tracker or line for them). Unexpected messages: SnpResp and CompAck to idle trackers, WriteData and SnpRespData (two flits each) to idle trackers, and a SnpResp from an agent that was not snooped while the owner holds its answer, which must not serve the requester. A CompAck from another agent while the requester holds its own, after which a later ReadUnique must still wait. DECERR on a memory read (words 0 to 3 of the fill poisoned) and on a memory write (AXI_RD, AXI_WR with the AXI ID). A corrected state word, an uncorrectable state word and an uncorrectable tag word met by a request, each logged with the requester, the tracker of its pass and the line. BUF_CE, BUF_UE, AXI_WR with SLVERR and AGENT_OFF are covered by buffer_*, axi_error, dma_write_error and removal_modified
    * - stray_writedata_compdata, stray_snpdata_compdata
-     - the mesh returns no DAT-out link credit from reset on, and agents 5 to 12 send ReadShared misses to eight lines, one every two cycles. Once both R beats of the last read are in, agent 3 sends two flits of random data to that read's tracker, a WriteData with txn 77 or a SnpRespData in state I with dirty set. ERR_CNT_UNEXPECTED must count one or two events, logged with agent 3, that tracker and a zero line, and no CompData may leave meanwhile. When the credits return, every read must be filled in E with the line's memory value, which the agents and the reference model check
+     - the mesh returns no DAT-out link credit from reset on, and agents 5 to 12 send ReadShared misses to eight lines, one every two cycles. Once both R beats of the last read are in, agent 3 sends two flits of random data to that read's tracker, a WriteData with txn 77 or a SnpRespData in state I with dirty set. ERR_CNT_UNEXPECTED must count one event, logged with agent 3, that tracker and a zero line, and no CompData may leave meanwhile. When the credits return, every read must be filled in E with the line's memory value, which the agents and the reference model check
    * - stray_writedata_writeback
-     - memory holds AWREADY and WREADY low while agents 6 to 10 write back Modified lines. Agent 5 then writes back its Modified line L, and once its GoWrite and both WriteData flits have passed the ports, agent 3 sends two WriteData flits of random data to L's tracker. One or two ERR_UNEXPECTED events are logged with agent 3 and that tracker. When memory takes AW and W, every line must hold its writer's data (the reference model checks each memory write), and a later read of L must return agent 5's data
+     - memory holds AWREADY and WREADY low while agents 6 to 10 write back Modified lines. Agent 5 then writes back its Modified line L, and once its GoWrite and both WriteData flits have passed the ports, agent 3 sends two WriteData flits of random data to L's tracker. One ERR_UNEXPECTED event is logged with agent 3 and that tracker. When memory takes AW and W, every line must hold its writer's data (the reference model checks each memory write), and a later read of L must return agent 5's data
    * - error_count_rsp_dat_burst
-     - agent 4 sends 14 SnpResp to idle trackers 7 to 10 in consecutive cycles, and from the fourth of these cycles agent 5 sends four SnpRespData to idle trackers 12 to 15, with idx 0 of 12, idx 0 of 13, idx 1 of 12 and idx 1 of 13, then 14 and 15 in the same way. A port probe checks that the flits took those cycles. The SnpResp alone must count 14 and the SnpRespData alone four or eight (the interface specification counts a message, the register map a flit). Both together must count the sum in ERR_COUNT and ERR_CNT_UNEXPECTED, with the first SnpResp logged and overflow set
+     - agent 4 sends 14 SnpResp to idle trackers 7 to 10 in consecutive cycles, and from the fourth of these cycles agent 5 sends four SnpRespData to idle trackers 12 to 15, with idx 0 of 12, idx 0 of 13, idx 1 of 12 and idx 1 of 13, then 14 and 15 in the same way. A port probe checks that the flits took those cycles. The SnpResp alone must count 14 and the SnpRespData alone four, one a message. Both together must count the sum in ERR_COUNT and ERR_CNT_UNEXPECTED, with the first SnpResp logged and overflow set
    * - stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own
      - a DAT-in message that no tracker waits for from its agent, sent to a live tracker once the event it waits on has shown at the ports. A WriteData flit of another agent (txn 77, in the target's half) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late, a dirty SnpRespData of an agent that was not snooped after the SnpUnique of an 8-byte DMA partial write whose Modified owner holds its answer, a WriteData of the requester itself while its ReadShared waits only for the held CompAck, and a second WriteData of a WriteBack whose first was taken while memory holds AW and W. Each must be logged as ERR_UNEXPECTED with its agent, the tracker and a zero line, and change nothing else. The Atomic computes on its own operand and returns the old value to its requester only, the merged line is the DMA bytes over the owner's data, the reader gets E without a memory write, and the WriteBack writes its own data. The reference model checks the old value and every memory write
    * - dma_axi_errors

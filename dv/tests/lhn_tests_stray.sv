@@ -1,9 +1,7 @@
 // STRAY MESSAGES TO LIVE TRACKERS
 // A data message that no tracker waits for is logged as ERR_UNEXPECTED and must leave
 // the buffer line of its tracker alone, also while that tracker is live and waits for
-// something from another agent. The interface specification counts an unexpected answer
-// or WriteData, and the register map an unexpected data flit, so a two-flit message may
-// count as one event or two.
+// something from another agent. An unexpected two-flit message is one event.
 localparam int STRAY_AGENT = 3;
 localparam int STRAY_TXN = 77;
 
@@ -40,14 +38,14 @@ task automatic send_stray_message(lhn_dat_op_e op, int htrk);
     u_mesh.dat_in_at(stray_flit(STRAY_AGENT, op, txn, htrk, idx[0]), due + idx);
 endtask
 
-// One stray message: one or two events, logged with its sender and tracker and no line
+// One stray message: one event, logged with its sender and tracker and no line
 task automatic expect_stray_logged(int htrk, string what);
   int count;
   read_count(ERR_UNEXPECTED, count);
-  check(count == 1 || count == FLITS_PER_LINE, $sformatf(
+  check(count == 1, $sformatf(
         "%s: ERR_CNT_UNEXPECTED %0d after one stray message of two flits", what, count));
   $display("%s: %0d ERR_UNEXPECTED events", what, count);
-  expect_logged(ERR_UNEXPECTED, STRAY_AGENT, htrk, '0, count, what);
+  expect_logged(ERR_UNEXPECTED, STRAY_AGENT, htrk, '0, 1, what);
 endtask
 
 // DIRECTED: STRAY DATA TO A READ WAITING FOR DAT-OUT CREDITS
@@ -186,8 +184,7 @@ endtask
 // Agent 4 sends 14 SnpResp in consecutive cycles to idle trackers 7 to 10. From the
 // fourth of these cycles agent 5 sends four SnpRespData to idle trackers 12 to 15, so
 // that their second flits come in pairs of consecutive cycles. Each burst is sent alone
-// first, then both together, and every event must be counted. The count of the four
-// messages alone (four or eight, see above) gives the granularity for the third burst.
+// first, then both together, and every event must be counted.
 localparam int BURST_RESPONSES = 14;
 localparam int BURST_DATA_FLITS = 8;
 localparam int BURST_DATA_AFTER = 3;
@@ -238,7 +235,6 @@ endtask
 
 task automatic t_error_count_rsp_dat_burst();
   int count;
-  int per_message;
   apb_write(REG_IRQ_EN, 32'h1);
   u_mon.allow_input_errors(1);
 
@@ -247,14 +243,12 @@ task automatic t_error_count_rsp_dat_burst();
 
   send_input_burst(0, 1, "SnpRespData alone");
   read_count(ERR_UNEXPECTED, count);
-  check(count == 4 || count == 8, $sformatf(
-        "four SnpRespData alone: ERR_CNT_UNEXPECTED %0d, 4 or 8 due", count));
-  per_message = (count == 8) ? 2 : 1;
+  check(count == 4, $sformatf("four SnpRespData alone: ERR_CNT_UNEXPECTED %0d, 4 due", count));
   $display("four SnpRespData alone: %0d ERR_UNEXPECTED events", count);
-  expect_logged(ERR_UNEXPECTED, 5, 12, '0, 4 * per_message, "four SnpRespData alone");
+  expect_logged(ERR_UNEXPECTED, 5, 12, '0, 4, "four SnpRespData alone");
 
   send_input_burst(1, 1, "SnpResp and SnpRespData together");
-  expect_logged(ERR_UNEXPECTED, 4, 7, '0, BURST_RESPONSES + 4 * per_message,
+  expect_logged(ERR_UNEXPECTED, 4, 7, '0, BURST_RESPONSES + 4,
                 "14 SnpResp and four SnpRespData together");
   u_mon.allow_input_errors(0);
   do_request(4, REQ_READ_SHARED, plain_line(1930));
@@ -420,7 +414,7 @@ task automatic t_stray_snpdata_dma_merge();
   u_mon.allow_input_errors(0);
   check(b.done_cycle < 0, "the DMA write finished before the owner answered");
   check(u_mem.aw_count == writes0, "the DMA write reached memory before the owner answered");
-  expect_logged(ERR_UNEXPECTED, stray, htrk, '0, -1, "SnpRespData of another agent at a DMA merge");
+  expect_logged(ERR_UNEXPECTED, stray, htrk, '0, 1, "SnpRespData of another agent at a DMA merge");
 
   // THE OWNER ANSWERS
   while (cycle < snooped_at + STRAY_ANSWER_HOLD) @(posedge clk);
@@ -468,7 +462,7 @@ task automatic t_stray_writedata_own();
   send_stray_data(agent, DAT_WRITE_DATA, int'(req.txn), htrk, 0, 1, ST_I, 1);
   wait_cycles(STRAY_SETTLE);
   u_mon.allow_input_errors(0);
-  expect_logged(ERR_UNEXPECTED, agent, htrk, '0, -1, "WriteData of the requester at a ReadShared");
+  expect_logged(ERR_UNEXPECTED, agent, htrk, '0, 1, "WriteData of the requester at a ReadShared");
   wait_cycles(200 - STRAY_SETTLE);
   agents[agent].hold_acks = 0;
   agents[agent].release_acks(1);
@@ -500,7 +494,7 @@ task automatic t_stray_writedata_own();
   wait_cycles(STRAY_SETTLE);
   u_mon.allow_input_errors(0);
   check(u_mem.aw_count == writes0, "a memory write was taken while AW and W were held");
-  expect_logged(ERR_UNEXPECTED, agent, htrk, '0, -1, "second WriteData of a WriteBack");
+  expect_logged(ERR_UNEXPECTED, agent, htrk, '0, 1, "second WriteData of a WriteBack");
   @(negedge clk);
   u_mem.stall_aw = 0;
   u_mem.stall_w  = 0;
