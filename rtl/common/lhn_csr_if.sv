@@ -15,13 +15,17 @@ interface lhn_csr_if;
   logic         [MAX_AGENTS-1:0] agent_unknown;  // snooped on unknown presence
   logic         [MAX_AGENTS-1:0] agent_snp_owed;  // snoop flits offered or queued, not sent yet
 
-  // ERROR EVENTS, ONE PORT A UNIT
+  // ERROR EVENTS, ONE PORT A SOURCE
   lhn_err_evt_t                  err_ingress;
   lhn_err_evt_t                  err_filter;
-  lhn_err_evt_t                  err_tracker;
-  lhn_err_evt_t                  err_snoop;
+  lhn_err_evt_t                  err_tracker_ack;  // CompAck on RSP in
+  lhn_err_evt_t                  err_tracker_data;  // WriteData line event
+  lhn_err_evt_t                  err_tracker_done;  // snoop done report
+  lhn_err_evt_t                  err_snoop_rsp;
+  lhn_err_evt_t                  err_snoop_dat;
   lhn_err_evt_t                  err_databuf;
-  lhn_err_evt_t                  err_memport;
+  lhn_err_evt_t                  err_memport_rd;
+  lhn_err_evt_t                  err_memport_wr;
 
   modport regs(
       output mode,
@@ -30,10 +34,14 @@ interface lhn_csr_if;
       input trk_busy,
       input err_ingress,
       input err_filter,
-      input err_tracker,
-      input err_snoop,
+      input err_tracker_ack,
+      input err_tracker_data,
+      input err_tracker_done,
+      input err_snoop_rsp,
+      input err_snoop_dat,
       input err_databuf,
-      input err_memport
+      input err_memport_rd,
+      input err_memport_wr
   );
 
   modport walker(
@@ -62,9 +70,17 @@ interface lhn_csr_if;
       input agent_unknown,
       output trk_busy,
       output agent_trk_busy,
-      output err_tracker
+      output err_tracker_ack,
+      output err_tracker_data,
+      output err_tracker_done
   );
-  modport snoop(input mode, input agent_out, output agent_snp_owed, output err_snoop);
+  modport snoop(
+      input mode,
+      input agent_out,
+      output agent_snp_owed,
+      output err_snoop_rsp,
+      output err_snoop_dat
+  );
   modport databuf(output err_databuf);
-  modport memport(output err_memport);
+  modport memport(output err_memport_rd, output err_memport_wr);
 endinterface

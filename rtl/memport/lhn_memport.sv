@@ -349,12 +349,8 @@ module lhn_memport
   end
 
   // ERROR EVENTS
-  // A read and a write error in one cycle: the write error waits a cycle in
-  // a hold register, and a third error meanwhile is dropped.
   lhn_err_evt_t rd_err;
   lhn_err_evt_t wr_err;
-  lhn_err_evt_t hold_err;
-  logic         hold_valid;
 
   always_comb begin
     rd_err       = '0;
@@ -369,25 +365,12 @@ module lhn_memport
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      csr.err_memport <= '0;
-      hold_valid      <= 1'b0;
+      csr.err_memport_rd <= '0;
+      csr.err_memport_wr <= '0;
     end else begin
-      if (hold_valid) begin
-        csr.err_memport <= hold_err;
-        hold_valid      <= rd_err.valid || wr_err.valid;
-      end else if (rd_err.valid) begin
-        csr.err_memport <= rd_err;
-        hold_valid      <= wr_err.valid;
-      end else begin
-        csr.err_memport <= wr_err;
-        hold_valid      <= 1'b0;
-      end
+      csr.err_memport_rd <= rd_err;
+      csr.err_memport_wr <= wr_err;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hold_valid && rd_err.valid) hold_err <= rd_err;
-    else hold_err <= wr_err;
   end
 
 endmodule

@@ -50,9 +50,18 @@ module lhn_memport_chk
     input logic [         TRK_W-1:0] arid,
     input logic [          PA_W-1:0] araddr,
     input logic                      rvalid,
+    input logic                      rready,
     input logic                      rlast,
+    input logic [         TRK_W-1:0] rid,
+    input logic                      rresp_err,  // SLVERR or DECERR
     input logic                      bvalid,
     input logic                      bready,
+    input logic [         TRK_W-1:0] bid,
+    input logic                      bresp_err,
+
+    // ERROR EVENTS
+    input lhn_err_evt_t err_rd,
+    input lhn_err_evt_t err_wr,
 
     // COUNTERS
     input logic [6:0] reads,
@@ -159,5 +168,34 @@ module lhn_memport_chk
 
   a_wmeta_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) wmeta_push |-> wmeta_push_ready);
+
+  // ERROR EVENTS
+  // Every R beat and every B with SLVERR or DECERR is reported in the next
+  // cycle on the port of its channel, also when both come in one cycle.
+  lhn_err_evt_t rd_due;
+  lhn_err_evt_t wr_due;
+
+  always_ff @(posedge clk) begin
+    rd_due       <= '0;
+    rd_due.valid <= rst_n && rvalid && rready && rresp_err;
+    rd_due.code  <= ERR_AXI_RD;
+    rd_due.trk   <= rid;
+    wr_due       <= '0;
+    wr_due.valid <= rst_n && bvalid && bready && bresp_err;
+    wr_due.code  <= ERR_AXI_WR;
+    wr_due.trk   <= bid;
+  end
+
+  a_rd_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) err_rd.valid == rd_due.valid);
+
+  a_rd_error_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_due.valid |-> err_rd == rd_due);
+
+  a_wr_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) err_wr.valid == wr_due.valid);
+
+  a_wr_error_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_due.valid |-> err_wr == wr_due);
 
 endmodule

@@ -63,7 +63,8 @@ module lhn_regs
 
   localparam logic [31:0] ID_VALUE = 32'h4C48_4E01;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned UNITS = 6;
+  localparam int unsigned PORTS = 10;  // error event ports
+  localparam int unsigned HITS_W = $clog2(PORTS + 1);
   localparam int unsigned CODES = 11;  // ERR_FLT_CE to ERR_AGENT_OFF
   localparam int unsigned IRQ_W = 4;
   localparam logic [23:0] SCRUB_INTERVAL_RESET = 24'h00_1000;
@@ -315,10 +316,10 @@ module lhn_regs
   end
 
   // ERROR EVENTS
-  // Events of one cycle are all counted. The lowest unit in the order below
+  // Events of one cycle are all counted. The lowest port in the order below
   // is logged, and any event that cannot be logged sets the overflow bit.
-  lhn_err_evt_t               events         [UNITS];
-  logic         [  UNITS-1:0] event_valid;
+  lhn_err_evt_t [  PORTS-1:0] events;
+  logic         [  PORTS-1:0] event_valid;
   lhn_err_evt_t               first_event;
   logic         [COUNT_W-1:0] event_count;
   logic         [  COUNT_W:0] count_sum;
@@ -331,17 +332,21 @@ module lhn_regs
   always_comb begin
     events[0]   = csr.err_ingress;
     events[1]   = csr.err_filter;
-    events[2]   = csr.err_tracker;
-    events[3]   = csr.err_snoop;
-    events[4]   = csr.err_databuf;
-    events[5]   = csr.err_memport;
+    events[2]   = csr.err_tracker_ack;
+    events[3]   = csr.err_tracker_data;
+    events[4]   = csr.err_tracker_done;
+    events[5]   = csr.err_snoop_rsp;
+    events[6]   = csr.err_snoop_dat;
+    events[7]   = csr.err_databuf;
+    events[8]   = csr.err_memport_rd;
+    events[9]   = csr.err_memport_wr;
 
     event_count = '0;
     first_event = '0;
-    for (int u = int'(UNITS) - 1; u >= 0; u--) begin
-      event_valid[u] = events[u].valid;
-      event_count    = event_count + COUNT_W'(events[u].valid);
-      if (events[u].valid) first_event = events[u];
+    for (int p = int'(PORTS) - 1; p >= 0; p--) begin
+      event_valid[p] = events[p].valid;
+      event_count    = event_count + COUNT_W'(events[p].valid);
+      if (events[p].valid) first_event = events[p];
     end
 
     clear_valid    = access_write && (paddr == ADDR_ERR_STATUS) && pwdata[0];
@@ -382,14 +387,14 @@ module lhn_regs
   for (genvar c = 0; c < int'(CODES); c++) begin : g_code
     localparam lhn_err_code_e CODE = lhn_err_code_e'(c + 1);
 
-    logic [2:0] hits;
+    logic [ HITS_W-1:0] hits;
     logic [COUNT_W-1:0] base;
-    logic [COUNT_W:0] sum;
+    logic [  COUNT_W:0] sum;
 
     always_comb begin
       hits = '0;
-      for (int u = 0; u < int'(UNITS); u++) begin
-        hits = hits + 3'(events[u].valid && events[u].code == CODE);
+      for (int p = 0; p < int'(PORTS); p++) begin
+        hits = hits + HITS_W'(events[p].valid && events[p].code == CODE);
       end
       base = (write_err_clear && pwdata[0]) ? '0 : code_count_q[c];
       sum  = {1'b0, base} + (COUNT_W + 1)'(hits);

@@ -1,5 +1,8 @@
 // Binds the register block checker.
-bind lhn_regs lhn_regs_chk u_regs_chk (
+bind lhn_regs lhn_regs_chk #(
+    .PORTS(PORTS),
+    .CODES(CODES)
+) u_regs_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .paddr          (paddr),
@@ -21,5 +24,7 @@ bind lhn_regs lhn_regs_chk u_regs_chk (
     .err_agent_q    (err_agent_q),
     .err_trk_q      (err_trk_q),
     .err_line_q     (err_line_q),
-    .err_count_q    (err_count_q)
+    .err_count_q    (err_count_q),
+    .events         (events),
+    .code_count_q   (code_count_q)
 );

@@ -1,7 +1,10 @@
 // Assertions on the APB protocol and the error log.
 module lhn_regs_chk
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned PORTS = 10,
+    parameter int unsigned CODES = 11
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic          [       11:0] paddr,
@@ -23,7 +26,9 @@ module lhn_regs_chk
     input logic          [AGENT_W-1:0] err_agent_q,
     input logic          [  TRK_W-1:0] err_trk_q,
     input logic          [ LINE_W-1:0] err_line_q,
-    input logic          [       15:0] err_count_q
+    input logic          [       15:0] err_count_q,
+    input lhn_err_evt_t  [  PORTS-1:0] events,
+    input logic          [       15:0] code_count_q   [CODES]
 );
 
   // APB PROTOCOL
@@ -85,5 +90,46 @@ module lhn_regs_chk
 
   a_irq_err :
   assert property (@(posedge clk) disable iff (!rst_n) irq_status[0] == err_valid_q);
+
+  // EVERY EVENT COUNTED
+  // Each counter rises by the number of valid events of its cycle, from zero
+  // in the cycle of an ERR_CLEAR write, and stops at 0xFFFF.
+  localparam int unsigned SUM_W = 17;
+  localparam logic [SUM_W-1:0] COUNT_TOP = SUM_W'(16'hFFFF);
+
+  logic             counter_clear;
+  logic             count_check;
+  logic [SUM_W-1:0] count_want;
+  logic [SUM_W-1:0] code_want     [CODES];
+
+  assign counter_clear = write_err_clear && pwdata[0];
+
+  always_ff @(posedge clk) begin
+    logic [SUM_W-1:0] total;
+    total = counter_clear ? '0 : SUM_W'(err_count_q);
+    for (int p = 0; p < int'(PORTS); p++) total = total + SUM_W'(events[p].valid);
+    count_check <= rst_n;
+    count_want  <= total;
+  end
+
+  a_every_event_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_check |-> SUM_W'(err_count_q) == ((count_want > COUNT_TOP) ? COUNT_TOP : count_want));
+
+  for (genvar c = 0; c < int'(CODES); c++) begin : g_code
+    always_ff @(posedge clk) begin
+      logic [SUM_W-1:0] total;
+      total = counter_clear ? '0 : SUM_W'(code_count_q[c]);
+      for (int p = 0; p < int'(PORTS); p++) begin
+        total = total + SUM_W'(events[p].valid && int'(events[p].code) == c + 1);
+      end
+      code_want[c] <= total;
+    end
+
+    a_every_code_event_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_check |-> SUM_W'(code_count_q[c]) ==
+        ((code_want[c] > COUNT_TOP) ? COUNT_TOP : code_want[c]));
+  end
 
 endmodule

@@ -412,10 +412,7 @@ module lhn_snoop
   end
 
   // UNEXPECTED ANSWERS AND BAD RSP OPCODES
-  // One event leaves a cycle. A second one in the same cycle waits in a hold
-  // register, and a third is dropped because regs only keep the first anyway.
-  logic         hold_valid;
-  lhn_err_evt_t hold_evt;
+  // RSP in and DAT in report on ports of their own.
   lhn_err_evt_t rsp_evt;
   lhn_err_evt_t dat_evt;
 
@@ -434,27 +431,11 @@ module lhn_snoop
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      csr.err_snoop <= '0;
-      hold_valid    <= 1'b0;
+      csr.err_snoop_rsp <= '0;
+      csr.err_snoop_dat <= '0;
     end else begin
-      if (hold_valid) begin
-        csr.err_snoop <= hold_evt;
-        hold_valid    <= rsp_error || dat_unexpected;
-      end else if (rsp_error) begin
-        csr.err_snoop <= rsp_evt;
-        hold_valid    <= dat_unexpected;
-      end else begin
-        csr.err_snoop <= dat_evt;
-        hold_valid    <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hold_valid) begin
-      hold_evt <= rsp_error ? rsp_evt : dat_evt;
-    end else begin
-      hold_evt <= dat_evt;
+      csr.err_snoop_rsp <= rsp_evt;
+      csr.err_snoop_dat <= dat_evt;
     end
   end
 

@@ -35,6 +35,13 @@ bind lhn_snoop lhn_snoop_chk #(
     .report_idx      (report_idx),
     .rsp_in_valid    (rsp_in_valid),
     .rsp_in_op       (rsp_in_flit.opcode),
-    .err_valid       (csr.err_snoop.valid),
-    .err_code        (csr.err_snoop.code)
+    .rsp_in_htrk     (rsp_in_flit.htrk),
+    .rsp_in_src      (rsp_in_flit.src),
+    .dat_in_valid    (dat_in_valid),
+    .dat_in_op       (dat_in_flit.opcode),
+    .dat_in_idx      (dat_in_flit.idx),
+    .dat_in_htrk     (dat_in_flit.htrk),
+    .dat_in_agent    (dat_in_flit.agent),
+    .err_rsp         (csr.err_snoop_rsp),
+    .err_dat         (csr.err_snoop_dat)
 );

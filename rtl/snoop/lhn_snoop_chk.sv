@@ -4,41 +4,48 @@ module lhn_snoop_chk
 #(
     parameter int unsigned NUM_TRACKERS = 128
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       job_valid,
-    input logic          [                 TRK_W-1:0] job_trk,
-    input logic          [            MAX_AGENTS-1:0] job_targets,
-    input logic          [          NUM_TRACKERS-1:0] active,
-    input logic          [            LINK_CRD_W-1:0] credits,
-    input logic                                       snp_lcrd,
-    input logic                                       send,
-    input logic                                       queue_push,
-    input logic                                       queue_push_ready,
-    input logic                                       cand_valid,
-    input logic          [            MAX_AGENTS-1:0] cand_targets,
-    input logic                                       done_valid,
-    input logic          [                 TRK_W-1:0] done_trk,
-    input logic                                       snp_valid,
-    input logic          [               AGENT_W-1:0] snp_tgt,
-    input logic          [            MAX_AGENTS-1:0] agent_out,
-    input logic          [            MAX_AGENTS-1:0] owed_add,
-    input logic          [            MAX_AGENTS-1:0] owed_sub,
-    input logic          [$clog2(NUM_TRACKERS+1)-1:0] owed            [  MAX_AGENTS],
-    input logic          [            MAX_AGENTS-1:0] waiting         [NUM_TRACKERS],
-    input logic                                       rsp_hit,
-    input logic          [                 TRK_W-1:0] rsp_htrk,
-    input logic          [               AGENT_W-1:0] rsp_src,
-    input logic                                       dat_hit,
-    input logic          [                 TRK_W-1:0] dat_htrk,
-    input logic          [               AGENT_W-1:0] dat_agent,
-    input logic          [          NUM_TRACKERS-1:0] finish,
-    input logic                                       report_valid,
-    input logic          [  $clog2(NUM_TRACKERS)-1:0] report_idx,
-    input logic                                       rsp_in_valid,
-    input lhn_rspi_op_e                               rsp_in_op,
-    input logic                                       err_valid,
-    input lhn_err_code_e                              err_code
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      job_valid,
+    input logic         [                 TRK_W-1:0] job_trk,
+    input logic         [            MAX_AGENTS-1:0] job_targets,
+    input logic         [          NUM_TRACKERS-1:0] active,
+    input logic         [            LINK_CRD_W-1:0] credits,
+    input logic                                      snp_lcrd,
+    input logic                                      send,
+    input logic                                      queue_push,
+    input logic                                      queue_push_ready,
+    input logic                                      cand_valid,
+    input logic         [            MAX_AGENTS-1:0] cand_targets,
+    input logic                                      done_valid,
+    input logic         [                 TRK_W-1:0] done_trk,
+    input logic                                      snp_valid,
+    input logic         [               AGENT_W-1:0] snp_tgt,
+    input logic         [            MAX_AGENTS-1:0] agent_out,
+    input logic         [            MAX_AGENTS-1:0] owed_add,
+    input logic         [            MAX_AGENTS-1:0] owed_sub,
+    input logic         [$clog2(NUM_TRACKERS+1)-1:0] owed            [  MAX_AGENTS],
+    input logic         [            MAX_AGENTS-1:0] waiting         [NUM_TRACKERS],
+    input logic                                      rsp_hit,
+    input logic         [                 TRK_W-1:0] rsp_htrk,
+    input logic         [               AGENT_W-1:0] rsp_src,
+    input logic                                      dat_hit,
+    input logic         [                 TRK_W-1:0] dat_htrk,
+    input logic         [               AGENT_W-1:0] dat_agent,
+    input logic         [          NUM_TRACKERS-1:0] finish,
+    input logic                                      report_valid,
+    input logic         [  $clog2(NUM_TRACKERS)-1:0] report_idx,
+    input logic                                      rsp_in_valid,
+    input lhn_rspi_op_e                              rsp_in_op,
+    input logic         [                 TRK_W-1:0] rsp_in_htrk,
+    input logic         [               AGENT_W-1:0] rsp_in_src,
+    input logic                                      dat_in_valid,
+    input lhn_dat_op_e                               dat_in_op,
+    input logic                                      dat_in_idx,
+    input logic         [                 TRK_W-1:0] dat_in_htrk,
+    input logic         [               AGENT_W-1:0] dat_in_agent,
+    input lhn_err_evt_t                              err_rsp,
+    input lhn_err_evt_t                              err_dat
 );
 
   localparam logic [LINK_CRD_W-1:0] CREDIT_MAX = '1;
@@ -75,13 +82,6 @@ module lhn_snoop_chk
   // AGENTS THAT ARE OUT
   a_no_snoop_to_out :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> !agent_out[snp_tgt]);
-
-  // RSP IN OPCODE 3
-  // The event waits at most one cycle in the hold register.
-  a_rsp_bad_opcode_logged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3) |->
-      ##[2:3] err_valid && err_code == ERR_BAD_OPCODE);
 
   // OWED FLIT COUNTS
   for (genvar a = 0; a < int'(MAX_AGENTS); a++) begin : g_owed
@@ -157,5 +157,58 @@ module lhn_snoop_chk
     a_done_bound :
     assert property (@(posedge clk) disable iff (!rst_n) done_wait <= DONE_BOUND);
   end
+
+  // EVERY ERROR EVENT REPORTED
+  // An answer flit that does not count, or an RSP flit with opcode 3, gives
+  // an event two cycles after it arrived, on the port of its channel. The
+  // events of a cycle match those flits one for one, so none is dropped,
+  // whatever arrives in the cycles before and after.
+  lhn_err_evt_t               rsp_due;
+  lhn_err_evt_t               dat_due;
+  logic                       rsp_answer_in;
+  logic                       rsp_answer_q;
+  logic                       rsp_bad_q;
+  logic                       dat_answer_q;
+  logic         [  TRK_W-1:0] rsp_htrk_q;
+  logic         [AGENT_W-1:0] rsp_src_in_q;
+  logic         [  TRK_W-1:0] dat_htrk_q;
+  logic         [AGENT_W-1:0] dat_agent_in_q;
+  logic         [        1:0] events_due;
+  logic         [        1:0] events_sent;
+
+  assign rsp_answer_in = rsp_in_op == RSPI_SNP_RESP || rsp_in_op == RSPI_SNP_RESP_FWDED;
+
+  always_ff @(posedge clk) begin
+    rsp_answer_q   <= rst_n && rsp_in_valid && rsp_answer_in;
+    rsp_bad_q      <= rst_n && rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3);
+    dat_answer_q   <= rst_n && dat_in_valid && dat_in_op == DAT_SNP_RESP_DATA && dat_in_idx;
+    rsp_htrk_q     <= rsp_in_htrk;
+    rsp_src_in_q   <= rsp_in_src;
+    dat_htrk_q     <= dat_in_htrk;
+    dat_agent_in_q <= dat_in_agent;
+
+    rsp_due.valid  <= rst_n && ((rsp_answer_q && !rsp_hit) || rsp_bad_q);
+    rsp_due.code   <= rsp_bad_q ? ERR_BAD_OPCODE : ERR_UNEXPECTED;
+    rsp_due.agent  <= rsp_src_in_q;
+    rsp_due.trk    <= rsp_htrk_q;
+    rsp_due.line   <= '0;
+    dat_due.valid  <= rst_n && dat_answer_q && !dat_hit;
+    dat_due.code   <= ERR_UNEXPECTED;
+    dat_due.agent  <= dat_agent_in_q;
+    dat_due.trk    <= dat_htrk_q;
+    dat_due.line   <= '0;
+  end
+
+  assign events_due  = 2'(rsp_due.valid) + 2'(dat_due.valid);
+  assign events_sent = 2'(err_rsp.valid) + 2'(err_dat.valid);
+
+  a_no_event_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) events_sent == events_due);
+
+  a_rsp_event :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_due.valid |-> err_rsp == rsp_due);
+
+  a_dat_event :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_due.valid |-> err_dat == dat_due);
 
 endmodule

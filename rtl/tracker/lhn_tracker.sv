@@ -303,7 +303,9 @@ module lhn_tracker
       .walk_rsvd_free   (walk.rsvd_free),
       .agent_trk_busy   (csr.agent_trk_busy),
       .trk_busy         (csr.trk_busy),
-      .err              (csr.err_tracker),
+      .err_ack          (csr.err_tracker_ack),
+      .err_data         (csr.err_tracker_data),
+      .err_done         (csr.err_tracker_done),
       .rsp_out_valid    (rsp_out_valid),
       .rsp_out_flit     (rsp_out_flit),
       .rsp_out_lcrd     (rsp_out_lcrd)

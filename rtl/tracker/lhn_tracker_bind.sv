@@ -114,8 +114,6 @@ bind lhn_tracker lhn_tracker_chk #(
     .requester       (u_state.u_table.agent),
     .ack_ok          (u_state.u_table.ack_ok),
     .wd_wait         (u_state.u_table.wd_wait),
-    .err_valid       (u_state.u_table.err.valid),
-    .err_code        (u_state.u_table.err.code),
-    .err_agent       (u_state.u_table.err.agent),
-    .err_trk         (u_state.u_table.err.trk)
+    .err_ack         (u_state.u_table.err_ack),
+    .err_data        (u_state.u_table.err_data)
 );

@@ -126,23 +126,21 @@ module lhn_tracker_chk
     input logic [LINK_CRD_W-1:0] rsp_credits,
 
     // COMPACK AND WRITEDATA SENDERS
-    input logic                                          rsp_in_valid,
-    input lhn_rspi_op_e                                  rsp_in_op,
-    input logic          [     AGENT_W-1:0]              rsp_in_src,
-    input logic          [       TRK_W-1:0]              rsp_in_trk,
-    input logic                                          evt_valid,
-    input lhn_buf_evt_e                                  evt_kind,
-    input logic          [       TRK_W-1:0]              evt_trk,
-    input logic          [     AGENT_W-1:0]              evt_agent,
-    input logic                                          at_done_valid,
-    input logic          [       TRK_W-1:0]              at_done_trk,
-    input logic          [NUM_TRACKERS-1:0][AGENT_W-1:0] requester,
-    input logic          [NUM_TRACKERS-1:0]              ack_ok,
-    input logic          [NUM_TRACKERS-1:0]              wd_wait,
-    input logic                                          err_valid,
-    input lhn_err_code_e                                 err_code,
-    input logic          [     AGENT_W-1:0]              err_agent,
-    input logic          [       TRK_W-1:0]              err_trk
+    input logic                                         rsp_in_valid,
+    input lhn_rspi_op_e                                 rsp_in_op,
+    input logic         [     AGENT_W-1:0]              rsp_in_src,
+    input logic         [       TRK_W-1:0]              rsp_in_trk,
+    input logic                                         evt_valid,
+    input lhn_buf_evt_e                                 evt_kind,
+    input logic         [       TRK_W-1:0]              evt_trk,
+    input logic         [     AGENT_W-1:0]              evt_agent,
+    input logic                                         at_done_valid,
+    input logic         [       TRK_W-1:0]              at_done_trk,
+    input logic         [NUM_TRACKERS-1:0][AGENT_W-1:0] requester,
+    input logic         [NUM_TRACKERS-1:0]              ack_ok,
+    input logic         [NUM_TRACKERS-1:0]              wd_wait,
+    input lhn_err_evt_t                                 err_ack,
+    input lhn_err_evt_t                                 err_data
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
@@ -466,6 +464,9 @@ module lhn_tracker_chk
       requester[rsp_in_trk] != rsp_in_src;
   assign stray_wd = evt_valid && evt_kind == EVT_WRITE_DATA && requester[evt_trk] != evt_agent;
 
+  lhn_err_evt_t ack_err_want;
+  lhn_err_evt_t data_err_want;
+
   always_ff @(posedge clk) begin
     ack_trk_q   <= rsp_in_trk;
     ack_src_q   <= rsp_in_src;
@@ -473,19 +474,29 @@ module lhn_tracker_chk
     evt_agent_q <= evt_agent;
   end
 
+  always_comb begin
+    ack_err_want        = '0;
+    ack_err_want.valid  = 1'b1;
+    ack_err_want.code   = ERR_UNEXPECTED;
+    ack_err_want.agent  = ack_src_q;
+    ack_err_want.trk    = ack_trk_q;
+    data_err_want       = '0;
+    data_err_want.valid = 1'b1;
+    data_err_want.code  = ERR_UNEXPECTED;
+    data_err_want.agent = evt_agent_q;
+    data_err_want.trk   = evt_trk_q;
+  end
+
   a_stray_ack_ignored :
   assert property (stray_ack && !ack_ok[rsp_in_trk] |=> !ack_ok[ack_trk_q]);
   a_stray_ack_logged :
-  assert property (stray_ack |=> err_valid && err_code == ERR_UNEXPECTED &&
-      err_agent == ack_src_q && err_trk == ack_trk_q);
+  assert property (stray_ack |=> err_ack == ack_err_want);
 
   // An Atomic stops waiting for its operand when the operation is done.
   a_stray_write_data_ignored :
   assert property (stray_wd && wd_wait[evt_trk] && !(at_done_valid && at_done_trk == evt_trk) |=>
       wd_wait[evt_trk_q]);
   a_stray_write_data_logged :
-  assert property (stray_wd && !(rsp_in_valid && rsp_in_op == RSPI_COMP_ACK) |=>
-      err_valid && err_code == ERR_UNEXPECTED && err_agent == evt_agent_q &&
-      err_trk == evt_trk_q);
+  assert property (stray_wd |=> err_data == data_err_want);
 
 endmodule

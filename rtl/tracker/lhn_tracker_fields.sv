@@ -34,7 +34,9 @@ module lhn_tracker_fields
     output lhn_rsp_op_e  [NUM_TRACKERS-1:0]              rsp_op,
     output lhn_state_e   [NUM_TRACKERS-1:0]              rsp_state,
     output logic         [NUM_TRACKERS-1:0][AGENT_W-1:0] snp_agent,
-    output lhn_err_evt_t                                 err
+    output lhn_err_evt_t                                 err_ack,
+    output lhn_err_evt_t                                 err_data,
+    output lhn_err_evt_t                                 err_done
 );
 
   // ENTRY FIELDS
@@ -62,26 +64,28 @@ module lhn_tracker_fields
   end
 
   // UNEXPECTED MESSAGES
+  // CompAck, WriteData and snoop done arrive on separate channels, so each
+  // has an event port of its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err <= '0;
+      err_ack  <= '0;
+      err_data <= '0;
+      err_done <= '0;
     end else begin
-      err <= '0;
-      if (ack_seen && !ack_ok_event) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.agent <= rsp_in_flit.src;
-        err.trk   <= rsp_in_flit.htrk;
-      end else if (wd_seen && !wd_taken) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.agent <= evt_agent;
-        err.trk   <= evt_trk;
-      end else if (done_valid && !done_ok) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_UNEXPECTED;
-        err.trk   <= done_trk;
-      end
+      err_ack        <= '0;
+      err_ack.valid  <= ack_seen && !ack_ok_event;
+      err_ack.code   <= ERR_UNEXPECTED;
+      err_ack.agent  <= rsp_in_flit.src;
+      err_ack.trk    <= rsp_in_flit.htrk;
+      err_data       <= '0;
+      err_data.valid <= wd_seen && !wd_taken;
+      err_data.code  <= ERR_UNEXPECTED;
+      err_data.agent <= evt_agent;
+      err_data.trk   <= evt_trk;
+      err_done       <= '0;
+      err_done.valid <= done_valid && !done_ok;
+      err_done.code  <= ERR_UNEXPECTED;
+      err_done.trk   <= done_trk;
     end
   end
 

@@ -125,7 +125,9 @@ module lhn_tracker_state
     output logic          [RSVD_TRACKERS-1:0] walk_rsvd_free,
     output logic          [   MAX_AGENTS-1:0] agent_trk_busy,
     output logic          [          TRK_W:0] trk_busy,
-    output lhn_err_evt_t                      err,
+    output lhn_err_evt_t                      err_ack,
+    output lhn_err_evt_t                      err_data,
+    output lhn_err_evt_t                      err_done,
 
     // RSP OUT
     output logic          rsp_out_valid,
@@ -288,7 +290,9 @@ module lhn_tracker_state
       .gen_freeing      (gen_freeing),
       .gen_rd_freeable  (gen_rd_freeable),
       .trk_busy         (trk_busy),
-      .err              (err)
+      .err_ack          (err_ack),
+      .err_data         (err_data),
+      .err_done         (err_done)
   );
 
   // FREE GENERAL TRACKERS

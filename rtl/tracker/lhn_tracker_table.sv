@@ -127,7 +127,9 @@ module lhn_tracker_table
 
     // STATUS
     output logic [TRK_W:0]  trk_busy,
-    output lhn_err_evt_t    err
+    output lhn_err_evt_t    err_ack,
+    output lhn_err_evt_t    err_data,
+    output lhn_err_evt_t    err_done
 );
 
   localparam int unsigned GEN_TRACKERS = NUM_TRACKERS - RSVD_TRACKERS;
@@ -519,7 +521,9 @@ module lhn_tracker_table
       .rsp_op      (rsp_op),
       .rsp_state   (rsp_state),
       .snp_agent   (snp_agent),
-      .err         (err)
+      .err_ack     (err_ack),
+      .err_data    (err_data),
+      .err_done    (err_done)
   );
 
   // PASS REQUESTS

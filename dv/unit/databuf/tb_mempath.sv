@@ -427,10 +427,13 @@ module tb_mempath;
       end
     end
 
-    if (csr.err_memport.valid) begin
-      if (csr.err_memport.code == ERR_AXI_RD && err_rd_expected != 0) err_rd_expected--;
-      else if (csr.err_memport.code == ERR_AXI_WR && err_wr_expected != 0) err_wr_expected--;
-      else fail($sformatf("memory port error event code %0d not expected", csr.err_memport.code));
+    if (csr.err_memport_rd.valid) begin
+      if (csr.err_memport_rd.code == ERR_AXI_RD && err_rd_expected != 0) err_rd_expected--;
+      else fail($sformatf("read error event code %0d not expected", csr.err_memport_rd.code));
+    end
+    if (csr.err_memport_wr.valid) begin
+      if (csr.err_memport_wr.code == ERR_AXI_WR && err_wr_expected != 0) err_wr_expected--;
+      else fail($sformatf("write error event code %0d not expected", csr.err_memport_wr.code));
     end
     if (csr.err_databuf.valid) fail("data buffer error event");
   endtask

@@ -82,16 +82,21 @@ module lhn_filter_tb
   );
 
   // Register-side signals this unit does not drive.
-  assign csr.trk_busy    = '0;
-  assign csr.err_ingress = '0;
-  assign csr.err_tracker = '0;
-  assign csr.err_snoop   = '0;
-  assign csr.err_databuf = '0;
-  assign csr.err_memport = '0;
+  assign csr.trk_busy         = '0;
+  assign csr.err_ingress      = '0;
+  assign csr.err_tracker_ack  = '0;
+  assign csr.err_tracker_data = '0;
+  assign csr.err_tracker_done = '0;
+  assign csr.err_snoop_rsp    = '0;
+  assign csr.err_snoop_dat    = '0;
+  assign csr.err_databuf      = '0;
+  assign csr.err_memport_rd   = '0;
+  assign csr.err_memport_wr   = '0;
 
   logic unused_csr;
-  assign unused_csr = ^{csr.trk_busy, csr.err_ingress, csr.err_tracker, csr.err_snoop, csr.err_databuf,
-                        csr.err_memport, csr.err_filter};
+  assign unused_csr = ^{csr.trk_busy, csr.err_ingress, csr.err_tracker_ack, csr.err_tracker_data,
+                        csr.err_tracker_done, csr.err_snoop_rsp, csr.err_snoop_dat, csr.err_databuf,
+                        csr.err_memport_rd, csr.err_memport_wr, csr.err_filter};
 
   // MODEL STATE
   way_t model[FILTER_SETS][WAYS];
