@@ -1,7 +1,7 @@
 module tb_regs;
   import lhn_pkg::*;
 
-  localparam int unsigned UNITS = 6;
+  localparam int unsigned PORTS = 10;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned WATCHDOG = 200000;
 
@@ -93,15 +93,22 @@ module tb_regs;
   );
 
   // ERROR PORTS, IN LOGGING ORDER
-  lhn_err_evt_t events[UNITS];
+  localparam int unsigned SNOOP_RSP = 5;
+  localparam int unsigned SNOOP_DAT = 6;
+
+  lhn_err_evt_t events[PORTS];
 
   always_comb begin
-    csr.err_ingress = events[0];
-    csr.err_filter  = events[1];
-    csr.err_tracker = events[2];
-    csr.err_snoop   = events[3];
-    csr.err_databuf = events[4];
-    csr.err_memport = events[5];
+    csr.err_ingress      = events[0];
+    csr.err_filter       = events[1];
+    csr.err_tracker_ack  = events[2];
+    csr.err_tracker_data = events[3];
+    csr.err_tracker_done = events[4];
+    csr.err_snoop_rsp    = events[SNOOP_RSP];
+    csr.err_snoop_dat    = events[SNOOP_DAT];
+    csr.err_databuf      = events[7];
+    csr.err_memport_rd   = events[8];
+    csr.err_memport_wr   = events[9];
   end
 
   // REFERENCE MODEL
@@ -262,7 +269,7 @@ module tb_regs;
 
       fired = 0;
       first = -1;
-      for (int u = 0; u < int'(UNITS); u++) begin
+      for (int u = 0; u < int'(PORTS); u++) begin
         if (events[u].valid) begin
           fired++;
           if (first < 0) first = u;
@@ -299,7 +306,7 @@ module tb_regs;
         model_count = COUNT_MAX;
         n_saturated++;
       end
-      for (int u = 0; u < int'(UNITS); u++) begin
+      for (int u = 0; u < int'(PORTS); u++) begin
         if (events[u].valid && events[u].code != ERR_NONE && int'(events[u].code) <= int'(CODES)) begin
           model_code_count[int'(events[u].code)-1]++;
         end
@@ -460,18 +467,18 @@ module tb_regs;
     return evt;
   endfunction
 
-  task automatic drive_events(input logic [UNITS-1:0] fire);
-    for (int u = 0; u < int'(UNITS); u++) events[u] = fire[u] ? random_event() : '0;
+  task automatic drive_events(input logic [PORTS-1:0] fire);
+    for (int u = 0; u < int'(PORTS); u++) events[u] = fire[u] ? random_event() : '0;
   endtask
 
-  task automatic pulse_events(input logic [UNITS-1:0] fire);
+  task automatic pulse_events(input logic [PORTS-1:0] fire);
     drive_events(fire);
     @(negedge clk);
     drive_events('0);
   endtask
 
   // Write ERR_STATUS with events on the ports in its access cycle.
-  task automatic clear_with_events(input logic [31:0] data, input logic [UNITS-1:0] fire);
+  task automatic clear_with_events(input logic [31:0] data, input logic [PORTS-1:0] fire);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b1;
@@ -647,7 +654,7 @@ module tb_regs;
       for (int n = 0; n < c; n++) begin
         evt = random_event();
         evt.code = lhn_err_code_e'(c);
-        events[n%UNITS] = evt;
+        events[n%PORTS] = evt;
         @(negedge clk);
         drive_events('0);
       end
@@ -768,8 +775,8 @@ module tb_regs;
     logic [31:0] data;
 
     // every set of ports firing together
-    for (int fire = 1; fire < (1 << UNITS); fire++) begin
-      pulse_events(UNITS'(fire));
+    for (int fire = 1; fire < (1 << PORTS); fire++) begin
+      pulse_events(PORTS'(fire));
       read(ERR_INFO0, data);
       read(ERR_LINE_LO, data);
       read(ERR_LINE_HI, data);
@@ -779,9 +786,9 @@ module tb_regs;
     end
 
     // one port while the log is full
-    for (int u = 0; u < int'(UNITS); u++) begin
-      pulse_events(UNITS'(1 << u));
-      pulse_events(UNITS'(1 << ((u + 1) % UNITS)));
+    for (int u = 0; u < int'(PORTS); u++) begin
+      pulse_events(PORTS'(1 << u));
+      pulse_events(PORTS'(1 << ((u + 1) % PORTS)));
       read_expect(ERR_STATUS, 32'h3);
       read(ERR_INFO0, data);
       write(ERR_STATUS, 32'h1);
@@ -796,18 +803,18 @@ module tb_regs;
     logic err;
 
     // a new event in the cycle that clears valid is logged
-    pulse_events(6'b000001);
-    clear_with_events(32'h1, 6'b001000);
+    pulse_events(10'b0000000001);
+    clear_with_events(32'h1, 10'b0000100000);
     read_expect(ERR_STATUS, 32'h1);
     read(ERR_INFO0, data);
 
     // a lost event in the cycle that clears overflow keeps it set
-    pulse_events(6'b000010);
-    clear_with_events(32'h2, 6'b100000);
+    pulse_events(10'b0000000010);
+    clear_with_events(32'h2, 10'b1000000000);
     read_expect(ERR_STATUS, 32'h3);
 
     // clearing both with two new events: one logged, overflow stays
-    clear_with_events(32'h3, 6'b010100);
+    clear_with_events(32'h3, 10'b0001100100);
     read_expect(ERR_STATUS, 32'h3);
     read(ERR_INFO0, data);
 
@@ -820,11 +827,11 @@ module tb_regs;
 
   task automatic check_irq();
     write(IRQ_EN, 32'h1);
-    pulse_events(6'b000100);
+    pulse_events(10'b0000000100);
     @(negedge clk);
     write(ERR_STATUS, 32'h1);
     @(negedge clk);
-    pulse_events(6'b010000);
+    pulse_events(10'b0001000000);
     write(IRQ_EN, 32'h0);
     @(negedge clk);
     write(IRQ_EN, 32'h1);
@@ -835,21 +842,121 @@ module tb_regs;
   task automatic check_saturation();
     logic [31:0] data;
 
-    // From reset, 10,922 cycles of six events reach 65,532, then a few more
+    // From reset, 6,553 cycles of ten events reach 65,530, then a few more
     // events cross the top.
     apply_reset();
     drive_events('1);
-    repeat (10922) @(negedge clk);
+    repeat (6553) @(negedge clk);
     drive_events('0);
-    read_expect(ERR_COUNT, 32'd65532);
-    pulse_events(6'b000001);
-    pulse_events(6'b000011);
+    read_expect(ERR_COUNT, 32'd65530);
+    pulse_events(10'b0000000111);
+    read_expect(ERR_COUNT, 32'd65533);
+    pulse_events(10'b0000011111);
     read_expect(ERR_COUNT, 32'd65535);
-    pulse_events(6'b111111);
+    pulse_events('1);
     read_expect(ERR_COUNT, 32'hFFFF);
     read(ERR_STATUS, data);
     write(ERR_STATUS, 32'h3);
     read_expect(ERR_COUNT, 32'hFFFF);
+  endtask
+
+  // EVENTS IN ONE CYCLE AND IN CONSECUTIVE CYCLES
+  // Expected counts are tallied here from the events driven.
+  int unsigned tally_count;
+  int unsigned tally_code  [CODES];
+
+  task automatic tally_clear();
+    write(ERR_CLEAR, 32'h1);
+    write(ERR_STATUS, 32'h3);
+    tally_count = 0;
+    foreach (tally_code[c]) tally_code[c] = 0;
+  endtask
+
+  // Events are driven at the falling edge and counted at the next rising one.
+  task automatic tally_cycle();
+    for (int p = 0; p < int'(PORTS); p++) begin
+      if (events[p].valid) begin
+        tally_count++;
+        tally_code[int'(events[p].code)-1]++;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic tally_check(input string name);
+    logic [31:0] data;
+    read(ERR_COUNT, data);
+    if (data != tally_count)
+      fail($sformatf("%s: ERR_COUNT %0d, expected %0d", name, data, tally_count));
+    for (int c = 0; c < int'(CODES); c++) begin
+      read(ERR_CNT_BASE + 12'(4 * c), data);
+      if (data != tally_code[c])
+        fail($sformatf(
+             "%s: ERR_CNT of code %0d reads %0d, expected %0d", name, c + 1, data, tally_code[c]));
+    end
+  endtask
+
+  function automatic lhn_err_evt_t unexpected_event(input int unsigned agent,
+                                                    input int unsigned trk);
+    lhn_err_evt_t evt;
+    evt = '0;
+    evt.valid = 1'b1;
+    evt.code = ERR_UNEXPECTED;
+    evt.agent = AGENT_W'(agent);
+    evt.trk = TRK_W'(trk);
+    return evt;
+  endfunction
+
+  task automatic check_consecutive();
+    lhn_err_evt_t logged;
+
+    // The snoop unit's case: 14 SnpResp of agent 4 on its RSP-in port in a
+    // row, and from the fourth cycle the second flits of four SnpRespData
+    // messages of agent 5 on its DAT-in port in two pairs of cycles.
+    tally_clear();
+    for (int n = 0; n < 14; n++) begin
+      drive_events('0);
+      events[SNOOP_RSP] = unexpected_event(4, 7 + n % 4);
+      if (n == 5 || n == 6 || n == 9 || n == 10) begin
+        events[SNOOP_DAT] = unexpected_event(5, (n < 9) ? 12 + n - 5 : 14 + n - 9);
+      end
+      if (n == 0) logged = events[SNOOP_RSP];
+      tally_cycle();
+    end
+    drive_events('0);
+    if (tally_count != 18) fail($sformatf("case drove %0d events, expected 18", tally_count));
+    tally_check("snoop case");
+    read_expect(ERR_INFO0, {16'b0, 7'(logged.trk), 5'(logged.agent), 4'(logged.code)});
+    read_expect(ERR_STATUS, 32'h3);
+
+    // two events in one cycle, once
+    tally_clear();
+    drive_events('0);
+    events[SNOOP_RSP] = unexpected_event(1, 2);
+    events[SNOOP_DAT] = unexpected_event(3, 4);
+    tally_cycle();
+    drive_events('0);
+    tally_check("two in one cycle");
+    read_expect(ERR_STATUS, 32'h3);
+
+    // every port in every cycle, random codes, for a long run
+    tally_clear();
+    for (int n = 0; n < 500; n++) begin
+      drive_events('1);
+      tally_cycle();
+    end
+    drive_events('0);
+    tally_check("every port for 500 cycles");
+
+    // random ports in consecutive cycles
+    tally_clear();
+    for (int n = 0; n < 2000; n++) begin
+      drive_events(PORTS'($urandom()));
+      tally_cycle();
+    end
+    drive_events('0);
+    tally_check("random ports for 2000 cycles");
+    tally_clear();
   endtask
 
   // RANDOM TRAFFIC AGAINST THE MODEL
@@ -862,7 +969,7 @@ module tb_regs;
     for (int n = 0; n < int'(RANDOM_CYCLES) / 3; n++) begin
       csr.init_done = 1'(($urandom() % 8) != 0);
       csr.trk_busy  = 8'($urandom_range(128));
-      if ($urandom() % 4 == 0) drive_events(UNITS'($urandom() & $urandom()));
+      if ($urandom() % 4 == 0) drive_events(PORTS'($urandom() & $urandom()));
       else drive_events('0);
 
       if ($urandom() % 4 == 0) walker_random();
@@ -914,12 +1021,13 @@ module tb_regs;
     check_order();
     check_clear_races();
     check_irq();
+    check_consecutive();
     check_saturation();
 
     // a later reset puts every register back
     write(MODE, 32'h7);
     write(IRQ_EN, 32'h1);
-    pulse_events(6'b110000);
+    pulse_events(10'b1100000000);
     apply_reset();
     check_reset_values();
 

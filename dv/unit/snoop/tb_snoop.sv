@@ -1,4 +1,4 @@
-// Unit testbench of the snoop unit: first-flit timing, multicast order, link credits and answer counting.
+// Unit testbench of the snoop unit: first-flit timing, multicast order, link credits, answer counting and error events.
 module tb_snoop;
   import lhn_pkg::*;
 
@@ -68,11 +68,21 @@ module tb_snoop;
     lhn_dat_flit_t  dat;
   } answer_t;
 
+  // An error event is due two cycles after its flit, on the port of its channel.
+  localparam int unsigned EVENT_DELAY = 2;
+
+  typedef struct {
+    int unsigned  due;
+    lhn_err_evt_t evt;
+  } event_due_t;
+
   job_model_t jobs[NUM_TRACKERS];
   answer_t answers[$];
   answer_t dat_second[$];  // idx 1 flits waiting their turn
   int unsigned credit_due[$];
-  lhn_err_evt_t err_expected[$];
+  event_due_t rsp_events[$];
+  event_due_t dat_events[$];
+  int unsigned events_seen;
   int dut_credits;
   int unsigned cycle;
   int unsigned errors;
@@ -81,7 +91,7 @@ module tb_snoop;
   int unsigned flits_seen;
   int unsigned first_checked;
   int unsigned unexpected_sent;
-  int unsigned last_unexpected;
+  int unsigned both_cycles;  // cycles with an event due on both ports
   logic lcrd_driven;
   logic expect_first;
   logic [AGENT_W-1:0] expect_tgt;
@@ -168,6 +178,46 @@ module tb_snoop;
     if (jobs[trk].unanswered == '0) jobs[trk].all_answered = 1'b1;
   endtask
 
+  // ERROR EVENTS
+  task automatic expect_event(ref event_due_t events[$], input lhn_err_code_e code,
+                              input logic [AGENT_W-1:0] agent, input logic [TRK_W-1:0] trk);
+    event_due_t entry;
+    entry.due = cycle + EVENT_DELAY;
+    entry.evt = '0;
+    entry.evt.valid = 1'b1;
+    entry.evt.code = code;
+    entry.evt.agent = agent;
+    entry.evt.trk = trk;
+    events.push_back(entry);
+    unexpected_sent++;
+  endtask
+
+  task automatic check_event(input lhn_err_evt_t evt, ref event_due_t events[$], input string port);
+    if (events.size() != 0 && events[0].due < cycle) begin
+      fail($sformatf("%s error event for tracker %0d not reported", port, events[0].evt.trk));
+      void'(events.pop_front());
+    end
+    if (evt.valid) begin
+      events_seen++;
+      if (events.size() == 0 || events[0].due != cycle) begin
+        fail($sformatf("%s error event for tracker %0d not expected", port, evt.trk));
+      end else begin
+        if (evt != events[0].evt)
+          fail($sformatf(
+               "%s error event code %0d agent %0d tracker %0d, expected %0d %0d %0d",
+               port,
+               evt.code,
+               evt.agent,
+               evt.trk,
+               events[0].evt.code,
+               events[0].evt.agent,
+               events[0].evt.trk
+               ));
+        void'(events.pop_front());
+      end
+    end
+  endtask
+
   // CHECKS OF THE DUT OUTPUTS
   task automatic check_outputs();
     dut_credits = dut_credits + int'(lcrd_driven) - int'(snp_valid);
@@ -227,17 +277,8 @@ module tb_snoop;
       end
     end
 
-    if (csr.err_snoop.valid) begin
-      if (err_expected.size() == 0) begin
-        fail("error event without an unexpected answer");
-      end else begin
-        lhn_err_evt_t exp;
-        exp = err_expected.pop_front();
-        if (csr.err_snoop.code != ERR_UNEXPECTED || csr.err_snoop.trk != exp.trk ||
-            csr.err_snoop.agent != exp.agent)
-          fail("error event fields differ");
-      end
-    end
+    check_event(csr.err_snoop_rsp, rsp_events, "RSP in");
+    check_event(csr.err_snoop_dat, dat_events, "DAT in");
   endtask
 
   // STIMULUS FOR THE NEXT CYCLE
@@ -318,9 +359,8 @@ module tb_snoop;
       end
     end
 
-    // an answer nobody waits for, now and then
-    if (!rsp_in_valid && cycle > last_unexpected + 6 && $urandom_range(0, 99) == 0) begin
-      lhn_err_evt_t exp;
+    // answers nobody waits for, now and then, on either channel or both
+    if (!rsp_in_valid && $urandom_range(0, 49) == 0) begin
       int unsigned trk;
       logic [AGENT_W-1:0] agent;
       trk   = $urandom_range(0, NUM_TRACKERS - 1);
@@ -330,32 +370,32 @@ module tb_snoop;
       end
       rsp_in_valid = 1'b1;
       rsp_in_flit = '0;
-      rsp_in_flit.opcode = RSPI_SNP_RESP;
+      rsp_in_flit.opcode = ($urandom_range(0, 3) == 0) ? RSPI_SNP_RESP_FWDED : RSPI_SNP_RESP;
       rsp_in_flit.src = agent;
       rsp_in_flit.htrk = TRK_W'(trk);
       rsp_in_flit.state = ST_S;
-      exp = '0;
-      exp.trk = TRK_W'(trk);
-      exp.agent = agent;
-      err_expected.push_back(exp);
-      unexpected_sent++;
-      last_unexpected = cycle;
-
-      // a second one on DAT in the same cycle goes through the hold register
-      if (!dat_in_valid && $urandom_range(0, 1) == 1) begin
-        trk = JOB_TRACKERS + $urandom_range(0, NUM_TRACKERS - JOB_TRACKERS - 1);
-        agent = AGENT_W'($urandom());
-        dat_in_valid = 1'b1;
-        dat_in_flit = '0;
-        dat_in_flit.opcode = DAT_SNP_RESP_DATA;
-        dat_in_flit.agent = agent;
-        dat_in_flit.htrk = TRK_W'(trk);
-        dat_in_flit.idx = 1'b1;
-        exp.trk = TRK_W'(trk);
-        exp.agent = agent;
-        err_expected.push_back(exp);
-        unexpected_sent++;
-      end
+      expect_event(rsp_events, ERR_UNEXPECTED, agent, TRK_W'(trk));
+    end
+    if (!rsp_in_valid && $urandom_range(0, 99) == 0) begin
+      rsp_in_valid = 1'b1;
+      rsp_in_flit = '0;
+      rsp_in_flit.opcode = lhn_rspi_op_e'(2'd3);
+      rsp_in_flit.src = AGENT_W'($urandom());
+      rsp_in_flit.htrk = TRK_W'($urandom());
+      expect_event(rsp_events, ERR_BAD_OPCODE, rsp_in_flit.src, rsp_in_flit.htrk);
+    end
+    if (!dat_in_valid && $urandom_range(0, 49) == 0) begin
+      int unsigned trk;
+      logic [AGENT_W-1:0] agent;
+      trk = JOB_TRACKERS + $urandom_range(0, NUM_TRACKERS - JOB_TRACKERS - 1);
+      agent = AGENT_W'($urandom());
+      dat_in_valid = 1'b1;
+      dat_in_flit = '0;
+      dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+      dat_in_flit.agent = agent;
+      dat_in_flit.htrk = TRK_W'(trk);
+      dat_in_flit.idx = 1'b1;
+      expect_event(dat_events, ERR_UNEXPECTED, agent, TRK_W'(trk));
     end
 
     // CompAck and WriteData are for other units and must be ignored
@@ -372,6 +412,110 @@ module tb_snoop;
       dat_in_flit.htrk = TRK_W'($urandom());
       dat_in_flit.idx = 1'b1;
     end
+    count_both();
+  endtask
+
+  // Cycles in which both ports owe an event, the case a single port would lose.
+  task automatic count_both();
+    if (rsp_events.size() != 0 && dat_events.size() != 0 &&
+        rsp_events[$].due == cycle + EVENT_DELAY && dat_events[$].due == cycle + EVENT_DELAY)
+      both_cycles++;
+  endtask
+
+  // UNEXPECTED ANSWERS IN CONSECUTIVE CYCLES
+  // Agent 4 sends SnpResp to idle trackers 7 to 10 in 14 cycles in a row. From
+  // the fourth cycle DAT in carries four SnpRespData messages of agent 5, with
+  // their second flits in pairs of consecutive cycles. Every one of the 18
+  // answers is reported.
+  task automatic burst_case();
+    logic [TRK_W-1:0] dat_trk[8] = '{12, 13, 12, 13, 14, 15, 14, 15};
+    logic dat_idx[8] = '{0, 0, 1, 1, 0, 0, 1, 1};
+    int unsigned seen_before;
+    int unsigned sent_before;
+
+    seen_before = events_seen;
+    sent_before = unexpected_sent;
+    for (int n = 0; n < 14 + int'(EVENT_DELAY) + 1; n++) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      snp.job_valid = 1'b0;
+      snp_lcrd = 1'b0;
+      lcrd_driven = 1'b0;
+      expect_first = 1'b0;
+      rsp_in_valid = 1'b0;
+      dat_in_valid = 1'b0;
+      if (n < 14) begin
+        rsp_in_valid = 1'b1;
+        rsp_in_flit = '0;
+        rsp_in_flit.opcode = RSPI_SNP_RESP;
+        rsp_in_flit.src = AGENT_W'(4);
+        rsp_in_flit.htrk = TRK_W'(7 + n % 4);
+        rsp_in_flit.state = ST_I;
+        expect_event(rsp_events, ERR_UNEXPECTED, AGENT_W'(4), TRK_W'(7 + n % 4));
+      end
+      if (n >= 3 && n < 11) begin
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+        dat_in_flit.agent = AGENT_W'(5);
+        dat_in_flit.htrk = dat_trk[n-3];
+        dat_in_flit.state = ST_I;
+        dat_in_flit.idx = dat_idx[n-3];
+        if (dat_idx[n-3]) expect_event(dat_events, ERR_UNEXPECTED, AGENT_W'(5), dat_trk[n-3]);
+      end
+      count_both();
+    end
+    if (unexpected_sent - sent_before != 18)
+      fail($sformatf("case sent %0d answers, expected 18", unexpected_sent - sent_before));
+    if (events_seen - seen_before != 18)
+      fail($sformatf("case gave %0d error events, expected 18", events_seen - seen_before));
+  endtask
+
+  // Both channels bring an event in every cycle of a long run, with opcode 3
+  // and SnpRespFwded on RSP in.
+  task automatic burst_both(input int unsigned length);
+    int unsigned seen_before;
+
+    seen_before = events_seen;
+    for (int n = 0; n < int'(length + EVENT_DELAY) + 1; n++) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      snp.job_valid = 1'b0;
+      snp_lcrd = 1'b0;
+      lcrd_driven = 1'b0;
+      expect_first = 1'b0;
+      rsp_in_valid = 1'b0;
+      dat_in_valid = 1'b0;
+      if (n < int'(length)) begin
+        rsp_in_valid = 1'b1;
+        rsp_in_flit = '0;
+        rsp_in_flit.src = AGENT_W'($urandom());
+        rsp_in_flit.htrk = TRK_W'($urandom_range(0, NUM_TRACKERS - 1));
+        case ($urandom_range(
+            0, 2
+        ))
+          0: rsp_in_flit.opcode = lhn_rspi_op_e'(2'd3);
+          1: rsp_in_flit.opcode = RSPI_SNP_RESP_FWDED;
+          default: rsp_in_flit.opcode = RSPI_SNP_RESP;
+        endcase
+        expect_event(rsp_events,
+                     rsp_in_flit.opcode == lhn_rspi_op_e'(2'd3) ? ERR_BAD_OPCODE : ERR_UNEXPECTED,
+                     rsp_in_flit.src, rsp_in_flit.htrk);
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+        dat_in_flit.agent = AGENT_W'($urandom());
+        dat_in_flit.htrk = TRK_W'($urandom_range(0, NUM_TRACKERS - 1));
+        dat_in_flit.idx = 1'b1;
+        expect_event(dat_events, ERR_UNEXPECTED, dat_in_flit.agent, dat_in_flit.htrk);
+      end
+      count_both();
+    end
+    if (events_seen - seen_before != 2 * length)
+      fail($sformatf(
+           "%0d cycles of two answers gave %0d error events", length, events_seen - seen_before));
   endtask
 
   task automatic run_phase(input int unsigned limit, input int unsigned target_jobs);
@@ -399,7 +543,8 @@ module tb_snoop;
     credits_out = 0;
     lcrd_driven = 1'b0;
     expect_first = 1'b0;
-    last_unexpected = 0;
+    events_seen = 0;
+    both_cycles = 0;
     for (int t = 0; t < NUM_TRACKERS; t++) jobs[t] = '{default: '0};
     rst_n = 1'b0;
     snp_lcrd = 1'b0;
@@ -424,19 +569,28 @@ module tb_snoop;
     run_phase(31, NUM_JOBS);
 
     // drain
-    while ((jobs_done < jobs_started || err_expected.size() != 0) && cycle < WATCHDOG) begin
+    while ((jobs_done < jobs_started || rsp_events.size() != 0 || dat_events.size() != 0) &&
+           cycle < WATCHDOG) begin
       @(negedge clk);
       cycle++;
       check_outputs();
       drive_inputs(1'b0);
     end
     if (jobs_done != jobs_started) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs_started));
-    if (err_expected.size() != 0) fail($sformatf("%0d error events missing", err_expected.size()));
     if (first_checked < NUM_JOBS / 4) fail("too few first-flit timing checks");
 
+    // every tracker is idle now
+    burst_case();
+    burst_both(200);
+    if (rsp_events.size() != 0 || dat_events.size() != 0)
+      fail($sformatf("%0d error events missing", rsp_events.size() + dat_events.size()));
+    if (events_seen != unexpected_sent)
+      fail($sformatf("%0d error events for %0d answers", events_seen, unexpected_sent));
+    if (both_cycles < 200) fail("too few cycles with events on both ports");
+
     $display(
-        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d, cycles %0d",
-        jobs_started, flits_seen, first_checked, unexpected_sent, cycle);
+        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d, events %0d, cycles with two %0d, cycles %0d",
+        jobs_started, flits_seen, first_checked, unexpected_sent, events_seen, both_cycles, cycle);
     if (errors == 0) begin
       $display("PASS");
       $finish;
