@@ -105,7 +105,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - DMA candidates and their trackers, write release and read completion, W beats into and R beats out of the buffer.
    * - lhn_csr_if
      - regs, walker, all
-     - Modes, init_done, tracker occupancy, one error-event port a unit, the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker, and the agents that the snoop unit still owes flits.
+     - Modes, init_done, tracker occupancy, the error-event ports (see `Registers and maintenance`_), the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker, and the agents that the snoop unit still owes flits.
    * - lhn_maint_if
      - regs, walker
      - Maintenance controls written by software (AGENT_EN, flush, scrub, read window) and the walker's status.
@@ -211,7 +211,7 @@ Trackers 0 to 123 are general and serve agent and DMA requests. Trackers 124 to 
 
 A tracker holds the request, the set and way of its entry, the expected entry, its outstanding work (snoop answers, memory read data, memory write response, WriteData, CompAck, CompData sent) and, for a read that took a victim, the victim way and a flag that its entry is installed. Static fields (request, line, set) go into a register file. The line is released to the hazard unit when the rules of the interface specification are met.
 
-A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked on the buffer's line event, which carries the agent of the message. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged.
+A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked on the buffer's line event, which carries the agent of the message. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged. A done report of the snoop unit for a tracker that does not wait for answers is logged in the same way. The three checks report on error-event ports of their own (``err_tracker_ack``, ``err_tracker_data``, ``err_tracker_done``).
 
 Tracker modules
 ---------------
@@ -390,7 +390,7 @@ The snoop unit takes one job a tracker (opcode, 32-bit target vector, line, keep
 
 Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 0 flit. After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
 
-An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register. When the hold register is full and both channels bring an event, the DAT-in event is dropped.
+An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. RSP in and DAT in report on error-event ports of their own (``err_snoop_rsp``, ``err_snoop_dat``), two cycles after the flit.
 
 Data buffer
 ===========
@@ -483,7 +483,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
      - A flit with a bad opcode never enters the FIFO, and its event goes to the log ahead of every queued event. The error event of an atomic target read holds the operand queue, not the head.
      - a_dat_bad_opcode
 
-Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room. The snoop unit drops a third error event of one cycle (see `Snoop unit`_), which loses a count in the error log but never a flit.
+Memory R, the DMA path and DAT out reach the banks only through their own ports, so they count only as bank turns within the eight cycles, whatever their AXI channels and link credits do. With these bounds the head leaves within eight cycles, and from the urgent level on it leaves in every cycle, as fast as flits can arrive. The FIFO therefore never holds more than four flits, which a_din_level asserts. It has one entry more than that, because a full FIFO refuses a push even in a cycle in which its head leaves, and a flit that arrives while four wait must still find room.
 
 unit_databuf holds DAT out without credits for 600 cycles while it sends 16 Atomics under the credit rule, with WriteData and snoop data of other lines on three cycles in four. It checks that the head waits at most eight cycles, that the FIFO stays at or below four flits, that an operand waited for a full ALU while DAT in ran, and every old value and result line against the C reference of the operations.
 
@@ -534,7 +534,7 @@ The memory R and memory W ports take their requests from the memory port, whose 
 Memory port
 ===========
 
-The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged. WSTRB is the job's strobes ANDed with the strobes that the buffer returns with each flit, which differ from all ones only for a DMA partial write without dirty data.
+The memory port turns read and write jobs into AXI4 bursts of two 32-byte beats with the tracker number as ID. A counter limits it to 64 reads and 32 writes outstanding, and a job waits while its counter is at the limit. W beats are read from the buffer in AW order. R beats are written into the buffer line of their ID, and the buffer reports the read's completion. B responses go back to the tracker with their error flag. RRESP errors poison the beat, and BRESP errors are logged. R and B errors report on error-event ports of their own (``err_memport_rd``, ``err_memport_wr``). WSTRB is the job's strobes ANDed with the strobes that the buffer returns with each flit, which differ from all ones only for a DMA partial write without dirty data.
 
 The tracker issues memory jobs from lhn_tracker_jobs. One round-robin arbiter picks among the trackers with a read to issue and another among those with a write, and a tracker that has both issues its read first. Each direction has a four-entry queue in front of the port. A job is granted only while its queue can take it besides the job whose line is being fetched, so a fetched job never waits. The job's line comes from a register file with one read port, so one job is granted a cycle, and reads and writes take turns when both have a job and room. A direction that memory holds back therefore fills its own queue and stops its own arbiter, and the other direction keeps at least one job every two cycles, which is what two-beat bursts need. Reads and writes to memory are not ordered with each other. The line's hazard order covers the one case that matters, because a write holds its line until its B response.
 
@@ -688,9 +688,49 @@ A DMA candidate needs a general tracker that is free, not promised and not reser
 Registers and maintenance
 =========================
 
-The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Each unit has one error-event port (lhn_err_evt_t: valid, code, agent, tracker, line), with at most one event a cycle. The filter's port carries one event a pass, as `Filter banks`_ describes. The log captures the first event with its code, agent, tracker and line, counts every event with a saturating 16-bit counter, and drives ``irq`` from its valid bit and IRQ_EN.
+The register block is an APB4 slave with zero wait states. It holds the modes, drives them to the units through lhn_csr_if, shows init_done and the number of allocated trackers, and keeps the error log. Every error event is counted. An event travels on an error-event port of lhn_csr_if (lhn_err_evt_t: valid, code, agent, tracker, line), and a port carries at most one event a cycle. A unit whose sources can report in the same cycle gives each source a port of its own, so no unit holds back or drops an event. The data buffer is the one exception that holds events. It has a single port, and its bank readers wait while an event of theirs is queued (see `Data buffer`_), so they never lose one. The filter's port carries one event a pass, as `Filter banks`_ describes.
 
-The register block drives pulses to the walker in the access cycle of a write (flush start, AGENT_FLUSH_DONE, read-window start), so the walker acts at the same edge at which a register would change. It counts events per error code with one saturating 16-bit counter a code beside the total, and ERR_CLEAR zeroes them all.
+.. list-table:: Error-event ports, in logging order
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Port
+     - Unit
+     - Events
+   * - ``err_ingress``
+     - ingress
+     - REQ flit without a credit or grant, with a bad opcode, or from an agent that is out
+   * - ``err_filter``
+     - filter
+     - corrected or uncorrectable word of a pass
+   * - ``err_tracker_ack``
+     - tracker
+     - CompAck that no tracker waits for from its sender
+   * - ``err_tracker_data``
+     - tracker
+     - WriteData line event that no tracker waits for from its sender
+   * - ``err_tracker_done``
+     - tracker
+     - snoop done for a tracker that waits for no answers
+   * - ``err_snoop_rsp``
+     - snoop
+     - unexpected SnpResp or SnpRespFwded, RSP in opcode 3
+   * - ``err_snoop_dat``
+     - snoop
+     - unexpected SnpRespData
+   * - ``err_databuf``
+     - data buffer
+     - corrected or uncorrectable buffer word, DAT-in flit with a bad opcode
+   * - ``err_memport_rd``
+     - memory port
+     - RRESP error
+   * - ``err_memport_wr``
+     - memory port
+     - BRESP error
+
+The register block adds the valid events of a cycle, up to ten, to ERR_COUNT and to the counter of each event's code. The log captures the event of the first port in the table with its code, agent, tracker and line, and every event that is not logged sets the overflow bit. Every counter saturates at 0xFFFF, and the valid bit of the log drives ``irq`` through IRQ_EN. The bound checker asserts that each counter rises by exactly the number of valid events of its code.
+
+The register block drives pulses to the walker in the access cycle of a write (flush start, AGENT_FLUSH_DONE, read-window start), so the walker acts at the same edge at which a register would change. ERR_CLEAR zeroes the total and the counters per code.
 
 Walker
 ------
