@@ -56,6 +56,8 @@ The first form of the fix also waited for the agent's trackers, and walker_remov
 
 The testbench takes the filter size, the agent count and the tracker count from the defines LHN_FILTER_SETS, LHN_NUM_AGENTS and LHN_NUM_TRACKERS (4,096, 32 and 128 by default) and passes them to the slice, the agents, the mesh, the port monitor, the inclusion checker and the reference model. ``dv/run_tests.sh`` builds one testbench for each distinct ``+sets``, ``+agents`` and ``+trackers`` of the test list, and a test fails at once on a testbench built for other counts.
 
+Every test starts from random initial state. The testbench is built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2`` and ``+verilator+seed`` at the test's seed, so every flop, RAM word and testbench variable that is neither reset nor initialized starts from a value drawn from that seed. A run from zeros would hide a read before the first write, because an all-zero word is a valid SECDED code word and an Invalid filter entry. The unit benches start the same way, each on its own seed (seed 1 for the set-index bench, which takes none).
+
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
 
 The inclusion check runs twice at the end of a test. The first run is at quiescence, while the agents still hold their lines, and the second follows the flush in which every agent evicts every line, so it must find the filter empty. Each run also takes the lines held by the agents' own caches, counted apart from the reference model. It fails when one of those lines has no entry, unless the home model holds the line under unknown presence (a set with a quarantined way, or a state word broken by the test and not yet rewritten), and when the reference model holds a different number of lines. A view that reads nothing therefore cannot pass against a model that holds nothing. Both runs print their counts on a line that starts with ``LHN-INCL check``.
@@ -224,7 +226,7 @@ A DMA read is released once its data is in: the last R beat of its memory read, 
 Tests
 =====
 
-``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on. The unit benches and the testbench are built with the coverage points of `Coverage`_, so that one run gives both the results and the coverage data. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
+``make test`` runs the unit tests (``dv/unit/run_unit.sh``) and the top-level list (``dv/tests/cases/testlist``) on fixed seeds with assertions on, from random initial state (`Testbench`_). The unit benches and the testbench are built with the coverage points of `Coverage`_, so that one run gives both the results and the coverage data. Tests named in ``dv/known_issues.txt`` still run and are reported, and do not fail the run.
 
 A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``, which make test and CI do not run. It is run by hand with the same script:
 

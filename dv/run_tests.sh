@@ -157,7 +157,7 @@ build_one() {
     defines+=(-DLHN_NUM_AGENTS="${counts%_t*}" -DLHN_NUM_TRACKERS="${counts#*_t}")
   fi
   mkdir -p "$BUILD/sets$key"
-  env -u MAKEFLAGS verilator --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
+  env -u MAKEFLAGS verilator --binary --timing --assert -O2 -fno-dfg --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --output-split 3000 --output-split-cfuncs 3000 --output-groups "$key_groups" \
     -MAKEFLAGS "OPT_FAST=$key_opt OPT_SLOW=-O0" \
     --top-module lhn_tb "${defines[@]}" "${coverage[@]}" \
@@ -187,6 +187,11 @@ for key in $keys; do
 done
 
 # RUN
+# Every test starts from random initial state. Verilator gives each variable
+# that the design and testbench leave without reset or initializer a random
+# value drawn from the test's seed (+verilator+rand+reset+2 on a build with
+# --x-initial unique), RAM contents included, so a flop or RAM word read
+# before it is written does not read as zero.
 run_one() {
   local name=$1
   shift
@@ -200,7 +205,8 @@ run_one() {
   rm -f "$BUILD/cov/$name.dat"
   cpu_seconds "$log.times" >"$log.cpu"
   start=$(date +%s.%N)
-  timeout "$TIMEOUT" "$BUILD/sets$key/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" "${cov_file[@]}" "$@" \
+  timeout "$TIMEOUT" "$BUILD/sets$key/lhn_tb" +name="$name" +verilator+seed+"${seed:-1}" +verilator+rand+reset+2 \
+    "${cov_file[@]}" "$@" \
     > "$log" 2>&1
   echo $? > "$log.rc"
   echo "$start $(date +%s.%N)" | awk '{ printf "%.1f\n", $2 - $1 }' >"$log.seconds"

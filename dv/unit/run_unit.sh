@@ -56,7 +56,7 @@ cpu_seconds() {
 # Most unit benches run for seconds, so their C++ is compiled without optimization to keep builds short.
 run_one() {
   local name=$1 top=$2 sources=$3 run_args=$4 opt=${5:--O0}
-  local dir=$build/$name status build_cpu
+  local dir=$build/$name status build_cpu seed
   mkdir -p "$dir"
   rm -f "$dir/cpu.txt"
 
@@ -67,7 +67,8 @@ run_one() {
   # Each bench takes one compile job, since JOBS benches build at once.
   # MAKEFLAGS is cleared so that a caller's job server cannot replace that flag.
   # shellcheck disable=SC2086
-  if ! env -u MAKEFLAGS verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg --output-groups 0 -j 1 \
+  if ! env -u MAKEFLAGS verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg --x-initial unique \
+    --output-groups 0 -j 1 \
     "${coverage[@]}" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
@@ -79,11 +80,15 @@ run_one() {
   fi
 
   # RUN
+  # The bench starts from random initial state, drawn from its +seed (1 when
+  # it has none), as the top-level tests do.
   cpu_seconds "$dir/times.txt" >"$dir/build.cpu"
   build_cpu=$(cat "$dir/build.cpu")
   # shellcheck disable=SC2086
   rm -f "$dir/coverage.dat"
   ((${#coverage[@]} == 0)) || run_args+=" +verilator+coverage+file+$dir/coverage.dat"
+  seed=$(grep -o '+seed=[0-9]*' <<<"$run_args" | cut -d= -f2)
+  run_args+=" +verilator+seed+${seed:-1} +verilator+rand+reset+2"
   timeout "$time_limit" "$dir/obj/sim" $run_args >"$dir/run.log" 2>&1
   status=$?
   cpu_seconds "$dir/times.txt" >"$dir/total.cpu"
