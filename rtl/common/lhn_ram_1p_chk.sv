@@ -9,14 +9,20 @@ module lhn_ram_1p_chk #(
     input logic [ADDR_W-1:0] addr
 );
 
-  // The wrapper has no reset, so these hold from the first clock on.
+  // The wrapper has no reset, so these hold from the second clock on, in
+  // reset too. The first edge samples the caller's flops before any reset has
+  // reached them, and they start from arbitrary values.
+  logic clocked = 1'b0;  // past the first edge
+
+  always_ff @(posedge clk) clocked <= 1'b1;
+
   a_enable_known :
-  assert property (@(posedge clk) !$isunknown(en));
+  assert property (@(posedge clk) clocked |-> !$isunknown(en));
   a_read_or_write :
-  assert property (@(posedge clk) en |-> !$isunknown(we));
+  assert property (@(posedge clk) clocked && en |-> !$isunknown(we));
   a_address_known :
-  assert property (@(posedge clk) en |-> !$isunknown(addr));
+  assert property (@(posedge clk) clocked && en |-> !$isunknown(addr));
   a_address_in_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) clocked && en |-> 32'(addr) < DEPTH);
 
 endmodule
