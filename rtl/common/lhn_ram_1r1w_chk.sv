@@ -13,9 +13,11 @@ module lhn_ram_1r1w_chk #(
   // The wrapper has no reset, so these hold from the second clock on, in
   // reset too. The first edge samples the caller's flops before any reset has
   // reached them, and they start from arbitrary values.
-  logic clocked = 1'b0;  // past the first edge
+  logic clocked;  // past the first edge
 
-  always_ff @(posedge clk) clocked <= 1'b1;
+  initial clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
 
   a_enables_known :
   assert property (@(posedge clk) clocked |-> !$isunknown({wen, ren}));
