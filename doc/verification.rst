@@ -56,7 +56,7 @@ The first form of the fix also waited for the agent's trackers, and walker_remov
 
 The testbench takes the filter size, the agent count and the tracker count from the defines LHN_FILTER_SETS, LHN_NUM_AGENTS and LHN_NUM_TRACKERS (4,096, 32 and 128 by default) and passes them to the slice, the agents, the mesh, the port monitor, the inclusion checker and the reference model. ``dv/run_tests.sh`` builds one testbench for each distinct ``+sets``, ``+agents`` and ``+trackers`` of the test list, and a test fails at once on a testbench built for other counts.
 
-Every test starts from random initial state. The testbench is built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2`` and ``+verilator+seed`` at the test's seed, so every flop, RAM word and testbench variable that is neither reset nor initialized starts from a value drawn from that seed. A run from zeros would hide a read before the first write, because an all-zero word is a valid SECDED code word and an Invalid filter entry. The unit benches start the same way, each on its own seed (seed 1 for the set-index bench, which takes none).
+Every test starts from random initial state. The testbench is built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2`` and ``+verilator+seed`` at the test's seed, so every variable without an initializer, flops and RAM words of the slice included, starts from a value drawn from that seed and becomes known only through reset or a write. A run from zeros would hide a read before the first write, because an all-zero word is a valid SECDED code word and an Invalid filter entry. The unit benches start the same way, each on its own seed (seed 1 for the set-index bench, which takes none). The checks bound to the RAM wrappers hold from the second clock edge on, in reset too, because the wrappers have no reset and the first edge samples flops of their callers that no reset has reached yet.
 
 Every test ends at quiescence with the monitor's end checks, the inclusion check, the model's final check (memory holds the latest value of every line no agent holds dirty), an idle tracker count in STATUS, and an empty error log unless errors were injected. A test passes only when it prints its PASS line and no check failed.
 
