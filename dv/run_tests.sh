@@ -188,10 +188,10 @@ done
 
 # RUN
 # Every test starts from random initial state. Verilator gives each variable
-# that the design and testbench leave without reset or initializer a random
-# value drawn from the test's seed (+verilator+rand+reset+2 on a build with
-# --x-initial unique), RAM contents included, so a flop or RAM word read
-# before it is written does not read as zero.
+# without an initializer, flops and RAM contents included, a random value
+# drawn from the test's seed (+verilator+rand+reset+2 on a build with
+# --x-initial unique), so a flop or RAM word read before reset or a write
+# does not read as zero.
 run_one() {
   local name=$1
   shift
