@@ -45,11 +45,11 @@ Built and tested, each feature with the top-level tests that exercise it (names 
 | 128 trackers, four of them reserved for back-invalidations, one active transaction per line, per-line wait lists in arrival order kept by a three-stage hazard pipeline, and the six-stage coherence pipeline that picks a candidate whose bank and set are free | hr1_\*, dr8_bandwidth, dr4_dma_cycle\*, sr1_dma_backinval, layout_reduced_trackers |
 | ReadShared, ReadUnique, Upgrade, WriteBack and Evict in MESI and MOESI, with direct cache-to-cache transfer on or off, writeback and snoop crossings, stale WriteBack and Evict and corrective passes | miss_\*, rs_\*, ru_\*, upgrade_\*, writeback_\*, evict_\*, dr1_owned_readunique, dr2_moesi_readshared, random_mesi_1 to random_moesi_reset_7, layout_\* |
 | Retry and CreditGrant with admission in age order on each filter set, a 64-cycle head wait, one retry queue of (agent, class) pairs, grants while trackers are free, promised trackers, the eight-tracker headroom of the low class, and resend slots that need no request credit | fairness, dr7_\*, fairness_retry, fairness_headroom, retry_\*, adm_\*, ao1_retry_age to ao5_high_oldest, bandwidth_retry, retry_recovery, random_retry_\*, random_adm_stress_\*, sr3_retry_bandwidth (known issue) |
-| Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings. An Atomic's GoWrite waits for one of 13 atomic credits, which hold room in the buffer's operand queue, so an operand leaves the DAT-in queue in the cycle it reaches its head | atomic_\*, random_atomic_\*, atomic_throughput, atomic_dat_out_starved, atomic_rsp_out_starved, atomic_both_out_starved |
-| Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison, and an AXI4 memory master with up to 64 reads and 32 writes outstanding, whose reads and writes never hold each other up | dr10_snoop_latency, snoop_latency_moesi_dct, snoop_unused_fields, buffer_correctable, buffer_ue_\*, backpressure_memory, axi_error, error_axi_decerr |
-| An AXI4 I/O-coherent slave for DMA: bursts within one line, INCR and WRAP, narrow and unaligned, up to 32 in flight. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, partial writes merge over the owner's dirty data through an eight-flit merge queue with merge credits, and writes with one AXI ID become visible and get B in issue order | dma_\*, dr2_dmaread\*, hr2_dma_same_id, random_dma_\*, backpressure_dma, layout_dma_\*, dma_throughput |
+| Far atomics (add, and, or, xor, signed and unsigned min and max, swap on 1 to 8 bytes, compare-and-swap on 1 to 16 bytes) at home after exclusive ownership, in a three-stage ALU beside the data buffer, with CompErr for misaligned and unsupported encodings. An Atomic's GoWrite waits for one of 13 atomic credits, which hold room in the buffer's operand queue, so an operand leaves the DAT-in queue in the cycle it reaches its head | atomic_\*, random_atomic_\*, atomic_throughput, atomic_dat_out_starved, atomic_rsp_out_starved, atomic_both_out_starved, stray_writedata_atomic |
+| Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison that stores only the SnpRespData and WriteData flits that a tracker waits for from their agent, and an AXI4 memory master with up to 64 reads and 32 writes outstanding, whose reads and writes never hold each other up | dr10_snoop_latency, stray_writedata_compdata, stray_snpdata_compdata, stray_writedata_writeback, snoop_latency_moesi_dct, snoop_unused_fields, buffer_correctable, buffer_ue_\*, backpressure_memory, axi_error, error_axi_decerr |
+| An AXI4 I/O-coherent slave for DMA: bursts within one line, INCR and WRAP, narrow and unaligned, up to 32 in flight. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, partial writes merge over the owner's dirty data through an eight-flit merge queue with merge credits, and writes with one AXI ID become visible and get B in issue order | dma_\*, stray_snpdata_dma_merge, dr2_dmaread\*, hr2_dma_same_id, random_dma_\*, backpressure_dma, layout_dma_\*, dma_throughput |
 | Agent removal with CompErr, drain, back-invalidation and the AGENT_FLUSH_WAIT handshake, filter flush, ECC scrub at a programmed interval and a filter entry read window, all through one walker that takes at least one pipeline pass in sixteen | removal_\*, dr5_removal_retry, comp_err_removal, flush_\*, scrub, walker_\*, random_removal_\*, random_walk_mix_\* |
-| APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, the filter read window, and the read-only CONFIG and VERSION registers (doc/registers.rst, sw/lhn_regs.h) | registers, register_map, config_registers\*, error_\*, mode_change_directed, random_mode_change_\* |
+| APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, the filter read window, and the read-only CONFIG and VERSION registers (doc/registers.rst, sw/lhn_regs.h) | registers, register_map, config_registers\*, error_\*, stray_\*, mode_change_directed, random_mode_change_\* |
 | Reset of each port's logic under traffic, and an access in the first cycle after reset | reset_ports, random_mesi_reset_6, random_moesi_reset_7, retry_reset, atomic_reset, dma_reset, removal_reset, flush_reset, walker_apb_reset, adm_age_reset |
 
 ## Documents
