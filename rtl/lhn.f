@@ -6,6 +6,7 @@ rtl/common/lhn_filter_if.sv
 rtl/common/lhn_snoop_if.sv
 rtl/common/lhn_mem_if.sv
 rtl/common/lhn_dataout_if.sv
+rtl/common/lhn_datin_if.sv
 rtl/common/lhn_buf_wr_if.sv
 rtl/common/lhn_buf_rd_if.sv
 rtl/common/lhn_csr_if.sv

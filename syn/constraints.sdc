@@ -292,8 +292,9 @@ if {$design eq "lhn_databuf_core"} {
   # wire 10%, 5% in the merge pipeline, wire 10%, then the request's shares above.
   output_share 0.10 dma_evt_ready
 
-  # DAT-in classification: slice input 55%, armed lookup 20%, wire 10%, 15% here.
-  input_share 0.15 atomic_armed
+  # The verdicts of the tracker and the snoop unit on the registered DAT-in flit
+  # keep the default shares: their own register of the flit and one lookup 45%,
+  # wire 10%, the FIFO push here 45%.
 
   # DMA write flag of the registered DAT-in flit: register 15%, wire 10%, lookup
   # 15%, wire 10%, 50% here.
@@ -322,10 +323,6 @@ if {$design eq "lhn_databuf_atomic"} {
   through_unit 0.10 {bank_ce* bank_ue*} err* 0.45 0.45
   output_share 0.15 old_valid
   input_share 0.55 old_pop
-
-  # WriteData arriving on DAT in against the armed trackers
-  output_share 0.75 query_armed
-  through_unit 0.20 {dat_in_valid dat_in_opcode* query_trk*} query_armed 0.55 0.25
 }
 
 if {$design eq "lhn_databuf_merge"} {

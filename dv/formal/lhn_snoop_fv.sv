@@ -1,4 +1,4 @@
-// Proof harness for lhn_snoop: each answer counted once, done after the last answer and within its bound.
+// Proof harness for lhn_snoop: each answer counted once, data answers whole, done after the last answer and within its bound.
 module lhn_snoop_fv
   import lhn_pkg::*;
 #(
@@ -34,6 +34,7 @@ module lhn_snoop_fv
 
   lhn_snoop_if snp ();
   lhn_csr_if csr ();
+  lhn_datin_if datin ();
 
   logic          snp_valid;
   lhn_snp_flit_t snp_flit;
@@ -62,6 +63,7 @@ module lhn_snoop_fv
       .rsp_in_flit (rsp_in_flit),
       .dat_in_valid(dat_in_valid),
       .dat_in_flit (dat_in_flit),
+      .datin       (datin),
       .csr         (csr)
   );
 
@@ -79,6 +81,7 @@ module lhn_snoop_fv
   logic               rsp_seen;
   logic [AGENT_W-1:0] rsp_src;
   idx_t               rsp_trk;
+  logic               dat_first_seen;
   logic               dat_seen;
   logic [AGENT_W-1:0] dat_src;
   idx_t               dat_trk;
@@ -86,8 +89,10 @@ module lhn_snoop_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_seen <= 1'b0;
+      dat_first_seen <= 1'b0;
       dat_seen <= 1'b0;
     end else begin
+      dat_first_seen <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && !dat_in_flit.idx;
       rsp_seen <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
                                    rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
       dat_seen <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
@@ -99,21 +104,29 @@ module lhn_snoop_fv
   end
 
   // REFERENCE COLLECTION
-  // An answer counts when its agent is still expected. An agent answering on
-  // both channels in one cycle counts once, on RSP.
-  agents_t             ref_wait                                       [N];
-  logic    [    N-1:0] ref_owed;  // last answer in, done not seen yet
-  logic    [AGE_W-1:0] age                                            [N];
-  logic                rsp_counts;
-  logic                dat_counts;
-  agents_t             counted                                        [N];
-  logic    [    N-1:0] finish;
-  logic    [    N-1:0] start;
+  // An answer counts when its agent is still expected. The idx 0 flit of a
+  // SnpRespData from an expected agent opens the tracker's data answer when
+  // none is open, and only that agent's idx 1 flit closes it and counts. A
+  // SnpResp from the open agent does not count, and an idx 0 flit beside a
+  // SnpResp of the same agent and tracker does not open.
+  agents_t               ref_wait                                       [N];
+  logic    [      N-1:0] ref_open;
+  logic    [AGENT_W-1:0] ref_open_agent                                 [N];
+  logic                  dat_opens;
+  logic    [      N-1:0] ref_owed;  // last answer in, done not seen yet
+  logic    [  AGE_W-1:0] age                                            [N];
+  logic                  rsp_counts;
+  logic                  dat_counts;
+  agents_t               counted                                        [N];
+  logic    [      N-1:0] finish;
+  logic    [      N-1:0] start;
 
   always_comb begin
-    rsp_counts = rsp_seen && ref_wait[rsp_trk][rsp_src];
-    dat_counts = dat_seen && ref_wait[dat_trk][dat_src] &&
+    rsp_counts = rsp_seen && ref_wait[rsp_trk][rsp_src] &&
+        !(ref_open[rsp_trk] && ref_open_agent[rsp_trk] == rsp_src);
+    dat_opens = dat_first_seen && ref_wait[dat_trk][dat_src] && !ref_open[dat_trk] &&
         !(rsp_seen && rsp_trk == dat_trk && rsp_src == dat_src);
+    dat_counts = dat_seen && ref_open[dat_trk] && ref_open_agent[dat_trk] == dat_src;
     for (int t = 0; t < int'(N); t++) begin
       counted[t] = '0;
       if (rsp_counts && rsp_trk == idx_t'(t)) counted[t][rsp_src] = 1'b1;
@@ -131,10 +144,16 @@ module lhn_snoop_fv
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         ref_wait[t] <= '0;
+        ref_open[t] <= 1'b0;
         ref_owed[t] <= 1'b0;
         age[t]      <= '0;
       end else begin
         ref_wait[t] <= start[t] ? job_targets : (ref_wait[t] & ~counted[t]);
+        if (dat_opens && dat_trk == idx_t'(t)) begin
+          ref_open[t] <= 1'b1;
+          ref_open_agent[t] <= dat_src;
+        end
+        if (dat_counts && dat_trk == idx_t'(t)) ref_open[t] <= 1'b0;
         ref_owed[t] <= (ref_owed[t] || finish[t]) && !done_here;
         if (!ref_owed[t] || done_here) age[t] <= '0;
         else if (age[t] != AGE_W'(DONE_BOUND + 1)) age[t] <= age[t] + 1'b1;
@@ -145,6 +164,8 @@ module lhn_snoop_fv
     always_comb begin
       if (started && rst_n) begin
         a_wait : assert (dut.waiting[t] == ref_wait[t]);
+        a_open : assert (dut.open[t] == ref_open[t]);
+        if (ref_open[t]) a_open_agent : assert (dut.open_agent[t] == ref_open_agent[t]);
         if (done_here) a_done_after_last : assert (ref_owed[t] && ref_wait[t] == '0);
         a_done_bound : assert (age[t] <= AGE_W'(DONE_BOUND));
       end
@@ -176,6 +197,8 @@ module lhn_snoop_fv
       a_dat_stage : assert (dut.dat_valid == dat_seen);
       a_rsp_hit : assert (dut.rsp_hit == rsp_counts);
       a_dat_hit : assert (dut.dat_hit == dat_counts);
+      a_dat_open : assert (dut.dat_open == dat_opens);
+      a_verdict : assert (datin.sdata_expected == (dat_opens || dat_counts));
     end
   end
 

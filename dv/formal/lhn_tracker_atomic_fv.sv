@@ -25,8 +25,6 @@ module lhn_tracker_atomic_fv
   logic                             grant_valid;
   logic          [       TRK_W-1:0] grant_trk;
   logic                             go_valid;
-  logic                             arm_valid;
-  logic          [       TRK_W-1:0] arm_trk;
   logic          [       CRD_W-1:0] count;
   logic          [NUM_TRACKERS-1:0] held;
   logic                             ret;
@@ -46,8 +44,6 @@ module lhn_tracker_atomic_fv
       .grant_valid(grant_valid),
       .grant_trk  (grant_trk),
       .go_valid   (go_valid),
-      .arm_valid  (arm_valid),
-      .arm_trk    (arm_trk),
       .take_valid (take_valid),
       .take_trk   (take_trk),
       .count      (count),
@@ -97,23 +93,12 @@ module lhn_tracker_atomic_fv
 
   // PROPERTIES
   // Free and held credits add up, a GoWrite of an Atomic leaves only with a
-  // free credit, the buffer is armed a cycle after it, and no other response
-  // is ever held back by the credits.
-  logic             go_q;
-  logic [TRK_W-1:0] go_trk_q;
-
-  always_ff @(posedge clk) begin
-    go_q     <= rst_n && go_valid;
-    go_trk_q <= grant_trk;
-  end
-
+  // free credit, and no other response is ever held back by the credits.
   always_comb begin
     if (started && rst_n) begin
       a_credits : assert (32'(count) + $countones(held) == ATOMIC_CREDITS);
       if (go_valid) a_go_credit : assert (count != '0);
       if (go_valid) a_go_atomic : assert (atomic[grant_trk]);
-      a_arm : assert (arm_valid == go_q);
-      if (arm_valid) a_arm_trk : assert (arm_trk == go_trk_q);
       a_others : assert ((rsp_offer & ~atomic) == (rsp_go & ~atomic));
     end
   end

@@ -11,6 +11,8 @@ module lhn_tracker_fv
     input logic           rst_n,
     input logic           rsp_in_valid,
     input lhn_rspi_flit_t rsp_in_flit,
+    input logic           dat_in_valid,
+    input lhn_dat_flit_t  dat_in_flit,
     input logic           rsp_out_lcrd
 );
 
@@ -24,6 +26,7 @@ module lhn_tracker_fv
   lhn_snoop_if snp ();
   lhn_mem_if mem ();
   lhn_dataout_if dout ();
+  lhn_datin_if datin ();
   lhn_csr_if csr ();
   lhn_dma_if dma ();
   lhn_walk_if walk ();
@@ -44,11 +47,14 @@ module lhn_tracker_fv
       .snp          (snp),
       .mem          (mem),
       .dout         (dout),
+      .datin        (datin),
       .csr          (csr),
       .dma          (dma),
       .walk         (walk),
       .rsp_in_valid (rsp_in_valid),
       .rsp_in_flit  (rsp_in_flit),
+      .dat_in_valid (dat_in_valid),
+      .dat_in_flit  (dat_in_flit),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit (rsp_out_flit),
       .rsp_out_lcrd (rsp_out_lcrd)

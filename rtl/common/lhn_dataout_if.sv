@@ -17,7 +17,10 @@ interface lhn_dataout_if;
   logic                            evt_poison;  // some word of the line is poisoned
   logic                            evt_cancel;  // WriteData without valid data, nothing stored
   logic                            evt_full;  // the DMA write covered all 64 bytes
+  // The tracker's checker reads the sender, the tracker judged it on arrival.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [   AGENT_W-1:0] evt_agent;  // sender of a DAT-in message
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ALLOCATION: the byte mask of the tracker's line starts empty
   logic                            al_valid;
@@ -30,10 +33,6 @@ interface lhn_dataout_if;
   lhn_atomic_op_e                  at_op;
   logic           [           2:0] at_size;
   logic           [LINE_OFS_W-1:0] at_offset;  // addr[5:0]
-
-  // ATOMIC GOWRITE: the tracker's next WriteData is its operand
-  logic                            at_go_valid;
-  logic           [     TRK_W-1:0] at_go_trk;
 
   // ATOMIC TAKE: the ALU took the operand, and its credit returns
   logic                            at_take_valid;
@@ -65,8 +64,6 @@ interface lhn_dataout_if;
       input at_op,
       input at_size,
       input at_offset,
-      input at_go_valid,
-      input at_go_trk,
       output at_take_valid,
       output at_take_trk,
       output at_done_valid,
@@ -95,8 +92,6 @@ interface lhn_dataout_if;
       output at_op,
       output at_size,
       output at_offset,
-      output at_go_valid,
-      output at_go_trk,
       input at_take_valid,
       input at_take_trk,
       input at_done_valid,

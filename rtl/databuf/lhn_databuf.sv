@@ -11,6 +11,7 @@ module lhn_databuf
     lhn_buf_wr_if.buffer  mem_rdata,
     lhn_buf_rd_if.buffer  mem_wdata,
     lhn_dma_if.databuf    dma,
+    lhn_datin_if.buffer   datin,
 
     // DAT IN
     input logic          dat_in_valid,
@@ -45,7 +46,6 @@ module lhn_databuf
   // DAT-IN HEAD
   logic           [         TRK_W-1:0] line_trk;
   logic                                line_dma_write;
-  logic                                atomic_armed;
   logic           [         TRK_W-1:0] head_trk;
   logic                                head_idx;
   logic           [       AGENT_W-1:0] head_agent;
@@ -151,7 +151,9 @@ module lhn_databuf
       .mem_wdata       (mem_wdata),
       .dat_in_valid    (dat_in_valid),
       .dat_in_flit     (dat_in_flit),
-      .atomic_armed    (atomic_armed),
+      .wd_expected     (datin.wd_expected),
+      .wd_operand      (datin.wd_operand),
+      .sdata_expected  (datin.sdata_expected),
       .line_trk        (line_trk),
       .line_dma_write  (line_dma_write),
       .head_trk        (head_trk),
@@ -229,12 +231,6 @@ module lhn_databuf
       .job_op           (dout.at_op),
       .job_size         (dout.at_size),
       .job_offset       (dout.at_offset),
-      .go_valid         (dout.at_go_valid),
-      .go_trk           (dout.at_go_trk),
-      .dat_in_valid     (dat_in_valid),
-      .dat_in_opcode    (dat_in_flit.opcode),
-      .query_trk        (dat_in_flit.htrk),
-      .query_armed      (atomic_armed),
       .operand_push     (operand_push),
       .operand_trk      (head_trk),
       .operand_agent    (head_agent),

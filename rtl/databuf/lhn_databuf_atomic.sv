@@ -11,20 +11,12 @@ module lhn_databuf_atomic
     input logic clk,
     input logic rst_n,
 
-    // JOB AND GOWRITE FROM THE TRACKER
+    // JOB FROM THE TRACKER
     input logic                            job_valid,
     input logic           [     TRK_W-1:0] job_trk,
     input lhn_atomic_op_e                  job_op,
     input logic           [           2:0] job_size,
     input logic           [LINE_OFS_W-1:0] job_offset,
-    input logic                            go_valid,
-    input logic           [     TRK_W-1:0] go_trk,
-
-    // DAT IN CLASSIFICATION
-    input  logic                    dat_in_valid,
-    input  lhn_dat_op_e             dat_in_opcode,
-    input  logic        [TRK_W-1:0] query_trk,
-    output logic                    query_armed,
 
     // OPERAND FROM THE DAT-IN HEAD
     input logic                      operand_push,
@@ -139,26 +131,11 @@ module lhn_databuf_atomic
     logic [WORDS_PER_FLIT-1:0] poison;
   } flit_t;
 
-  // OPERAND TABLE
-  // The decision writes the operation, and the GoWrite arms the tracker. Only
-  // an armed tracker, which holds an atomic credit, sends its WriteData to
-  // the operand queue, so the queue cannot hold more operands than credits.
-  logic   [NUM_TRACKERS-1:0] armed;
-  param_t                    param                                  [NUM_TRACKERS];
-
-  logic                      query_trk_valid;  // WriteData arriving
-
-  assign query_trk_valid = dat_in_valid && dat_in_opcode == DAT_WRITE_DATA;
-  assign query_armed = armed[query_trk[TRK_IDX_W-1:0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      armed <= '0;
-    end else begin
-      if (query_trk_valid && query_armed) armed[query_trk[TRK_IDX_W-1:0]] <= 1'b0;
-      if (go_valid) armed[go_trk[TRK_IDX_W-1:0]] <= 1'b1;
-    end
-  end
+  // OPERATION TABLE
+  // The decision writes the operation. The tracker passes an operand to the
+  // DAT-in head only when the Atomic holds an atomic credit, so the operand
+  // queue cannot hold more operands than credits.
+  param_t param[NUM_TRACKERS];
 
   always_ff @(posedge clk) begin
     if (job_valid) begin

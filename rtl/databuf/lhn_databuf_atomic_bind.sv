@@ -4,9 +4,6 @@ bind lhn_databuf_atomic lhn_databuf_atomic_chk #(
 ) u_databuf_atomic_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .go_valid          (go_valid),
-    .go_trk            (go_trk),
-    .armed             (armed),
     .operand_push      (operand_push),
     .operand_push_ready(operand_push_ready),
     .operand_trk       (operand_trk),
@@ -16,6 +13,7 @@ bind lhn_databuf_atomic lhn_databuf_atomic_chk #(
     .fifo_read_ptr     (u_operand_fifo.read_ptr),
     .issue_slot        (issue_slot),
     .issue_trk         (issue_trk),
+    .issue_head_trk    (operand_head.trk),
     .rd_req            (rd_req),
     .space             (space),
     .issue_start       (issue_start),

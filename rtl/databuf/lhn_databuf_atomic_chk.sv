@@ -8,49 +8,55 @@ module lhn_databuf_atomic_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    go_valid,
-    input logic [       TRK_W-1:0] go_trk,
-    input logic [NUM_TRACKERS-1:0] armed,
-    input logic                    operand_push,
-    input logic                    operand_push_ready,
-    input logic [       TRK_W-1:0] operand_trk,
-    input logic [      SLOT_W-1:0] flit_write_slot,
-    input logic [      SLOT_W-1:0] flit_read_slot,
-    input logic [      SLOT_W-1:0] fifo_write_ptr,
-    input logic [      SLOT_W-1:0] fifo_read_ptr,
-    input logic [      SLOT_W-1:0] issue_slot,
-    input logic [       TRK_W-1:0] issue_trk,
-    input logic                    rd_req,
-    input logic                    space,
-    input logic                    issue_start,
-    input logic                    issue_valid,
-    input logic                    out_valid,
-    input logic                    wb_push_ready,
-    input logic                    old_push_ready,
-    input logic                    wb_valid,
-    input logic                    wb_grant,
-    input logic                    old_valid,
-    input logic                    old_pop,
-    input logic                    done_valid
+    input logic              operand_push,
+    input logic              operand_push_ready,
+    input logic [ TRK_W-1:0] operand_trk,
+    input logic [SLOT_W-1:0] flit_write_slot,
+    input logic [SLOT_W-1:0] flit_read_slot,
+    input logic [SLOT_W-1:0] fifo_write_ptr,
+    input logic [SLOT_W-1:0] fifo_read_ptr,
+    input logic [SLOT_W-1:0] issue_slot,
+    input logic [ TRK_W-1:0] issue_trk,
+    input logic [ TRK_W-1:0] issue_head_trk,
+    input logic              rd_req,
+    input logic              space,
+    input logic              issue_start,
+    input logic              issue_valid,
+    input logic              out_valid,
+    input logic              wb_push_ready,
+    input logic              old_push_ready,
+    input logic              wb_valid,
+    input logic              wb_grant,
+    input logic              old_valid,
+    input logic              old_pop,
+    input logic              done_valid
 );
 
   localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
 
-  // ARMING AT GOWRITE
-  a_go_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(go_valid));
-  a_go_once :
-  assert property (@(posedge clk) disable iff (!rst_n) go_valid |-> !armed[go_trk[TRK_IDX_W-1:0]]);
-  a_go_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) go_valid |-> 32'(go_trk) < NUM_TRACKERS);
-
   // OPERAND QUEUE
-  // The tracker arms at most ATOMIC_CREDITS trackers whose operand has not
-  // been taken, so the queue never refuses the DAT-in head.
+  // The tracker passes one operand an Atomic, and only while the Atomic holds
+  // one of the ATOMIC_CREDITS credits, so the queue never refuses the DAT-in head.
+  logic [NUM_TRACKERS-1:0] queued;  // operand pushed, target not read yet
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      if (issue_start) queued[issue_head_trk[TRK_IDX_W-1:0]] <= 1'b0;
+      if (operand_push) queued[operand_trk[TRK_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
   a_operand_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) operand_push |-> operand_push_ready);
-  a_armed_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(armed) <= int'(ATOMIC_CREDITS));
+  a_operand_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      operand_push |-> !queued[operand_trk[TRK_IDX_W-1:0]]);
+  a_operand_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) operand_push |-> 32'(operand_trk) < NUM_TRACKERS);
+  a_queued_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(queued) <= int'(ATOMIC_CREDITS));
 
   // The operand flits sit in the slots of their headers, and the flit that
   // the ALU takes belongs to the operand whose target was read.

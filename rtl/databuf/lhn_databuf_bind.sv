@@ -29,6 +29,7 @@ bind lhn_databuf lhn_databuf_chk #(
     .wrsp_data(mem_wdata.rsp_data),
     .wrsp_poison(mem_wdata.rsp_poison),
     .din_push(u_core.din_in_valid),
+    .din_stray(u_core.din_in_stray),
     .din_push_ready(u_core.din_push_ready),
     .din_evt_push(u_core.din_evt_push),
     .din_evt_push_ready(u_core.din_evt_push_ready),

@@ -35,6 +35,7 @@ module lhn_databuf_chk
 
     // FIFOS
     input logic din_push,
+    input logic din_stray,
     input logic din_push_ready,
     input logic din_evt_push,
     input logic din_evt_push_ready,
@@ -143,6 +144,18 @@ module lhn_databuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_in_valid && dat_in_op != DAT_SNP_RESP_DATA && dat_in_op != DAT_WRITE_DATA |=>
       !din_push ##1 err_valid && err_code == ERR_BAD_OPCODE);
+
+  // UNEXPECTED FLITS
+  // A flit that the tracker or the snoop unit judged unexpected never enters
+  // the DAT-in FIFO, so it writes no bank, enters neither the merge nor the
+  // operand queue, records no poison and raises no line event.
+  a_din_stray_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) din_stray |-> !din_push);
+
+  a_din_flit_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && dat_in_valid && (dat_in_op == DAT_SNP_RESP_DATA || dat_in_op == DAT_WRITE_DATA)
+  ) |-> din_push || din_stray);
 
   // DAT-IN HEAD WAITS
   // Nothing that waits on a link credit or an AXI port can hold the head.

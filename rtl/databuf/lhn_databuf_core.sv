@@ -18,7 +18,11 @@ module lhn_databuf_core
     // DAT IN
     input logic          dat_in_valid,
     input lhn_dat_flit_t dat_in_flit,
-    input logic          atomic_armed,
+
+    // VERDICTS ON THE REGISTERED FLIT
+    input logic wd_expected,
+    input logic wd_operand,
+    input logic sdata_expected,
 
     // DMA WRITE FLAG OF THE REGISTERED FLIT
     output logic [TRK_W-1:0] line_trk,
@@ -145,6 +149,7 @@ module lhn_databuf_core
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           din_in_valid;
+  logic                           din_in_stray;
   logic                           din_push_ready;
   logic                           din_head_valid;
   logic                           din_pop;
@@ -164,7 +169,9 @@ module lhn_databuf_core
       .rst_n           (rst_n),
       .dat_in_valid    (dat_in_valid),
       .dat_in_flit     (dat_in_flit),
-      .atomic_armed    (atomic_armed),
+      .wd_expected     (wd_expected),
+      .wd_operand      (wd_operand),
+      .sdata_expected  (sdata_expected),
       .line_trk        (line_trk),
       .line_dma_write  (line_dma_write),
       .req             (port_req[PORT_DAT_IN]),
@@ -190,6 +197,7 @@ module lhn_databuf_core
       .evt_cancel      (din_evt_cancel),
       .err             (din_err),
       .in_valid        (din_in_valid),
+      .in_stray        (din_in_stray),
       .push_ready      (din_push_ready),
       .pop             (din_pop),
       .head_atomic     (din_head_atomic),

@@ -21,8 +21,10 @@ module lhn_databuf_din
     input lhn_dat_flit_t dat_in_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // CLASSIFICATION OF THE REGISTERED FLIT
-    input  logic             atomic_armed,   // WriteData of an armed Atomic
+    // VERDICTS AND DMA WRITE FLAG OF THE REGISTERED FLIT
+    input  logic             wd_expected,     // WriteData that the tracker waits for
+    input  logic             wd_operand,      // and the operand of an Atomic
+    input  logic             sdata_expected,  // SnpRespData that the snoop unit waits for
     output logic [TRK_W-1:0] line_trk,
     input  logic             line_dma_write,
 
@@ -56,7 +58,8 @@ module lhn_databuf_din
     output lhn_err_evt_t err,
 
     // CHECKER TAPS
-    output logic               in_valid,
+    output logic               in_valid,     // push of an expected flit
+    output logic               in_stray,     // flit dropped as unexpected
     output logic               push_ready,
     output logic               pop,
     output logic               head_atomic,
@@ -79,6 +82,7 @@ module lhn_databuf_din
   } din_t;
 
   // INPUT REGISTER
+  logic                              in_flit;  // SnpRespData or WriteData
   logic                              in_bad;
   logic         [         TRK_W-1:0] in_trk;
   logic                              in_idx;
@@ -89,17 +93,14 @@ module lhn_databuf_din
   logic         [WORDS_PER_FLIT-1:0] in_poison;
   logic         [       AGENT_W-1:0] in_agent;
   logic         [         TXN_W-1:0] in_txn;
-  logic                              in_atomic;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid  <= 1'b0;
-      in_bad    <= 1'b0;
-      in_atomic <= 1'b0;
+      in_flit <= 1'b0;
+      in_bad  <= 1'b0;
     end else begin
-      in_atomic <= dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA && atomic_armed;
-      in_valid <= dat_in_valid && (dat_in_flit.opcode == DAT_SNP_RESP_DATA ||
-                                   dat_in_flit.opcode == DAT_WRITE_DATA);
+      in_flit <= dat_in_valid && (dat_in_flit.opcode == DAT_SNP_RESP_DATA ||
+                                  dat_in_flit.opcode == DAT_WRITE_DATA);
       in_bad <= dat_in_valid && dat_in_flit.opcode != DAT_SNP_RESP_DATA &&
           dat_in_flit.opcode != DAT_WRITE_DATA;
     end
@@ -121,6 +122,23 @@ module lhn_databuf_din
 
   assign line_trk = in_trk;
 
+  // VERDICT
+  // The tracker judges WriteData and the snoop unit judges SnpRespData on their
+  // own registers of the same flit, in this cycle. A flit that neither expects
+  // is dropped here and only logged by its judge, so it writes no bank, enters
+  // neither the merge nor the operand queue and leaves the poison record alone.
+  // Both judges take the two flits of a message together, so a line gets both
+  // flits of a message or neither.
+  logic in_write_data;
+  logic in_expected;
+  logic in_atomic;
+
+  assign in_write_data = in_kind == EVT_WRITE_DATA;
+  assign in_expected = in_write_data ? wd_expected : sdata_expected;
+  assign in_atomic = in_write_data && wd_operand;
+  assign in_valid = in_flit && in_expected;
+  assign in_stray = in_flit && !in_expected;
+
   // FIFO
   // DAT in cannot be stalled. When this FIFO is half full its head wins its
   // bank over the round-robin, so it drains as fast as flits arrive. Atomic
@@ -138,7 +156,7 @@ module lhn_databuf_din
     push_data.poisoned = |in_poison;
     push_data.dirty    = in_dirty;
     push_data.atomic   = in_atomic;
-    push_data.divert   = in_kind == EVT_SNOOP_DATA && !in_atomic && line_dma_write;
+    push_data.divert   = !in_write_data && line_dma_write;
     push_data.agent    = in_agent;
     push_data.txn      = in_txn;
     push_data.data     = in_data;

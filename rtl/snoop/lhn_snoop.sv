@@ -23,6 +23,8 @@ module lhn_snoop
     input lhn_dat_flit_t  dat_in_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    lhn_datin_if.snoop datin,
+
     lhn_csr_if.snoop csr
 );
 
@@ -247,18 +249,21 @@ module lhn_snoop
   logic           rsp_valid;
   logic           rsp_bad;  // opcode 3
   lhn_rspi_flit_t rsp;
-  logic           dat_valid;
+  logic           dat_first;  // idx 0 flit
+  logic           dat_valid;  // idx 1 flit, which counts the answer
   snp_data_t      dat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
       rsp_bad   <= 1'b0;
+      dat_first <= 1'b0;
       dat_valid <= 1'b0;
     end else begin
       rsp_valid <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
                                     rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
       rsp_bad <= rsp_in_valid && rsp_in_flit.opcode == lhn_rspi_op_e'(2'd3);
+      dat_first <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && !dat_in_flit.idx;
       dat_valid <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
     end
   end
@@ -275,31 +280,57 @@ module lhn_snoop
   end
 
   // ANSWER CHECK
-  logic [MAX_AGENTS-1:0] waiting        [NUM_TRACKERS];  // answers still expected
-  logic [ TRK_IDX_W-1:0] rsp_trk;
-  logic [ TRK_IDX_W-1:0] dat_trk;
+  // A SnpRespData is one answer of two flits. Its idx 0 flit opens the
+  // tracker's data answer for its sender, which must be expected, and only
+  // that sender's idx 1 flit closes it and counts. While it is open, every
+  // other flit and a SnpResp from the same agent are unexpected, so the
+  // buffer stores both flits of an answer or neither. One open answer a
+  // tracker is enough, because a transaction gets at most one data answer.
+  logic [MAX_AGENTS-1:0] waiting[NUM_TRACKERS];  // answers still expected
+  logic [NUM_TRACKERS-1:0] open;  // idx 0 flit of a data answer taken
+  logic [AGENT_W-1:0] open_agent[NUM_TRACKERS];
+  logic [TRK_IDX_W-1:0] rsp_trk;
+  logic [TRK_IDX_W-1:0] dat_trk;
   logic [MAX_AGENTS-1:0] rsp_agent;
   logic [MAX_AGENTS-1:0] dat_agent;
-  logic                  rsp_hit;
-  logic                  dat_hit;
-  logic                  rsp_unexpected;
-  logic                  rsp_error;
-  logic                  dat_unexpected;
-  logic                  dat_twice;
+  logic rsp_in_range;
+  logic dat_in_range;
+  logic rsp_data_open;
+  logic dat_data_open;
+  logic dat_twice;
+  logic rsp_hit;
+  logic dat_open;
+  logic dat_hit;
+  logic rsp_unexpected;
+  logic rsp_error;
+  logic dat_unexpected;
 
   assign rsp_trk = rsp.htrk[TRK_IDX_W-1:0];
   assign dat_trk = dat.htrk[TRK_IDX_W-1:0];
   assign rsp_agent = MAX_AGENTS'(1) << rsp.src;
   assign dat_agent = MAX_AGENTS'(1) << dat.agent;
 
-  // An agent that answers on both channels at once counts only on RSP.
+  // A reduced slice keeps the 7-bit tracker field, so a number past the last
+  // tracker must not alias onto a live one.
+  assign rsp_in_range = 32'(rsp.htrk) < NUM_TRACKERS;
+  assign dat_in_range = 32'(dat.htrk) < NUM_TRACKERS;
+  assign rsp_data_open = open[rsp_trk] && open_agent[rsp_trk] == rsp.src;
+  assign dat_data_open = open[dat_trk] && open_agent[dat_trk] == dat.agent;
+
+  // An agent that starts a data answer and answers on RSP in the same cycle
+  // counts only on RSP.
   assign dat_twice = rsp_valid && rsp.htrk == dat.htrk && rsp.src == dat.agent;
 
-  assign rsp_hit = rsp_valid && waiting[rsp_trk][rsp.src];
-  assign dat_hit = dat_valid && waiting[dat_trk][dat.agent] && !dat_twice;
+  assign rsp_hit = rsp_valid && rsp_in_range && waiting[rsp_trk][rsp.src] && !rsp_data_open;
+  assign dat_open = dat_first && dat_in_range && waiting[dat_trk][dat.agent] && !open[dat_trk] &&
+      !dat_twice;
+  assign dat_hit = dat_valid && dat_in_range && dat_data_open;
   assign rsp_unexpected = rsp_valid && !rsp_hit;
   assign rsp_error = rsp_unexpected || rsp_bad;
   assign dat_unexpected = dat_valid && !dat_hit;
+
+  // The buffer stores the flit in its input register only on this verdict.
+  assign datin.sdata_expected = dat_open || dat_hit;
 
   // PER-TRACKER COLLECTION
   /* verilator lint_off UNUSEDSIGNAL */
@@ -323,8 +354,10 @@ module lhn_snoop
     logic [MAX_AGENTS-1:0] answered;
     logic [MAX_AGENTS-1:0] kept;
     logic [MAX_AGENTS-1:0] waiting_next;
+    logic                  open_here;
 
     assign start = snp.job_valid && snp.job_trk[TRK_IDX_W-1:0] == TRK_IDX_W'(t);
+    assign open_here = dat_open && dat_trk == TRK_IDX_W'(t);
     assign rsp_here = rsp_hit && rsp_trk == TRK_IDX_W'(t);
     assign dat_here = dat_hit && dat_trk == TRK_IDX_W'(t);
     assign answered = (rsp_here ? rsp_agent : '0) | (dat_here ? dat_agent : '0);
@@ -342,6 +375,18 @@ module lhn_snoop
         waiting[t]      <= start ? snp.job_targets : waiting_next;
         done_pending[t] <= (done_pending[t] || finish[t]) && !report[t];
       end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open[t] <= 1'b0;
+      end else begin
+        open[t] <= (open[t] || open_here) && !dat_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (open_here) open_agent[t] <= dat.agent;
     end
 
     always_ff @(posedge clk) begin

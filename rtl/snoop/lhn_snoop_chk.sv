@@ -32,6 +32,12 @@ module lhn_snoop_chk
     input logic                                       dat_hit,
     input logic          [                 TRK_W-1:0] dat_htrk,
     input logic          [               AGENT_W-1:0] dat_agent,
+    input logic                                       dat_first,
+    input logic                                       dat_valid,
+    input logic                                       dat_open,
+    input logic          [          NUM_TRACKERS-1:0] open,
+    input logic          [               AGENT_W-1:0] open_agent      [NUM_TRACKERS],
+    input logic                                       sdata_expected,
     input logic          [          NUM_TRACKERS-1:0] finish,
     input logic                                       report_valid,
     input logic          [  $clog2(NUM_TRACKERS)-1:0] report_idx,
@@ -130,6 +136,34 @@ module lhn_snoop_chk
   a_dat_answer_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_hit_q |-> !waiting[dat_trk_q][dat_agent_q]);
+
+  // DATA ANSWERS WHOLE
+  // The buffer stores exactly the flits that open or close a data answer. An
+  // open answer keeps its agent's bit, so its idx 1 flit still counts, and no
+  // job starts on its tracker.
+  a_sdata_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) sdata_expected == (dat_open || dat_hit));
+
+  a_open_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_open |-> dat_first && waiting[dat_htrk[TRK_IDX_W-1:0]][dat_agent]);
+
+  a_close_opened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_hit |-> dat_valid && open[dat_htrk[TRK_IDX_W-1:0]] &&
+      open_agent[dat_htrk[TRK_IDX_W-1:0]] == dat_agent);
+
+  a_open_rsp_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_hit |-> !(open[rsp_htrk[TRK_IDX_W-1:0]] && open_agent[rsp_htrk[TRK_IDX_W-1:0]] == rsp_src));
+
+  a_no_job_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !open[job_trk[TRK_IDX_W-1:0]]);
+
+  for (genvar t = 0; t < int'(NUM_TRACKERS); t++) begin : g_open
+    a_open_waits :
+    assert property (@(posedge clk) disable iff (!rst_n) open[t] |-> waiting[t][open_agent[t]]);
+  end
 
   // DONE AFTER THE LAST ANSWER, WITHIN ITS BOUND
   // The done report waits at most one round of the report arbiter.

@@ -138,6 +138,7 @@ module lhn_top
   lhn_snoop_if snoop ();
   lhn_mem_if mem ();
   lhn_dataout_if dataout ();
+  lhn_datin_if datin ();
   lhn_buf_wr_if mem_rdata ();
   lhn_buf_rd_if mem_wdata ();
   lhn_csr_if csr ();
@@ -193,11 +194,14 @@ module lhn_top
       .snp          (snoop.tracker),
       .mem          (mem.tracker),
       .dout         (dataout.tracker),
+      .datin        (datin.tracker),
       .csr          (csr.tracker),
       .walk         (walk.tracker),
       .dma          (dma.tracker),
       .rsp_in_valid (rsp_in_valid),
       .rsp_in_flit  (rsp_in_flit),
+      .dat_in_valid (dat_in_valid),
+      .dat_in_flit  (dat_in_flit),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit (rsp_out_flit),
       .rsp_out_lcrd (rsp_out_lcrd)
@@ -217,6 +221,7 @@ module lhn_top
       .rsp_in_flit (rsp_in_flit),
       .dat_in_valid(dat_in_valid),
       .dat_in_flit (dat_in_flit),
+      .datin       (datin.snoop),
       .csr         (csr.snoop)
   );
 
@@ -227,6 +232,7 @@ module lhn_top
       .clk          (clk),
       .rst_n        (rst_n),
       .dout         (dataout.buffer),
+      .datin        (datin.buffer),
       .mem_rdata    (mem_rdata.buffer),
       .mem_wdata    (mem_wdata.buffer),
       .dma          (dma.databuf),

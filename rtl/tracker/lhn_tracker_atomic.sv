@@ -16,10 +16,6 @@ module lhn_tracker_atomic
     input  logic [       TRK_W-1:0] grant_trk,
     output logic                    go_valid,
 
-    // GOWRITE TO THE BUFFER, A CYCLE LATER
-    output logic             arm_valid,
-    output logic [TRK_W-1:0] arm_trk,
-
     // OPERAND TAKEN BY THE ALU
     input logic             take_valid,
     input logic [TRK_W-1:0] take_trk,
@@ -60,19 +56,6 @@ module lhn_tracker_atomic
       held  <= (held & ~ret_v) | take_v;
       count <= count - CRD_W'(go_valid) + CRD_W'(ret);
     end
-  end
-
-  // ARM
-  // The buffer is armed in the cycle the GoWrite is on the port, a cycle
-  // before the agent can answer it, so the arbiter's grant does not have to
-  // reach the buffer in its own cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) arm_valid <= 1'b0;
-    else arm_valid <= go_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (go_valid) arm_trk <= grant_trk;
   end
 
 endmodule

@@ -134,11 +134,18 @@ module lhn_tracker_chk
     input lhn_buf_evt_e                                  evt_kind,
     input logic          [       TRK_W-1:0]              evt_trk,
     input logic          [     AGENT_W-1:0]              evt_agent,
-    input logic                                          at_done_valid,
-    input logic          [       TRK_W-1:0]              at_done_trk,
     input logic          [NUM_TRACKERS-1:0][AGENT_W-1:0] requester,
     input logic          [NUM_TRACKERS-1:0]              ack_ok,
     input logic          [NUM_TRACKERS-1:0]              wd_wait,
+    input logic                                          wd_in_valid,
+    input logic          [       TRK_W-1:0]              wd_in_trk,
+    input logic          [     AGENT_W-1:0]              wd_in_agent,
+    input logic                                          wd_in_idx,
+    input logic                                          wd_expected,
+    input logic                                          wd_operand,
+    input logic          [NUM_TRACKERS-1:0]              wd_due,
+    input logic          [NUM_TRACKERS-1:0]              wd_half,
+    input logic          [NUM_TRACKERS-1:0]              atomic,
     input logic                                          err_valid,
     input lhn_err_code_e                                 err_code,
     input logic          [     AGENT_W-1:0]              err_agent,
@@ -457,20 +464,27 @@ module lhn_tracker_chk
   // MESSAGES FROM ANOTHER AGENT
   logic               stray_ack;
   logic               stray_wd;
+  logic               stray_wd_logged;
   logic [  TRK_W-1:0] ack_trk_q;
   logic [AGENT_W-1:0] ack_src_q;
-  logic [  TRK_W-1:0] evt_trk_q;
-  logic [AGENT_W-1:0] evt_agent_q;
+  logic [  TRK_W-1:0] wd_trk_q;
+  logic [AGENT_W-1:0] wd_agent_q;
+  logic               wd_half_q;
+  logic               wd_due_q;
 
   assign stray_ack = rsp_in_valid && rsp_in_op == RSPI_COMP_ACK &&
       requester[rsp_in_trk] != rsp_in_src;
-  assign stray_wd = evt_valid && evt_kind == EVT_WRITE_DATA && requester[evt_trk] != evt_agent;
+  assign stray_wd = wd_in_valid && !wd_expected;
+  assign stray_wd_logged = stray_wd &&
+      (wd_in_idx || (32'(wd_in_trk) < NUM_TRACKERS && atomic[wd_in_trk]));
 
   always_ff @(posedge clk) begin
-    ack_trk_q   <= rsp_in_trk;
-    ack_src_q   <= rsp_in_src;
-    evt_trk_q   <= evt_trk;
-    evt_agent_q <= evt_agent;
+    ack_trk_q  <= rsp_in_trk;
+    ack_src_q  <= rsp_in_src;
+    wd_trk_q   <= wd_in_trk;
+    wd_agent_q <= wd_in_agent;
+    wd_half_q  <= wd_half[wd_in_trk];
+    wd_due_q   <= wd_due[wd_in_trk];
   end
 
   a_stray_ack_ignored :
@@ -479,13 +493,26 @@ module lhn_tracker_chk
   assert property (stray_ack |=> err_valid && err_code == ERR_UNEXPECTED &&
       err_agent == ack_src_q && err_trk == ack_trk_q);
 
-  // An Atomic stops waiting for its operand when the operation is done.
+  // WRITEDATA JUDGED ON ARRIVAL
+  // The buffer stores only the flits judged expected, so a WriteData event is
+  // always the requester's awaited message. A stray flit leaves the wait as it
+  // was, and a stray message is logged at its idx 1 flit, or at its one flit
+  // for an Atomic's tracker.
+  a_write_data_event_expected :
+  assert property (evt_valid && evt_kind == EVT_WRITE_DATA |->
+      requester[evt_trk] == evt_agent && wd_wait[evt_trk]);
+  a_write_data_expected_from_requester :
+  assert property (wd_expected |->
+      wd_in_valid && wd_due[wd_in_trk] && requester[wd_in_trk] == wd_in_agent);
+  a_operand_of_atomic :
+  assert property (wd_operand |-> wd_expected && atomic[wd_in_trk]);
+  a_due_while_waiting :
+  assert property ((wd_due & ~wd_wait) == '0 && (wd_half & ~wd_due) == '0 && (wd_half & atomic) == '0);
   a_stray_write_data_ignored :
-  assert property (stray_wd && wd_wait[evt_trk] && !(at_done_valid && at_done_trk == evt_trk) |=>
-      wd_wait[evt_trk_q]);
+  assert property (stray_wd && 32'(wd_in_trk) < NUM_TRACKERS |=>
+      wd_half[wd_trk_q] == wd_half_q && (wd_due[wd_trk_q] || !wd_due_q));
   a_stray_write_data_logged :
-  assert property (stray_wd && !(rsp_in_valid && rsp_in_op == RSPI_COMP_ACK) |=>
-      err_valid && err_code == ERR_UNEXPECTED && err_agent == evt_agent_q &&
-      err_trk == evt_trk_q);
+  assert property (stray_wd_logged && !(rsp_in_valid && rsp_in_op == RSPI_COMP_ACK) |=>
+      err_valid && err_code == ERR_UNEXPECTED && err_agent == wd_agent_q && err_trk == wd_trk_q);
 
 endmodule

@@ -22,10 +22,9 @@ module lhn_tracker_fields
     input logic                         ack_seen,
     input logic                         ack_ok_event,
     input lhn_rspi_flit_t               rsp_in_flit,
-    input logic                         wd_seen,
-    input logic                         wd_taken,
-    input logic           [  TRK_W-1:0] evt_trk,
-    input logic           [AGENT_W-1:0] evt_agent,
+    input logic                         wd_stray,      // WriteData that no tracker waits for
+    input logic           [  TRK_W-1:0] wd_trk,
+    input logic           [AGENT_W-1:0] wd_agent,
 
     // FIELDS AND LOG
     output logic         [NUM_TRACKERS-1:0][AGENT_W-1:0] agent,
@@ -72,11 +71,11 @@ module lhn_tracker_fields
         err.code  <= ERR_UNEXPECTED;
         err.agent <= rsp_in_flit.src;
         err.trk   <= rsp_in_flit.htrk;
-      end else if (wd_seen && !wd_taken) begin
+      end else if (wd_stray) begin
         err.valid <= 1'b1;
         err.code  <= ERR_UNEXPECTED;
-        err.agent <= evt_agent;
-        err.trk   <= evt_trk;
+        err.agent <= wd_agent;
+        err.trk   <= wd_trk;
       end else if (done_valid && !done_ok) begin
         err.valid <= 1'b1;
         err.code  <= ERR_UNEXPECTED;

@@ -45,19 +45,27 @@ module lhn_tracker_table
     input logic                  done_fwded,
 
     // BUFFER EVENTS, COMPACK, WRITE RESPONSES
-    input logic                         evt_valid,
-    input logic           [  TRK_W-1:0] evt_trk,
-    input lhn_buf_evt_e                 evt_kind,
-    input logic                         evt_cancel,
-    input logic                         evt_full,
-    input logic           [AGENT_W-1:0] evt_agent,
-    input logic                         rsp_in_valid,
-    input lhn_rspi_flit_t               rsp_in_flit,
-    input logic                         wr_done_valid,
-    input logic           [  TRK_W-1:0] wr_done_trk,
-    input logic                         wr_done_err,
-    input logic                         atomic_done_valid,
-    input logic           [  TRK_W-1:0] atomic_done_trk,
+    input logic                       evt_valid,
+    input logic           [TRK_W-1:0] evt_trk,
+    input lhn_buf_evt_e               evt_kind,
+    input logic                       evt_cancel,
+    input logic                       evt_full,
+    input logic                       rsp_in_valid,
+    input lhn_rspi_flit_t             rsp_in_flit,
+    input logic                       wr_done_valid,
+    input logic           [TRK_W-1:0] wr_done_trk,
+    input logic                       wr_done_err,
+    input logic                       atomic_done_valid,
+    input logic           [TRK_W-1:0] atomic_done_trk,
+
+    // DAT-IN FLITS AND THE VERDICT ON WRITEDATA
+    input  logic          dat_in_valid,
+    // Only the header is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lhn_dat_flit_t dat_in_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          wd_expected,
+    output logic          wd_operand,
 
     // JOB GRANTS
     input logic             mem_grant_valid,
@@ -198,9 +206,6 @@ module lhn_tracker_table
   logic                                ack_in_range;
   logic                                ack_ok_event;
   logic                                wd_seen;
-  logic                                wd_ok_event;
-  logic                                wd_from_writer;
-  logic                                wd_taken;
   logic                                any_rsvd_free;
 
   // FIELDS OF THE ANSWERED TRACKER
@@ -229,10 +234,9 @@ module lhn_tracker_table
   assign ack_ok_event = ack_seen && ack_in_range && alloc[IDX_W'(rsp_in_flit.htrk)] &&
       need_ack[IDX_W'(rsp_in_flit.htrk)] && !ack_ok[IDX_W'(rsp_in_flit.htrk)] &&
       agent[IDX_W'(rsp_in_flit.htrk)] == rsp_in_flit.src;
+  // The buffer stores only the WriteData judged below, so every WriteData event
+  // is the message that the tracker waited for.
   assign wd_seen = evt_valid && (evt_kind == EVT_WRITE_DATA);
-  assign wd_ok_event = wd_seen && wd_wait[IDX_W'(evt_trk)];
-  assign wd_from_writer = evt_agent == agent[IDX_W'(evt_trk)];
-  assign wd_taken = wd_ok_event && wd_from_writer;
 
   assign any_rsvd_free = !(&rsvd_alloc);
 
@@ -268,9 +272,54 @@ module lhn_tracker_table
   assign w_full    = w_full_q;
   assign dma_held  = alloc & (dma_read | dma_write);
 
-  // WriteData counts only when expected from its sender and not cancelled.
+  // A cancelled WriteData brings no data.
   vec_t data_set_v;
-  assign data_set_v = wd_seen ? ((wd_taken && !evt_cancel) ? evt_v : '0) : evt_v;
+  assign data_set_v = (wd_seen && evt_cancel) ? '0 : evt_v;
+
+  // WRITEDATA JUDGE
+  // Each WriteData flit is judged in the cycle in which the buffer holds it in
+  // its input register, and the buffer stores, diverts or queues exactly the
+  // flits judged expected. A tracker expects WriteData from its requester from
+  // the GoWrite grant on: two flits in order for a WriteBack, one operand flit
+  // for an Atomic. The wait ends at the judge of its last flit, not at the line
+  // event, so a second message finds it gone while the first is still in the
+  // DAT-in FIFO.
+  logic               wd_in_valid;
+  logic [  TRK_W-1:0] wd_in_trk;
+  logic [AGENT_W-1:0] wd_in_agent;
+  logic               wd_in_idx;
+  vec_t               wd_due;  // GoWrite granted, WriteData not yet judged whole
+  vec_t               wd_half;  // idx 0 flit of a WriteBack judged expected
+  logic               wd_in_range;
+  logic               wd_match;
+  logic               wd_single;
+  logic               wd_last;
+  logic               wd_stray;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wd_in_valid <= 1'b0;
+    else wd_in_valid <= dat_in_valid && dat_in_flit.opcode == DAT_WRITE_DATA;
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_in_valid) begin
+      wd_in_trk   <= dat_in_flit.htrk;
+      wd_in_agent <= dat_in_flit.agent;
+      wd_in_idx   <= dat_in_flit.idx;
+    end
+  end
+
+  assign wd_in_range = 32'(wd_in_trk) < NUM_TRACKERS;
+  assign wd_single = atomic[IDX_W'(wd_in_trk)];
+  assign wd_match = wd_in_valid && wd_in_range && wd_due[IDX_W'(wd_in_trk)] &&
+      agent[IDX_W'(wd_in_trk)] == wd_in_agent;
+  assign wd_expected = wd_match && (wd_single || wd_in_idx == wd_half[IDX_W'(wd_in_trk)]);
+  assign wd_operand = wd_expected && wd_single;
+  assign wd_last = wd_expected && (wd_single || wd_in_idx);
+
+  // A stray message is logged once, at its idx 1 flit, and a flit to an
+  // Atomic's tracker is a message of its own.
+  assign wd_stray = wd_in_valid && !wd_expected && (wd_in_idx || (wd_in_range && wd_single));
 
   // A back-invalidation that finds its victim way quarantined hands the
   // read a new pass to pick a way instead of an installed entry.
@@ -411,6 +460,8 @@ module lhn_tracker_table
       mwr_todo      <= '0;
       w_mwr         <= '0;
       wd_wait       <= '0;
+      wd_due        <= '0;
+      wd_half       <= '0;
       rsp_todo      <= '0;
       takes_dirty   <= '0;
       keep_check    <= '0;
@@ -459,12 +510,18 @@ module lhn_tracker_table
       mrd_if_nodata <= (mrd_if_nodata & ~free_v) | (act.mrd_if_nodata ? dec_v : '0);
 
       mwr_todo <= (mwr_todo & ~(mem_grant_write ? mem_grant_v : '0) & ~free_v &
-          ~((wd_taken && evt_cancel) ? evt_v : '0)) |
+          ~((wd_seen && evt_cancel) ? evt_v : '0)) |
           (act.write_back ? dec_v : '0) | (act.mwr_todo ? dec_v : '0) |
           (done_mwr ? done_v : '0);
       w_mwr <= (w_mwr & ~wr_done_v & ~free_v) | (mem_grant_write ? mem_grant_v : '0);
-      wd_wait <= (wd_wait & ~(wd_taken ? evt_v : '0) & ~atomic_done_v & ~free_v) |
+      wd_wait <= (wd_wait & ~(wd_seen ? evt_v : '0) & ~atomic_done_v & ~free_v) |
           (act.write_back ? dec_v : '0);
+      wd_due <= (wd_due & ~onehot(wd_last, wd_in_trk) & ~free_v) | (rsp_grant_v & wd_wait);
+      wd_half <= (wd_half | onehot(
+          wd_expected && !wd_single && !wd_in_idx, wd_in_trk
+      )) & ~onehot(
+          wd_last, wd_in_trk
+      ) & ~free_v;
       atomic <= (atomic & ~free_v) | (act.atomic ? dec_v : '0);
 
       rsp_todo <= (rsp_todo & ~rsp_grant_v & ~free_v) | (act.rsp_todo ? dec_v : '0);
@@ -509,10 +566,9 @@ module lhn_tracker_table
       .ack_seen    (ack_seen),
       .ack_ok_event(ack_ok_event),
       .rsp_in_flit (rsp_in_flit),
-      .wd_seen     (wd_seen),
-      .wd_taken    (wd_taken),
-      .evt_trk     (evt_trk),
-      .evt_agent   (evt_agent),
+      .wd_stray    (wd_stray),
+      .wd_trk      (wd_in_trk),
+      .wd_agent    (wd_in_agent),
       .agent       (agent),
       .txn         (txn),
       .cd_state    (cd_state),

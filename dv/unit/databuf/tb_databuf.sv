@@ -1,4 +1,4 @@
-// Unit testbench of the data buffer: write and read ordering, line events, ECC and poison.
+// Unit testbench of the data buffer: write and read ordering, line events, ECC, poison and unexpected flits.
 module tb_databuf;
   import lhn_pkg::*;
 
@@ -37,6 +37,7 @@ module tb_databuf;
   lhn_buf_rd_if mem_wdata ();
   lhn_dma_if dma ();
   lhn_csr_if csr ();
+  lhn_datin_if datin ();
 
   lhn_databuf #(
       .NUM_TRACKERS(NUM_TRACKERS)
@@ -47,6 +48,7 @@ module tb_databuf;
       .mem_rdata    (mem_rdata.buffer),
       .mem_wdata    (mem_wdata.buffer),
       .dma          (dma.databuf),
+      .datin        (datin.buffer),
       .dat_in_valid (dat_in_valid),
       .dat_in_flit  (dat_in_flit),
       .dat_out_valid(dat_out_valid),
@@ -65,6 +67,26 @@ module tb_databuf;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // VERDICTS
+  // The bench plays the tracker and the snoop unit, whose verdict on a DAT-in
+  // flit holds in the cycle after the flit. A driver sets flit_expected and
+  // flit_operand beside every flit it drives.
+  logic flit_expected;
+  logic flit_operand;
+  logic verdict_write;
+  logic verdict_expected;
+  logic verdict_operand;
+
+  always_ff @(posedge clk) begin
+    verdict_write    <= dat_in_flit.opcode == DAT_WRITE_DATA;
+    verdict_expected <= dat_in_valid && flit_expected;
+    verdict_operand  <= dat_in_valid && flit_expected && flit_operand;
+  end
+
+  assign datin.wd_expected    = verdict_write && verdict_expected;
+  assign datin.wd_operand     = verdict_write && verdict_operand;
+  assign datin.sdata_expected = !verdict_write && verdict_expected;
 
   // REFERENCE MODEL
   typedef enum int {
@@ -123,6 +145,7 @@ module tb_databuf;
   int unsigned ue_injected;
   int unsigned cancels;
   int unsigned credits_given;
+  int unsigned strays;  // flits judged unexpected
   int unsigned din_rate;  // percent of cycles with a DAT-in flit
   logic directed_din;  // DAT in driven by a directed phase
   logic reads_on;  // a stored line starts its reads
@@ -387,7 +410,9 @@ module tb_databuf;
     end
 
     // DAT in, flits of different messages interleaved
-    dat_in_valid = 1'b0;
+    dat_in_valid  = 1'b0;
+    flit_expected = 1'b1;
+    flit_operand  = 1'b0;
     if (!directed_din && $urandom_range(0, 99) < din_rate) begin
       trk = pick_tracker(T_DAT_IN);
       if (trk >= 0) begin
@@ -409,6 +434,10 @@ module tb_databuf;
         if (idx) state[trk] = T_EVENT;
       end
     end
+
+    // A flit that no tracker waits for, often to a line that is being read or
+    // is between the two flits of its message, must leave it as it is.
+    if (!directed_din && !dat_in_valid && $urandom_range(0, 3) == 0) send_stray();
 
     // a CompData arriving on DAT in is logged, now and then
     if (!directed_din && !dat_in_valid && err_expected.size() == 0 && $urandom_range(
@@ -528,9 +557,31 @@ module tb_databuf;
     messages++;
   endtask
 
+  task automatic send_stray();
+    int trk;
+    trk = $urandom_range(0, 1) == 0 ? pick_tracker(T_DAT_IN) : pick_tracker(T_READ);
+    if (trk < 0) trk = $urandom_range(0, NUM_TRACKERS - 1);
+    dat_in_valid = 1'b1;
+    flit_expected = 1'b0;
+    flit_operand = 1'b0;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = $urandom_range(0, 1) == 0 ? DAT_WRITE_DATA : DAT_SNP_RESP_DATA;
+    dat_in_flit.agent = AGENT_W'($urandom());
+    dat_in_flit.txn = TXN_W'($urandom());
+    dat_in_flit.htrk = TRK_W'(trk);
+    dat_in_flit.state = ST_I;
+    dat_in_flit.dirty = 1'b1;
+    dat_in_flit.idx = $urandom_range(0, 1) == 1;
+    dat_in_flit.data = random_data();
+    dat_in_flit.poison = WORDS_PER_FLIT'($urandom());
+    strays++;
+  endtask
+
   task automatic send_dat_in(input int trk);
     logic idx;
     idx = message[trk].next_idx;
+    flit_expected = 1'b1;
+    flit_operand = 1'b0;
     dat_in_valid = 1'b1;
     dat_in_flit = '0;
     dat_in_flit.opcode = message[trk].kind == EVT_WRITE_DATA ? DAT_WRITE_DATA : DAT_SNP_RESP_DATA;
@@ -547,6 +598,8 @@ module tb_databuf;
 
   task automatic quiet_inputs();
     dat_in_valid = 1'b0;
+    flit_expected = 1'b1;
+    flit_operand = 1'b0;
     dout.cd_valid = 1'b0;
     mem_wdata.req_valid = 1'b0;
     mem_wdata.rsp_ready = 1'b1;
@@ -705,6 +758,8 @@ module tb_databuf;
     atomic_ops[trk].old = old;
     atomic_ops[trk].old_poison = WORDS_PER_FLIT'(old_poison);
     dat_in_valid = 1'b1;
+    flit_expected = 1'b1;
+    flit_operand = 1'b1;
     dat_in_flit = '0;
     dat_in_flit.opcode = DAT_WRITE_DATA;
     dat_in_flit.agent = atomic_ops[trk].agent;
@@ -722,7 +777,6 @@ module tb_databuf;
     int operand_trk;
 
     dout.at_valid = 1'b0;
-    dout.at_go_valid = 1'b0;
     go_trk = -1;
     operand_trk = -1;
     for (int t = ATOMIC_FIRST; t < ATOMIC_FIRST + ATOMIC_LINES; t++) begin
@@ -731,8 +785,6 @@ module tb_databuf;
         operand_trk = t;
     end
     if (go_trk >= 0 && atomic_credits != 0 && $urandom_range(0, 1) == 1) begin
-      dout.at_go_valid = 1'b1;
-      dout.at_go_trk   = TRK_W'(go_trk);
       atomic_credits--;
       atomic_ops[go_trk].stage = A_GO;
       atomic_ops[go_trk].due   = cycle + $urandom_range(2, 8);
@@ -747,6 +799,11 @@ module tb_databuf;
     dat_in_valid = 1'b0;
     if (operand_trk >= 0) begin
       send_operand(operand_trk);
+    end else if ($urandom_range(0, 15) == 0) begin
+      // WriteData from another agent to an Atomic's tracker is no operand.
+      send_stray();
+      dat_in_flit.opcode = DAT_WRITE_DATA;
+      dat_in_flit.htrk   = TRK_W'($urandom_range(ATOMIC_FIRST, ATOMIC_FIRST + ATOMIC_LINES - 1));
     end else if ($urandom_range(0, 3) != 0) begin
       int trk;
       trk = pick_tracker(T_DAT_IN);
@@ -882,7 +939,6 @@ module tb_databuf;
     atomic_active = 1'b0;
     directed_din = 1'b0;
     dout.at_valid = 1'b0;
-    dout.at_go_valid = 1'b0;
     reads_on = 1'b1;
 
     $display(
@@ -946,8 +1002,9 @@ module tb_databuf;
     dout.at_op = AOP_ADD;
     dout.at_size = '0;
     dout.at_offset = '0;
-    dout.at_go_valid = 1'b0;
-    dout.at_go_trk = '0;
+    flit_expected = 1'b1;
+    flit_operand = 1'b0;
+    strays = 0;
     for (int t = 0; t < NUM_TRACKERS; t++) atomic_ops[t].stage = A_NONE;
     mem_wdata.req_valid = 1'b0;
     mem_wdata.req_trk   = '0;
@@ -989,10 +1046,12 @@ module tb_databuf;
     if (err_expected.size() != 0) fail($sformatf("%0d error events missing", err_expected.size()));
     if (out_expected.size() != 0 || wrsp_expected.size() != 0) fail("reads not returned");
     if (ce_injected == 0 || ue_injected == 0 || cancels == 0) fail("error or cancel cases not hit");
+    if (strays < 500) fail($sformatf("%0d unexpected flits, too few", strays));
 
     $display(
-        "messages %0d, events %0d, CompData flits %0d, W flits %0d, CE %0d, UE %0d, cancels %0d, cycles %0d",
-        messages, events_seen, flits_out, flits_w, ce_injected, ue_injected, cancels, cycle);
+        "messages %0d, events %0d, CompData flits %0d, W flits %0d, CE %0d, UE %0d, cancels %0d, unexpected flits %0d, cycles %0d",
+        messages, events_seen, flits_out, flits_w, ce_injected, ue_injected, cancels, strays,
+        cycle);
     if (errors == 0) begin
       $display("PASS");
       $finish;

@@ -1,4 +1,4 @@
-// Unit bench for the DMA path of the data buffer: W merge, snoop merge, strobes, poison, R reads.
+// Unit bench for the DMA path of the data buffer: W merge, snoop merge, strobes, poison, R reads, stray snoop data.
 module tb_databuf_dma;
   import lhn_pkg::*;
 
@@ -25,6 +25,7 @@ module tb_databuf_dma;
   lhn_buf_rd_if mem_wdata ();
   lhn_dma_if dma ();
   lhn_csr_if csr ();
+  lhn_datin_if datin ();
 
   lhn_databuf #(
       .NUM_TRACKERS(NUM_TRACKERS)
@@ -35,6 +36,7 @@ module tb_databuf_dma;
       .mem_rdata    (mem_rdata.buffer),
       .mem_wdata    (mem_wdata.buffer),
       .dma          (dma.databuf),
+      .datin        (datin.buffer),
       .dat_in_valid (dat_in_valid),
       .dat_in_flit  (dat_in_flit),
       .dat_out_valid(dat_out_valid),
@@ -45,6 +47,18 @@ module tb_databuf_dma;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // VERDICTS
+  // The bench plays the snoop unit, whose verdict on a snoop data flit holds in
+  // the cycle after the flit.
+  logic flit_expected;
+  logic verdict_expected;
+
+  always_ff @(posedge clk) verdict_expected <= dat_in_valid && flit_expected;
+
+  assign datin.wd_expected    = 1'b0;
+  assign datin.wd_operand     = 1'b0;
+  assign datin.sdata_expected = verdict_expected;
 
   // REFERENCE LINES
   // The bench keeps its own byte model of every line: the bytes written by W
@@ -72,6 +86,7 @@ module tb_databuf_dma;
   int unsigned ce_expected;
   int unsigned releases;
   int unsigned most_open;
+  int unsigned strays;
 
   task automatic fail(input string msg);
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -90,10 +105,10 @@ module tb_databuf_dma;
   task automatic quiet();
     dat_in_valid = 1'b0;
     dat_in_flit = '0;
+    flit_expected = 1'b1;
     dat_out_lcrd = 1'b0;
     dout.cd_valid = 1'b0;
     dout.at_valid = 1'b0;
-    dout.at_go_valid = 1'b0;
     dout.al_valid = 1'b0;
     mem_rdata.valid = 1'b0;
     mem_wdata.req_valid = 1'b0;
@@ -261,6 +276,7 @@ module tb_databuf_dma;
     poison = ($urandom_range(0, 2) == 0) ? WORDS_PER_FLIT'($urandom()) : '0;
     @(negedge clk);
     dat_in_valid = 1'b1;
+    flit_expected = 1'b1;
     dat_in_flit = '0;
     dat_in_flit.opcode = DAT_SNP_RESP_DATA;
     dat_in_flit.htrk = TRK_W'(trk);
@@ -287,10 +303,33 @@ module tb_databuf_dma;
     ref_dirty[trk]   = dirty;
   endtask
 
-  task automatic send_snoop(input int trk, input logic dirty);
-    for (int idx = 0; idx < 2; idx++) send_snoop_flit(trk, idx, dirty);
+  // Dirty snoop data from an agent that the line's tracker did not snoop. The
+  // snoop unit judges it unexpected, so it must not reach the merge queue.
+  task automatic send_stray_flit(input int trk);
     @(negedge clk);
-    dat_in_valid = 1'b0;
+    dat_in_valid = 1'b1;
+    flit_expected = 1'b0;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+    dat_in_flit.agent = AGENT_W'($urandom());
+    dat_in_flit.htrk = TRK_W'(trk);
+    dat_in_flit.state = ST_I;
+    dat_in_flit.dirty = 1'b1;
+    dat_in_flit.idx = $urandom_range(0, 1) == 1;
+    dat_in_flit.data = random_data();
+    dat_in_flit.poison = WORDS_PER_FLIT'($urandom());
+    strays++;
+  endtask
+
+  task automatic send_snoop(input int trk, input logic dirty);
+    for (int idx = 0; idx < 2; idx++) begin
+      if ($urandom_range(0, 2) == 0) send_stray_flit(trk);
+      send_snoop_flit(trk, idx, dirty);
+    end
+    if ($urandom_range(0, 2) == 0) send_stray_flit(trk);
+    @(negedge clk);
+    dat_in_valid  = 1'b0;
+    flit_expected = 1'b1;
   endtask
 
   // MEMORY WRITE READ-OUT
@@ -802,6 +841,7 @@ module tb_databuf_dma;
     void'($urandom(seed));
     errors = 0;
     cycle  = 0;
+    strays = 0;
     quiet();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -826,8 +866,9 @@ module tb_databuf_dma;
         BURSTS, burst_flits, burst_cycles, stored_checks, streamed);
     $display("corrected flits read: %0d logged of %0d", ce_seen, ce_expected);
     $display("write lines released %0d, most open at once %0d", releases, most_open);
+    $display("stray snoop data flits %0d", strays);
     if (full_lines == 0 || dirty_merges == 0 || poison_kept == 0 || poison_cleared == 0 || reads == 0 ||
-        stored_checks == 0 || streamed == 0 || most_open != DMA_LINES)
+        stored_checks == 0 || streamed == 0 || most_open != DMA_LINES || strays == 0)
       fail("a case was not reached");
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);

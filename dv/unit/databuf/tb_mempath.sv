@@ -21,6 +21,7 @@ module tb_mempath;
   lhn_buf_rd_if mem_wdata ();
   lhn_dma_if dma ();
   lhn_csr_if csr ();
+  lhn_datin_if datin ();
 
   logic                               dat_in_valid;
   lhn_dat_flit_t                      dat_in_flit;
@@ -72,6 +73,7 @@ module tb_mempath;
       .mem_rdata    (mem_rdata.buffer),
       .mem_wdata    (mem_wdata.buffer),
       .dma          (dma.databuf),
+      .datin        (datin.buffer),
       .dat_in_valid (dat_in_valid),
       .dat_in_flit  (dat_in_flit),
       .dat_out_valid(dat_out_valid),
@@ -88,7 +90,9 @@ module tb_mempath;
   assign dma.br_rsp_ready     = 1'b1;
   assign dout.al_valid        = 1'b0;
   assign dout.at_valid        = 1'b0;
-  assign dout.at_go_valid     = 1'b0;
+  assign datin.wd_expected    = 1'b0;
+  assign datin.wd_operand     = 1'b0;
+  assign datin.sdata_expected = 1'b0;
 
   lhn_memport #(
       .NUM_TRACKERS(NUM_TRACKERS)

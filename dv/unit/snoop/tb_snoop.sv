@@ -1,4 +1,4 @@
-// Unit testbench of the snoop unit: first-flit timing, multicast order, link credits and answer counting.
+// Unit testbench of the snoop unit: first-flit timing, multicast order, link credits, answer counting and data verdicts.
 module tb_snoop;
   import lhn_pkg::*;
 
@@ -19,6 +19,7 @@ module tb_snoop;
 
   lhn_snoop_if snp ();
   lhn_csr_if csr ();
+  lhn_datin_if datin ();
 
   lhn_snoop #(
       .NUM_TRACKERS(NUM_TRACKERS)
@@ -33,6 +34,7 @@ module tb_snoop;
       .rsp_in_flit (rsp_in_flit),
       .dat_in_valid(dat_in_valid),
       .dat_in_flit (dat_in_flit),
+      .datin       (datin.snoop),
       .csr         (csr.snoop)
   );
 
@@ -52,6 +54,7 @@ module tb_snoop;
     logic [MAX_AGENTS-1:0] unanswered;    // answer not yet driven
     logic                  all_answered;
     logic                  owner_given;   // one answer O at most
+    logic                  data_given;    // one data answer at most, as in the protocol
     logic [MAX_AGENTS-1:0] keep;
     logic                  owner_valid;
     logic [AGENT_W-1:0]    owner;
@@ -71,6 +74,7 @@ module tb_snoop;
   job_model_t jobs[NUM_TRACKERS];
   answer_t answers[$];
   answer_t dat_second[$];  // idx 1 flits waiting their turn
+  lhn_dat_flit_t stray_second[$];  // idx 1 flits of answers nobody waits for
   int unsigned credit_due[$];
   lhn_err_evt_t err_expected[$];
   int dut_credits;
@@ -81,6 +85,10 @@ module tb_snoop;
   int unsigned flits_seen;
   int unsigned first_checked;
   int unsigned unexpected_sent;
+  int unsigned verdicts_checked;
+  int unsigned stray_data_sent;
+  logic verdict_due;  // a SnpRespData or WriteData flit was driven in the cycle before
+  logic verdict_expected;
   int unsigned last_unexpected;
   logic lcrd_driven;
   logic expect_first;
@@ -113,11 +121,12 @@ module tb_snoop;
 
   // Answer of one agent to one snoop, folded into the model when driven.
   function automatic answer_t random_answer(input logic [TRK_W-1:0] trk,
-                                            input logic [AGENT_W-1:0] agent, input logic may_own);
+                                            input logic [AGENT_W-1:0] agent, input logic may_own,
+                                            input logic may_send_data);
     answer_t ans;
     int unsigned kind;
     lhn_state_e state;
-    kind = $urandom_range(0, 2);
+    kind = $urandom_range(0, may_send_data ? 2 : 1);
     case ($urandom_range(
         0, 2
     ))
@@ -204,8 +213,10 @@ module tb_snoop;
             snp_flit.fwd_agent != jobs[trk].fwd_agent || snp_flit.fwd_txn != jobs[trk].fwd_txn)
           fail($sformatf("snoop fields of tracker %0d differ", trk));
         jobs[trk].unsent[snp_flit.tgt] = 1'b0;
-        answers.push_back(random_answer(trk, snp_flit.tgt, !jobs[trk].owner_given));
+        answers.push_back(random_answer(
+                          trk, snp_flit.tgt, !jobs[trk].owner_given, !jobs[trk].data_given));
         if (answers[$].rsp.state == ST_O) jobs[trk].owner_given = 1'b1;
+        if (answers[$].on_dat) jobs[trk].data_given = 1'b1;
       end
     end
 
@@ -225,6 +236,16 @@ module tb_snoop;
         jobs[trk].busy = 1'b0;
         jobs_done++;
       end
+    end
+
+    // The verdict on the DAT-in flit of the cycle before, for the data buffer
+    if (verdict_due) begin
+      verdicts_checked++;
+      if (datin.sdata_expected != verdict_expected)
+        fail($sformatf(
+             "verdict %0d on a DAT-in flit, %0d expected", datin.sdata_expected, verdict_expected));
+    end else if (datin.sdata_expected) begin
+      fail("verdict without a DAT-in flit");
     end
 
     if (csr.err_snoop.valid) begin
@@ -288,12 +309,28 @@ module tb_snoop;
     // answers, one RSP and one DAT flit a cycle
     rsp_in_valid = 1'b0;
     dat_in_valid = 1'b0;
+    verdict_expected = 1'b0;
     if (dat_second.size() != 0 && $urandom_range(0, 1) == 1) begin
       answer_t ans;
       ans = dat_second.pop_front();
       dat_in_valid = 1'b1;
       dat_in_flit = ans.dat;
+      verdict_expected = 1'b1;
       fold_answer(ans);
+    end else if (dat_second.size() != 0 && cycle > last_unexpected + 6 && $urandom_range(
+            0, 49
+        ) == 0) begin
+      // A SnpResp from an agent whose data answer is open does not count.
+      lhn_err_evt_t exp;
+      rsp_in_valid = 1'b1;
+      rsp_in_flit = dat_second[0].rsp;
+      rsp_in_flit.opcode = RSPI_SNP_RESP;
+      exp = '0;
+      exp.trk = dat_second[0].dat.htrk;
+      exp.agent = dat_second[0].dat.agent;
+      err_expected.push_back(exp);
+      unexpected_sent++;
+      last_unexpected = cycle;
     end
     for (int i = 0; i < answers.size(); i++) begin
       if (answers[i].due <= cycle && answers[i].on_dat && !dat_in_valid) begin
@@ -301,6 +338,7 @@ module tb_snoop;
         ans = answers[i];
         dat_in_valid = 1'b1;
         dat_in_flit = ans.dat;
+        verdict_expected = 1'b1;
         ans.dat.idx = 1'b1;
         ans.dat.data = ~ans.dat.data;
         dat_second.push_back(ans);
@@ -309,7 +347,7 @@ module tb_snoop;
       end
     end
     for (int i = 0; i < answers.size(); i++) begin
-      if (answers[i].due <= cycle && !answers[i].on_dat) begin
+      if (answers[i].due <= cycle && !answers[i].on_dat && !rsp_in_valid) begin
         rsp_in_valid = 1'b1;
         rsp_in_flit  = answers[i].rsp;
         fold_answer(answers[i]);
@@ -372,6 +410,49 @@ module tb_snoop;
       dat_in_flit.htrk = TRK_W'($urandom());
       dat_in_flit.idx = 1'b1;
     end
+
+    // A whole SnpRespData from an agent that a busy job did not snoop: neither
+    // flit is stored, and the idx 1 flit is logged. Its idx 0 flit goes in
+    // between the flits of the job's own answers.
+    // A stray idx 1 flit is dropped unsent once a new job on its tracker has
+    // snooped its agent, because that agent's own answer would take it.
+    if (stray_second.size() != 0 && jobs[stray_second[0].htrk].busy &&
+        jobs[stray_second[0].htrk].targets[stray_second[0].agent]) begin
+      void'(stray_second.pop_front());
+    end
+    if (!dat_in_valid && !rsp_in_valid && stray_second.size() != 0 &&
+        cycle > last_unexpected + 6 && $urandom_range(
+            0, 3
+        ) == 0) begin
+      lhn_err_evt_t exp;
+      dat_in_valid = 1'b1;
+      dat_in_flit = stray_second.pop_front();
+      exp = '0;
+      exp.trk = dat_in_flit.htrk;
+      exp.agent = dat_in_flit.agent;
+      err_expected.push_back(exp);
+      unexpected_sent++;
+      last_unexpected = cycle;
+    end else if (!dat_in_valid && $urandom_range(0, 59) == 0) begin
+      int unsigned trk;
+      logic [AGENT_W-1:0] agent;
+      trk   = $urandom_range(0, JOB_TRACKERS - 1);
+      agent = AGENT_W'($urandom());
+      if (jobs[trk].busy && !jobs[trk].targets[agent]) begin
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+        dat_in_flit.agent = agent;
+        dat_in_flit.htrk = TRK_W'(trk);
+        dat_in_flit.state = ST_I;
+        dat_in_flit.dirty = 1'b1;
+        dat_in_flit.data = {8{$urandom()}};
+        stray_second.push_back(dat_in_flit);
+        stray_second[$].idx = 1'b1;
+        stray_data_sent++;
+      end
+    end
+    verdict_due = dat_in_valid;
   endtask
 
   task automatic run_phase(input int unsigned limit, input int unsigned target_jobs);
@@ -400,6 +481,10 @@ module tb_snoop;
     lcrd_driven = 1'b0;
     expect_first = 1'b0;
     last_unexpected = 0;
+    verdict_due = 1'b0;
+    verdict_expected = 1'b0;
+    verdicts_checked = 0;
+    stray_data_sent = 0;
     for (int t = 0; t < NUM_TRACKERS; t++) jobs[t] = '{default: '0};
     rst_n = 1'b0;
     snp_lcrd = 1'b0;
@@ -424,7 +509,8 @@ module tb_snoop;
     run_phase(31, NUM_JOBS);
 
     // drain
-    while ((jobs_done < jobs_started || err_expected.size() != 0) && cycle < WATCHDOG) begin
+    while ((jobs_done < jobs_started || err_expected.size() != 0 || stray_second.size() != 0) &&
+           cycle < WATCHDOG) begin
       @(negedge clk);
       cycle++;
       check_outputs();
@@ -433,10 +519,12 @@ module tb_snoop;
     if (jobs_done != jobs_started) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs_started));
     if (err_expected.size() != 0) fail($sformatf("%0d error events missing", err_expected.size()));
     if (first_checked < NUM_JOBS / 4) fail("too few first-flit timing checks");
+    if (stray_data_sent < 20) fail($sformatf("%0d stray data answers, too few", stray_data_sent));
 
     $display(
-        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d, cycles %0d",
-        jobs_started, flits_seen, first_checked, unexpected_sent, cycle);
+        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d (%0d whole stray data answers), verdicts %0d, cycles %0d",
+        jobs_started, flits_seen, first_checked, unexpected_sent, stray_data_sent,
+        verdicts_checked, cycle);
     if (errors == 0) begin
       $display("PASS");
       $finish;
