@@ -93,7 +93,10 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - Snoop job during P6, always accepted. The last answer of a job with the answer summary.
    * - lhn_dataout_if
      - tracker, databuf
-     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel). Atomic jobs at P6, the GoWrite of each Atomic, the ALU's take of its operand and its completion.
+     - CompData jobs. Line events when both flits of a message are stored (snoop data, write data, memory data, with poison and cancel). Atomic jobs at P6, the ALU's take of its operand and its completion.
+   * - lhn_datin_if
+     - tracker, snoop, databuf
+     - The verdicts on the DAT-in flit in the buffer's input register: WriteData that the tracker expects, and whether it is an Atomic's operand, and SnpRespData that the snoop unit expects.
    * - lhn_mem_if
      - tracker, memport
      - Read and write jobs, write completions with their error.
@@ -211,7 +214,7 @@ Trackers 0 to 123 are general and serve agent and DMA requests. Trackers 124 to 
 
 A tracker holds the request, the set and way of its entry, the expected entry, its outstanding work (snoop answers, memory read data, memory write response, WriteData, CompAck, CompData sent) and, for a read that took a victim, the victim way and a flag that its entry is installed. Static fields (request, line, set) go into a register file. The line is released to the hazard unit when the rules of the interface specification are met.
 
-A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked on the buffer's line event, which carries the agent of the message. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged.
+A CompAck or a WriteData counts only if its tracker waits for it and its sender is the requester recorded at allocation. The requester field is a register a tracker, read by the tracker number of the message, so the check is a multiplexer and a 5-bit compare. CompAck is checked as it arrives on RSP in. WriteData is checked as it arrives on DAT in (see `DAT in and RSP in`_), and the buffer stores only the WriteData that the tracker expects, so its line event needs no check. Any other CompAck or WriteData is logged as ERR_UNEXPECTED with its sender and tracker, and leaves the tracker unchanged.
 
 Tracker modules
 ---------------
@@ -233,7 +236,7 @@ Tracker modules
    * - lhn_tracker_p5
      - P5 choice among the decision modules (lhn_tracker_decide, lhn_tracker_dma, lhn_tracker_unknown, lhn_tracker_walk) and the P6 action register
    * - lhn_tracker_table
-     - Entry flags, event decoding, the job and pass request vectors, and the busy test of every tracker
+     - Entry flags, event decoding, the verdict on WriteData, the job and pass request vectors, and the busy test of every tracker
    * - lhn_tracker_binv
      - Records of the four reserved trackers
    * - lhn_tracker_fields
@@ -323,9 +326,9 @@ At 0.5 Atomics a cycle and a hold of *h* cycles, 0.5 *h* credits are in use on a
 
 atomic_throughput (make test) measures the result. With 13 credits the slice completes 0.443 Atomics a cycle in the CI run of the release (0.444 in the run that sized them), against 0.284 with four, and DAT in carries 0.82 flits a cycle. A credit is now held 26.4 cycles on average, because the operand waits 15.4 cycles from DAT in to the ALU's take, at the target read's bank port and for room behind the ALU, instead of waiting for a credit before its GoWrite. More room does not raise the rate. Runs by hand of the same test with 20 credits, and with 13 credits and eight entries in the write-back and old-value queues, gave 0.435 and 0.436 Atomics a cycle.
 
-The cost is in the operand queue, which holds one operand of 281 bits a credit: 3,653 bits of flops for 13 entries against 1,124 for four. The credit count and the queue's count grow from three bits to four. The tracker's held vector and the buffer's armed vector have a bit a tracker whatever the count. make synth-layout LAYOUT_UNIT=databuf gives 2,536 more flops in the buffer's atomic path (9,192 against 6,656), and LAYOUT_UNIT=tracker one more flop. The worst setup slack of both units is unchanged.
+The cost is in the operand queue, which holds one operand of 281 bits a credit: 3,653 bits of flops for 13 entries against 1,124 for four. The credit count and the queue's count grow from three bits to four. The tracker's held vector has a bit a tracker whatever the count. make synth-layout LAYOUT_UNIT=databuf gives 2,536 more flops in the buffer's atomic path (9,192 against 6,656), and LAYOUT_UNIT=tracker one more flop. The worst setup slack of both units is unchanged.
 
-The buffer arms a tracker for its operand at the GoWrite rather than at the decision (the decision still sends the operation, size and offset at P6), so only a tracker that holds a credit can send an operand to the queue. The arm is registered and reaches the buffer in the cycle in which the GoWrite is on the RSP-out port, a cycle before the agent can answer it, which keeps the RSP-out arbiter off the path into the buffer. lhn_tracker_atomic_chk asserts that free and held credits add up to ATOMIC_CREDITS, that a GoWrite of an Atomic leaves only with a free credit and takes it once, that only a held credit returns, that a freed tracker holds none, and that the offer masks Atomics only, and only while no credit is free. The tracker_atomic proof of make formal holds the count, the GoWrite only with a credit, the arm a cycle later and the offers of other responses at 16 trackers, more than the credits so that every credit can be held while an Atomic waits, with the RSP-out arbiter of lhn_tracker_rsp and a free operand take.
+The tracker expects the operand of an Atomic from the grant of its GoWrite, the grant that takes the credit, and not from the decision (the decision still sends the operation, size and offset to the buffer at P6). Only a tracker that holds a credit can therefore pass an operand to the queue. lhn_tracker_atomic_chk asserts that free and held credits add up to ATOMIC_CREDITS, that a GoWrite of an Atomic leaves only with a free credit and takes it once, that only a held credit returns, that a freed tracker holds none, and that the offer masks Atomics only, and only while no credit is free. The tracker_atomic proof of make formal holds the count, the GoWrite only with a credit and the offers of other responses at 16 trackers, more than the credits so that every credit can be held while an Atomic waits, with the RSP-out arbiter of lhn_tracker_rsp and a free operand take.
 
 Victims and back-invalidation
 -----------------------------
@@ -388,9 +391,9 @@ Snoop unit
 
 The snoop unit takes one job a tracker (opcode, 32-bit target vector, line, keep_dirty, forward fields) during P6 and stores it by tracker number, so it never refuses a job. It sends one snoop flit a cycle when it holds an SNP link credit. Jobs go in arrival order, and within a job the targets go lowest agent first. When the unit is idle and holds a credit, the first flit of a new job is loaded into its output register at the end of P6 from P5's target vector, so the flit is on the SNP port at cycle 8 after the REQ flit.
 
-Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 0 flit. After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
+Per tracker the unit counts the expected answers and collects: the agents that answered S or O, the agent that answered O, whether data came, whether it was dirty, whether CompData was forwarded, and whether the forwarded copy was dirty. SnpResp and SnpRespFwded count on RSP in, and SnpRespData counts on the header of its idx 1 flit once its idx 0 flit has opened the answer (see `DAT in and RSP in`_). After the last answer it reports done to the tracker, which also waits for the buffer's line event before it uses snooped data.
 
-An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register. When the hold register is full and both channels bring an event, the DAT-in event is dropped.
+An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. So is a SnpResp from an agent whose data answer is open. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. Its error port sends one event a cycle, and a second event of the same cycle waits in a hold register. When the hold register is full and both channels bring an event, the DAT-in event is dropped.
 
 Data buffer
 ===========
@@ -447,12 +450,23 @@ The merge event register shares the event port with DAT in and memory R. Its eve
 
 CompData jobs from the tracker read both flits and send them on DAT out, one flit a DAT link credit.
 
-The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6 and arms its tracker with the GoWrite, and the next WriteData to an armed tracker is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit is registered, and in the same cycle the operand flit is read from its queue slot into the register stage beside it, so the operand needs no register between the queue and the atomic unit. The queue keeps the operand's header in a FIFO and its flit in the slot of the same number, which a push can reuse only from the cycle of that read on. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
+The atomic path sits in lhn_databuf_atomic. The tracker sends the operation, size and addr[5:0] of an Atomic at P6, and the WriteData that the tracker judges to be the Atomic's operand (see `DAT in and RSP in`_) is taken as the operand. The operand does not write the line. It leaves the DAT-in head in the cycle it reaches it and waits in an operand queue of ATOMIC_CREDITS entries for room in the ALU (see `Atomic credits`_). The queue head reads the target flit through a bank port of its own, from the bank that the operand's own write would have used, and the buffer tells the tracker that the operand was taken. The decoded flit is registered, and in the same cycle the operand flit is read from its queue slot into the register stage beside it, so the operand needs no register between the queue and the atomic unit. The queue keeps the operand's header in a FIFO and its flit in the slot of the same number, which a push can reuse only from the cycle of that read on. The result flit waits in a write-back queue for its bank and is encoded when it leaves, so the queue holds no check bits, and the old value waits in a queue for DAT out, where it takes turns with the CompData flits. Its agent and txn come from the WriteData header. An old value has at most 16 bytes (a 16-byte CAS), the rest of its flit is zero, and it is poisoned as a whole, so its queue keeps 128 data bits and one poison bit an entry. When the result is in the bank, the buffer tells the tracker (atomic done). Both queues hold four operations, and room in both is reserved when the target read is granted, because the unit cannot stall. A target read that corrected or lost a word waits for its error event like the other bank readers, which holds the operand queue and never the DAT-in head.
 
 DAT in and RSP in
 -----------------
 
-Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The FIFO keeps a flit as it came, and the head is encoded on its way to its bank, so the entries hold no check bits. The SnpRespData header is counted by the snoop unit from the input register in the same way. The table lists every condition that can hold the head of the DAT-in FIFO.
+Neither channel can be held, so no wait on them may depend on a link credit or on an AXI port. RSP in has no queue. The snoop unit registers every SnpResp and SnpRespFwded and counts it in the next cycle, and the tracker takes a CompAck in the cycle it arrives, so the intake of RSP in never stops. DAT in is registered and written into the DAT-in FIFO of five flits. The FIFO keeps a flit as it came, and the head is encoded on its way to its bank, so the entries hold no check bits.
+
+Every SnpRespData and WriteData flit is judged in the cycle after it arrives, while the buffer holds it in its input register. The snoop unit judges SnpRespData and the tracker judges WriteData, each on its own register of the flit's header, which it loads from the DAT-in port in the same cycle as the buffer. Their verdicts reach the buffer through lhn_datin_if. A flit that neither expects is logged as ERR_UNEXPECTED by its judge and dropped in front of the DAT-in FIFO. It writes no bank, enters neither the merge queue nor the operand queue, leaves the poison record of its line alone and raises no line event. The verdict that drops a flit is the one that logs it, so the log and the buffer cannot disagree.
+
+The judges take the two flits of a message together, so a line gets both flits of a message or neither:
+
+* WriteData. A tracker expects WriteData from its requester from the grant of its GoWrite until the last flit of the message is judged: the idx 0 and then the idx 1 flit of a WriteBack, or the one operand flit of an Atomic, which goes to the operand queue instead of a bank. The wait ends at the verdict and not at the line event, so a second message from the requester finds it gone while the first is still in the FIFO. A flit before the GoWrite, from another agent, out of order, or to a tracker in the cycle of its allocation or release is unexpected. A stray message is logged once, at its idx 1 flit. At an Atomic's tracker a message has one flit, so every stray flit there is logged.
+* SnpRespData. The idx 0 flit from an agent whose answer the tracker still expects opens the tracker's data answer, and only that agent's idx 1 flit closes it and counts the answer. While the answer is open, every other data flit to the tracker and a SnpResp from the same agent are unexpected. The unit keeps one open answer a tracker, because a transaction gets at most one data answer (see `Merge credits`_). A stray message is logged at its idx 1 flit.
+
+Each verdict is one lookup by the registered tracker number: the wait flags and the requester field in the tracker, the table of expected answers and the open answers in the snoop unit. It crosses to the buffer within the default port shares and adds no cycle to DAT in. lhn_tracker_chk, lhn_snoop_chk and lhn_databuf_chk assert the rule, the snoop proof of make formal holds the snoop unit's verdict against its reference, and unit_snoop, unit_databuf and unit_databuf_dma send stray flits into and between the messages that they check.
+
+The table lists every condition that can hold the head of the DAT-in FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -465,7 +479,7 @@ Neither channel can be held, so no wait on them may depend on a link credit or o
    * - ALU room for an atomic operand
      - 0 cycles
      - The operand leaves at once for the operand queue. Every operand in that queue or on its way belongs to a tracker that holds one of the ATOMIC_CREDITS (13) atomic credits, and the queue has one entry a credit.
-     - a_din_atomic_leaves, a_operand_no_overflow, a_armed_within_credits, the tracker_atomic proof of the credit count
+     - a_din_atomic_leaves, a_operand_no_overflow, a_operand_once, a_queued_within_credits, the tracker_atomic proof of the credit count
    * - Merge queue
      - 0 cycles
      - Snoop data of a DMA write line leaves at once for the merge queue, which the merge credits keep from overflowing (see `Merge credits`_).
@@ -1328,8 +1342,8 @@ A path between partitions follows the rule between units (45% in the sender, 10%
      - core event registers 10%, wire 10%, merge pipeline 5%, wire 10%, then the request's shares
    * - Old value valid to its pop
      - atomic queue 15%, wire 10%, DAT out 10%, wire 10%, atomic queue 55%
-   * - WriteData on DAT in to the armed flag of its tracker
-     - slice input 55%, armed lookup 20%, wire 10%, core input register 15%
+   * - Verdict of the tracker or the snoop unit on the registered DAT-in flit
+     - tracker or snoop unit 45%, wire 10%, core FIFO push 45% (the default shares)
    * - DMA write flag of the registered DAT-in flit
      - core register 15%, wire 10%, merge lookup 15%, wire 10%, core FIFO 50%
    * - Strobes of a memory write flit

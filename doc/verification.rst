@@ -253,11 +253,11 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - unit_ioport
      - the I/O port alone (4,096 sets, 8-bit AXI IDs) with its bound checker. The bench drives 3,000 write and 3,000 read bursts on 4 IDs, INCR and WRAP of every size, narrow and unaligned, with random and stray strobes and 15% illegal bursts (FIXED, the reserved type, a size above 32 bytes, a line crossing, an illegal WRAP), W beats offered before their AW, random VALID gaps and random BREADY and RREADY. It stands in for the tracker and the data buffer: a model of the tracker's DMA stage loads candidates while it holds at most one, at random, and allocates them in load order at random, the ready events and memory write errors come late, and buffer reads are answered from the bench's own line bytes and poison. Against a burst model written from the AXI4 address equations it checks no ready during the filter sweep, each candidate's line, set and bank at its load, every allocation against a loaded candidate, the flit, strobes, data and last flag of every W beat into the buffer, same-ID writes released in issue order and only once ready, B and R in issue order per ID with SLVERR for illegal bursts, poisoned beats and memory write errors, R data and RLAST, no interleaved R bursts, no W beat before its AW, at most 32 trackers and 32 bursts held, and every burst completed. It fails when an illegal kind, a WRAP, a narrow burst, a same-ID chain, a poisoned beat or a memory write error never occurs. Seed 1 passed under ``dv/unit/run_unit.sh``: 6,000 bursts, 17,144 W beats and 18,984 R beats in 37,834 cycles, with 32 trackers and 32 bursts held at the most
    * - unit_snoop
-     - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers
+     - first-flit timing, lowest agent first, link credits, answer accumulation, unexpected answers, and the verdict to the buffer on every DAT-in flit. Whole SnpRespData answers from agents that a busy job did not snoop go between the flits of the job's own answers, and a SnpResp comes now and then from an agent whose data answer is open. Both are logged and count nothing. A job gets at most one data answer, as in the protocol
    * - unit_databuf, unit_mempath
-     - buffer banks, read-after-event ordering, SECDED injection into several lines at once, memory port outstanding limits and R-channel fill
+     - buffer banks, read-after-event ordering, SECDED injection into several lines at once, memory port outstanding limits and R-channel fill. The bench gives the verdicts of the tracker and the snoop unit, and sends flits judged unexpected to lines being read, between the two flits of a message and, as WriteData, to the trackers of Atomics waiting for their operands. None of them may change a line, an event or an old value
    * - unit_databuf_dma
-     - W beats and snoop data merged under the byte mask, the poison rule and the memory-write strobes, against the bench's own byte model of every line. Full-line bursts must stream one beat a cycle. Bursts of DMA_MERGE_LINES partial writes get their snoop data back to back with the flits of different lines interleaved, and at every snoop line event both flits are read from the banks and compared with the model, so the event never comes before the merged data. Memory data for other lines keeps the event port busy during the bursts. Last, lines with one flipped bit in every flit are read by the AXI R path and the memory W path back to back, and every read must be logged as ERR_BUF_CE
+     - W beats and snoop data merged under the byte mask, the poison rule and the memory-write strobes, against the bench's own byte model of every line. Full-line bursts must stream one beat a cycle. Bursts of DMA_MERGE_LINES partial writes get their snoop data back to back with the flits of different lines interleaved, and at every snoop line event both flits are read from the banks and compared with the model, so the event never comes before the merged data. Memory data for other lines keeps the event port busy during the bursts. Dirty snoop data judged unexpected goes before, between and after the flits of a line's own snoop data and must not reach the merge. Last, lines with one flipped bit in every flit are read by the AXI R path and the memory W path back to back, and every read must be logged as ERR_BUF_CE
    * - unit_atomic
      - every operation, size and aligned offset over pairs of boundary values (0, 1, -1, signed minimum and maximum, the edges of the lower half), then 120,000 random cases biased to the same values with ADD carries through the 32-bit half, CAS compare values equal, one bit off or unrelated, and poison on target words, other words, read operand words and ignored operand words. Issues come back to back and with random gaps, and a reset drops operations in flight. The unit has no ready, so there is no backpressure to apply. Results are compared with the C implementation, and the bench fails when a coverage goal (every operation, size and offset, both CAS outcomes at every size, each poison class) is missed
    * - unit_set_index
@@ -850,7 +850,7 @@ Proofs
      - the events' contents and the tracker's use of them, which the data buffer bench checks
    * - tracker_atomic
      - 8 trackers, ATOMIC_CREDITS credits, abc pdr
-     - the free credits and the held ones always add up to ATOMIC_CREDITS, a GoWrite of an Atomic wins RSP out only while a credit is free, each such GoWrite arms its tracker in the next cycle, and the offers of every other response pass the mask unchanged
+     - the free credits and the held ones always add up to ATOMIC_CREDITS, a GoWrite of an Atomic wins RSP out only while a credit is free, and the offers of every other response pass the mask unchanged
      - the operand queue itself, whose room the bound checker of the data buffer's atomic path asserts in simulation
    * - hazard
      - 4 trackers, lines drawn from 3 values, abc pdr
@@ -858,7 +858,7 @@ Proofs
      - more trackers and lines, and the tracker's use of the results
    * - snoop
      - 4 trackers, answers from agents 0 to 3, abc pdr
-     - an answer counts only while its agent is expected, and once, on RSP when an agent answers on both channels in one cycle. The done report comes only after the last answer, once per job, and within NUM_TRACKERS + 1 cycles of it
+     - an answer counts only while its agent is expected, and once. A SnpRespData opens at its idx 0 flit when no answer of the tracker is open and counts at the same agent's idx 1 flit, a SnpResp from the agent of an open answer does not count, and an idx 0 flit beside a SnpResp of the same agent and tracker does not open. The verdict to the buffer is set exactly for the flits that open or count. The done report comes only after the last answer, once per job, and within NUM_TRACKERS + 1 cycles of it
      - the SNP send path, the owed counts and the collected states (keep, owner, data, dirty), which unit_snoop checks
    * - ingress_credits
      - 2 agents, 16 sets, head wait 4 cycles, abc pdr
