@@ -134,11 +134,18 @@ module lhn_tracker_chk
     input lhn_buf_evt_e                                 evt_kind,
     input logic         [       TRK_W-1:0]              evt_trk,
     input logic         [     AGENT_W-1:0]              evt_agent,
-    input logic                                         at_done_valid,
-    input logic         [       TRK_W-1:0]              at_done_trk,
     input logic         [NUM_TRACKERS-1:0][AGENT_W-1:0] requester,
     input logic         [NUM_TRACKERS-1:0]              ack_ok,
     input logic         [NUM_TRACKERS-1:0]              wd_wait,
+    input logic                                         wd_in_valid,
+    input logic         [       TRK_W-1:0]              wd_in_trk,
+    input logic         [     AGENT_W-1:0]              wd_in_agent,
+    input logic                                         wd_in_idx,
+    input logic                                         wd_expected,
+    input logic                                         wd_operand,
+    input logic         [NUM_TRACKERS-1:0]              wd_due,
+    input logic         [NUM_TRACKERS-1:0]              wd_half,
+    input logic         [NUM_TRACKERS-1:0]              atomic,
     input lhn_err_evt_t                                 err_ack,
     input lhn_err_evt_t                                 err_data
 );
@@ -455,23 +462,36 @@ module lhn_tracker_chk
   // MESSAGES FROM ANOTHER AGENT
   logic               stray_ack;
   logic               stray_wd;
+  logic               stray_wd_logged;
   logic [  TRK_W-1:0] ack_trk_q;
   logic [AGENT_W-1:0] ack_src_q;
-  logic [  TRK_W-1:0] evt_trk_q;
-  logic [AGENT_W-1:0] evt_agent_q;
+  logic [  TRK_W-1:0] wd_trk_q;
+  logic [AGENT_W-1:0] wd_agent_q;
+  logic               wd_half_q;
+  logic               wd_due_q;
+  logic               wd_logged_q;
 
   assign stray_ack = rsp_in_valid && rsp_in_op == RSPI_COMP_ACK &&
       requester[rsp_in_trk] != rsp_in_src;
-  assign stray_wd = evt_valid && evt_kind == EVT_WRITE_DATA && requester[evt_trk] != evt_agent;
+  assign stray_wd = wd_in_valid && !wd_expected;
+  assign stray_wd_logged = stray_wd &&
+      (wd_in_idx || (32'(wd_in_trk) < NUM_TRACKERS && atomic[wd_in_trk]));
 
   lhn_err_evt_t ack_err_want;
   lhn_err_evt_t data_err_want;
 
   always_ff @(posedge clk) begin
-    ack_trk_q   <= rsp_in_trk;
-    ack_src_q   <= rsp_in_src;
-    evt_trk_q   <= evt_trk;
-    evt_agent_q <= evt_agent;
+    ack_trk_q  <= rsp_in_trk;
+    ack_src_q  <= rsp_in_src;
+    wd_trk_q   <= wd_in_trk;
+    wd_agent_q <= wd_in_agent;
+    wd_half_q  <= wd_half[wd_in_trk];
+    wd_due_q   <= wd_due[wd_in_trk];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wd_logged_q <= 1'b0;
+    else wd_logged_q <= stray_wd_logged;
   end
 
   always_comb begin
@@ -483,8 +503,8 @@ module lhn_tracker_chk
     data_err_want       = '0;
     data_err_want.valid = 1'b1;
     data_err_want.code  = ERR_UNEXPECTED;
-    data_err_want.agent = evt_agent_q;
-    data_err_want.trk   = evt_trk_q;
+    data_err_want.agent = wd_agent_q;
+    data_err_want.trk   = wd_trk_q;
   end
 
   a_stray_ack_ignored :
@@ -492,11 +512,27 @@ module lhn_tracker_chk
   a_stray_ack_logged :
   assert property (stray_ack |=> err_ack == ack_err_want);
 
-  // An Atomic stops waiting for its operand when the operation is done.
+  // WRITEDATA JUDGED ON ARRIVAL
+  // The buffer stores only the flits judged expected, so a WriteData event is
+  // always the requester's awaited message. A stray flit leaves the wait as it
+  // was, and a stray message is logged at its idx 1 flit, or at its one flit
+  // for an Atomic's tracker.
+  a_write_data_event_expected :
+  assert property (evt_valid && evt_kind == EVT_WRITE_DATA |->
+      requester[evt_trk] == evt_agent && wd_wait[evt_trk]);
+  a_write_data_expected_from_requester :
+  assert property (wd_expected |->
+      wd_in_valid && wd_due[wd_in_trk] && requester[wd_in_trk] == wd_in_agent);
+  a_operand_of_atomic :
+  assert property (wd_operand |-> wd_expected && atomic[wd_in_trk]);
+  a_due_while_waiting :
+  assert property ((wd_due & ~wd_wait) == '0 && (wd_half & ~wd_due) == '0 && (wd_half & atomic) == '0);
   a_stray_write_data_ignored :
-  assert property (stray_wd && wd_wait[evt_trk] && !(at_done_valid && at_done_trk == evt_trk) |=>
-      wd_wait[evt_trk_q]);
+  assert property (stray_wd && 32'(wd_in_trk) < NUM_TRACKERS |=>
+      wd_half[wd_trk_q] == wd_half_q && (wd_due[wd_trk_q] || !wd_due_q));
   a_stray_write_data_logged :
-  assert property (stray_wd |=> err_data == data_err_want);
+  assert property (stray_wd_logged |=> err_data == data_err_want);
+  a_write_data_event_only_stray :
+  assert property (err_data.valid |-> wd_logged_q);
 
 endmodule
