@@ -19,7 +19,7 @@ interface lhn_csr_if;
   lhn_err_evt_t                  err_ingress;
   lhn_err_evt_t                  err_filter;
   lhn_err_evt_t                  err_tracker_ack;  // CompAck on RSP in
-  lhn_err_evt_t                  err_tracker_data;  // WriteData line event
+  lhn_err_evt_t                  err_tracker_data;  // WriteData judged on DAT in
   lhn_err_evt_t                  err_tracker_done;  // snoop done report
   lhn_err_evt_t                  err_snoop_rsp;
   lhn_err_evt_t                  err_snoop_dat;

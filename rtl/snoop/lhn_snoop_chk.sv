@@ -32,6 +32,12 @@ module lhn_snoop_chk
     input logic                                      dat_hit,
     input logic         [                 TRK_W-1:0] dat_htrk,
     input logic         [               AGENT_W-1:0] dat_agent,
+    input logic                                      dat_first,
+    input logic                                      dat_valid,
+    input logic                                      dat_open,
+    input logic         [          NUM_TRACKERS-1:0] open,
+    input logic         [               AGENT_W-1:0] open_agent      [NUM_TRACKERS],
+    input logic                                      sdata_expected,
     input logic         [          NUM_TRACKERS-1:0] finish,
     input logic                                      report_valid,
     input logic         [  $clog2(NUM_TRACKERS)-1:0] report_idx,
@@ -131,6 +137,34 @@ module lhn_snoop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_hit_q |-> !waiting[dat_trk_q][dat_agent_q]);
 
+  // DATA ANSWERS WHOLE
+  // The buffer stores exactly the flits that open or close a data answer. An
+  // open answer keeps its agent's bit, so its idx 1 flit still counts, and no
+  // job starts on its tracker.
+  a_sdata_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) sdata_expected == (dat_open || dat_hit));
+
+  a_open_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_open |-> dat_first && waiting[dat_htrk[TRK_IDX_W-1:0]][dat_agent]);
+
+  a_close_opened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_hit |-> dat_valid && open[dat_htrk[TRK_IDX_W-1:0]] &&
+      open_agent[dat_htrk[TRK_IDX_W-1:0]] == dat_agent);
+
+  a_open_rsp_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_hit |-> !(open[rsp_htrk[TRK_IDX_W-1:0]] && open_agent[rsp_htrk[TRK_IDX_W-1:0]] == rsp_src));
+
+  a_no_job_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !open[job_trk[TRK_IDX_W-1:0]]);
+
+  for (genvar t = 0; t < int'(NUM_TRACKERS); t++) begin : g_open
+    a_open_waits :
+    assert property (@(posedge clk) disable iff (!rst_n) open[t] |-> waiting[t][open_agent[t]]);
+  end
+
   // DONE AFTER THE LAST ANSWER, WITHIN ITS BOUND
   // The done report waits at most one round of the report arbiter.
   localparam int unsigned DONE_BOUND = NUM_TRACKERS + 1;
@@ -159,10 +193,12 @@ module lhn_snoop_chk
   end
 
   // EVERY ERROR EVENT REPORTED
-  // An answer flit that does not count, or an RSP flit with opcode 3, gives
-  // an event two cycles after it arrived, on the port of its channel. The
-  // events of a cycle match those flits one for one, so none is dropped,
-  // whatever arrives in the cycles before and after.
+  // A SnpResp that does not count, an idx 1 SnpRespData flit that does not
+  // close an open answer, or an RSP flit with opcode 3 gives an event two
+  // cycles after it arrived, on the port of its channel. An idx 0 flit gives
+  // none, because its message is logged once, at the idx 1 flit. The events
+  // of a cycle match those flits one for one, so none is dropped, whatever
+  // arrives in the cycles before and after.
   lhn_err_evt_t               rsp_due;
   lhn_err_evt_t               dat_due;
   logic                       rsp_answer_in;
@@ -210,5 +246,10 @@ module lhn_snoop_chk
 
   a_dat_event :
   assert property (@(posedge clk) disable iff (!rst_n) dat_due.valid |-> err_dat == dat_due);
+
+  a_rsp_bad_opcode_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3) |->
+      ##2 err_rsp.valid && err_rsp.code == ERR_BAD_OPCODE);
 
 endmodule

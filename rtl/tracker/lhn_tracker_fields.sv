@@ -22,10 +22,9 @@ module lhn_tracker_fields
     input logic                         ack_seen,
     input logic                         ack_ok_event,
     input lhn_rspi_flit_t               rsp_in_flit,
-    input logic                         wd_seen,
-    input logic                         wd_taken,
-    input logic           [  TRK_W-1:0] evt_trk,
-    input logic           [AGENT_W-1:0] evt_agent,
+    input logic                         wd_stray,      // WriteData that no tracker waits for
+    input logic           [  TRK_W-1:0] wd_trk,
+    input logic           [AGENT_W-1:0] wd_agent,
 
     // FIELDS AND LOG
     output logic         [NUM_TRACKERS-1:0][AGENT_W-1:0] agent,
@@ -78,10 +77,10 @@ module lhn_tracker_fields
       err_ack.agent  <= rsp_in_flit.src;
       err_ack.trk    <= rsp_in_flit.htrk;
       err_data       <= '0;
-      err_data.valid <= wd_seen && !wd_taken;
+      err_data.valid <= wd_stray;
       err_data.code  <= ERR_UNEXPECTED;
-      err_data.agent <= evt_agent;
-      err_data.trk   <= evt_trk;
+      err_data.agent <= wd_agent;
+      err_data.trk   <= wd_trk;
       err_done       <= '0;
       err_done.valid <= done_valid && !done_ok;
       err_done.code  <= ERR_UNEXPECTED;
