@@ -1177,9 +1177,9 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - W strobes from the data buffer to WSTRB
    * - hazard
-     - 13,456
-     - 1,866
-     - +434.3 ps
+     - 121.0 ps
+     - 208.7 ps
+     - make pnr on commit a274ca0, passed
      - 0
      - unlink tracker number into the previous pointers
    * - registers
@@ -1189,9 +1189,9 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - APB address to the flush controls
    * - walker
-     - 2,661
-     - 463
-     - +155.8 ps
+     - 83.8 ps
+     - 168.4 ps
+     - make pnr on commit 03796ce, passed
      - 0
      - window start to the window entry register (before the scrub input share: -578.2 ps and 45, scrub enable to the walk candidate)
 
@@ -1207,8 +1207,8 @@ Every unit and every partition of the data buffer follows the same rule, and no 
 * Before the clock tree exists, the unit's clock is ideal and the port clock has no latency. make synth-layout and the flow's steps up to placement time the ports this way.
 * Right after the flow builds the tree, syn/port_latency.tcl takes the mean clock arrival over every register and macro clock pin of the unit, with the clock wires estimated from placement, and reads the SDC again with that mean as the port clock's source latency. The flow sources the script before its clock tree step (PRE_CTS_TCL), and the script wraps the tree command, because the flow has no hook between the tree and the timing repair of that step.
 * The SDC serves both corners at once. The early latency is the mean at BC and the late latency the mean at WC. OpenSTA launches an input's hold check and captures an output's setup check with the early latency, and uses the late latency for the other two, so an input is timed exactly at the corner that decides each check (setup at WC, hold at BC).
-* An output would be captured at the BC latency in its WC setup check and at the WC latency in its BC hold check. The SDC therefore lowers every maximum output delay by the spread between the two latencies and gives every output that spread as its minimum output delay. An output's setup check is then exact at WC and its hold check exact at BC, and at the other corner each is looser by the spread, where the slower or faster cells leave more room. Without this the first register block run under the port clock took 85 hold buffers and still missed hold at BC by 15.0 ps after routing, on a register-driven output. With a 25 ps hold margin it took 248 and passed, the first walker run stopped in the clock tree step's hold repair at the buffer limit (677 hold buffers), and the tracker_pipe run took 3,853. With the output delays moved, none of these three runs needed a hold buffer.
-* Hold budgets meet at the early latency. An output's BC hold check asks only that the output changes no earlier than the port clock's early latency, so that is all a receiver may assume, and every input has a minimum input delay of 0. The sender's clock-to-Q and the wire between the units are margin that neither side counts.
+* An output would be captured at the BC latency in its WC setup check and at the WC latency in its BC hold check. The SDC therefore lowers every maximum output delay by the spread between the two latencies and gives every output that spread as its minimum output delay. An output's setup check is then exact at WC and its hold check exact at BC, and at the other corner each is looser by the spread, where the slower or faster cells leave more room. Without this the first register block run under the port clock took 85 hold buffers and still missed hold at BC by 15.0 ps after routing, on a register-driven output. With a 25 ps hold margin it took 248 and passed, the first walker run stopped in the clock tree step's hold repair at the buffer limit (677 hold buffers), and the tracker_pipe run took 3,853. With the output delays moved, none of these three runs needed a hold buffer on an output.
+* Hold budgets meet at the early latency. An output's BC hold check asks only that the output changes no earlier than the port clock's early latency, so that is all a receiver may assume, and every input has a minimum input delay of 0. The sender's clock-to-Q and the wire between the units are margin that neither side counts. Under this rule the clock tree step's hold repair inserted 64 hold buffers in the register block, 378 in the walker, 224 in the hazard unit, 2,040 in the memory port and 1,790 in tracker_pipe, and each of these runs met hold at BC after routing (README, Synthesis and layout).
 * A set_max_delay limit of a path through a unit counts the port clock's late latency at its input and no clock at its end. The lowered output delay gives back the spread, so the SDC adds the early latency to the limit, and the share holds exactly at both corners.
 
 The flow keeps a source latency when it propagates the clocks after the tree, while it drops the network latency of a virtual clock, which is why the SDC uses source latency. The figures of a run therefore come from its own tree in its own make pnr run, and are never taken over from another unit or an earlier run. The script writes them to 4_port_latency.rpt in the run's reports, syn/pnr_report.tcl reads them back from the SDC of the routed design and gives the mean clock arrival of the routed tree beside them, and syn/pnr_check.sh fails the run if either report is missing or the routed design carries other figures. A figure enters the table below from the 4_port_latency.rpt of a run that passed syn/pnr_check.sh.
@@ -1222,9 +1222,9 @@ The flow keeps a source latency when it propagates the clocks after the tree, wh
      - Late latency (WC mean)
      - Run
    * - regs
-     - 79.5 ps
-     - 155.2 ps
-     - make pnr on commit ba29987, passed
+     - 67.7 ps
+     - 123.0 ps
+     - make pnr on commit 03796ce, passed
    * - walker
      - 81.9 ps
      - 161.1 ps
@@ -1234,9 +1234,9 @@ The flow keeps a source latency when it propagates the clocks after the tree, wh
      - 208.7 ps
      - make pnr on commit ba29987, passed
    * - memport
-     - not yet measured
-     - not yet measured
-     - not yet run
+     - 158.5 ps
+     - 253.5 ps
+     - make pnr on commit 03796ce, passed
    * - snoop
      - not yet measured
      - not yet measured
@@ -1254,9 +1254,9 @@ The flow keeps a source latency when it propagates the clocks after the tree, wh
      - not yet measured
      - not yet run
    * - tracker_pipe
-     - 176.3 ps
-     - 281.9 ps
-     - make pnr on commit ba29987, passed
+     - 177.0 ps
+     - 282.8 ps
+     - make pnr on commit a274ca0, passed
    * - tracker_state
      - not yet measured
      - not yet measured

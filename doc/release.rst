@@ -75,7 +75,7 @@ The known issues of the release are listed in the README, each with its reason. 
 * Targets: sr3_retry_bandwidth fails its fill and share checks, and the CI time on two cores is given in the README with its stage times.
 * Verification: the gaps listed in the README's known issues (a victim's evicting flag lost during a flush, the grant condition weakly tested, the waived planted faults M23 and M25, and the proofs' bounds and assumptions).
 
-The release has no known data corruption or hang: every top-level test passes apart from sr3_retry_bandwidth, whose checks are bandwidth figures.
+At the release every top-level test passed apart from sr3_retry_bandwidth, whose checks are bandwidth figures. The release has since been found to store a SnpRespData or WriteData flit that no tracker waits for from its agent into the line of the tracker it names, and to drop error events that arrive together. Both are data corruption or a lost count at the ports, and both are fixed on the main branch (Stray data and error events, below).
 
 Changes since the release
 =========================
@@ -107,6 +107,17 @@ These changes are on the main branch as well and in no release yet.
 * New tests and checks: removal_late_evict with planted fault M97 and the assertion a_out_quiet, pr1_pass_rate_evict, pr2_dma_same_id_held, pr2_dma_same_id_held_layout and pr3_last_tracker_resend, and the pool assertions a_reserve_needs_free and a_reserved_count.
 * The formal harness of ingress models the tracker's ingress stage, and make formal passes its nineteen proofs with the stage invariants (verification notes, Formal proofs). The rumur models include the candidate stage and pass within the five-minute limit (protocol models, Results).
 
+Stray data and error events
+===========================
+
+These changes are on the main branch and in no release yet.
+
+* The tracker judges every WriteData flit and the snoop unit every SnpRespData flit in the cycle after it arrives, and the data buffer drops a flit that no tracker waits for from its agent before its DAT-in FIFO. Such a flit writes no bank, is never merged into a DMA write or taken as an Atomic's operand, and leaves the line's poison record alone. The judge that drops a message logs it once as ERR_UNEXPECTED. The buffer's armed table for Atomic operands is gone, because the tracker's verdict names the operand.
+* Every error event reaches the register block on a port of its own (RSP in and DAT in of the snoop unit, memory reads and writes, and the tracker's CompAck, WriteData and snoop-done events), so ERR_COUNT and the per-code counters count events that come together.
+* Unit inputs have no minimum input delay in syn/constraints.sdc, so the hold budgets of two unit layouts meet at the port clock's early latency, and tracker_pipe gives its filter row-write outputs the output share of a register. make pnr passed again for the register block, walker, hazard, memory port and tracker_pipe under this rule.
+* Every top-level test and unit bench starts from random initial state on its own seed.
+* New top-level tests: stray_writedata_compdata, stray_snpdata_compdata, stray_writedata_writeback, stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own and error_count_rsp_dat_burst. Planted faults M98 to M101 sit on the new verdict logic, and M23 and M32 left the table with their lines.
+
 Still missed
 ============
 
@@ -117,4 +128,4 @@ The known issues of the README and of the testbench's known-issue list still app
 * sr3_retry_bandwidth fails its fill and share checks (87.6% against a bound of 94.7%, share held in 92.5% of the STATUS reads, against 87.8% and 96.7% before the candidate stages), and atomic_throughput gives 0.445 Atomics a cycle against the 0.5 that the ports allow, with no target given.
 * No test delivers a resend in the cycles by which the view of ingress lags the walker, so the grant return of a resend from an agent that is out rests on a reading of the grant records and promises.
 * The builds with and without coverage points were compared on 35 top-level tests, not on the full testlist.
-* The verification gaps of the README stand, among them a victim's evicting flag lost during a flush, the DMA turn that holds a grant back with no test, the waived planted faults M23 and M25, the proofs' bounds and assumptions, and the memory R and W bank ports without a request stage.
+* The verification gaps of the README stand, among them a victim's evicting flag lost during a flush, the DMA turn that holds a grant back with no test, the waived planted fault M25, the proofs' bounds and assumptions, and the memory R and W bank ports without a request stage.

@@ -756,7 +756,7 @@ Planted faults in the tests
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
 
-The table holds 88 rows, 45 of them in control logic and 43 in data paths. One row, M25, is waived in ``dv/mutants/waivers.tsv`` with its reason, and every other row must be killed.
+The table holds 90 rows, 44 of them in control logic and 46 in data paths. One row, M25, is waived in ``dv/mutants/waivers.tsv`` with its reason, and every other row must be killed.
 
 A row that names several top-level tests runs them one at a time, in the order of the table, and the first test that fails kills the row. The tests after it are not run, and the report names them after the kill (for example ``M30 killed by miss_mesi (211 s), not run: ru_shared_mesi``). A time-out or a crash of one test is no kill, so the next test still runs, and such an outcome is reported only when no later test fails. The report ends with the CPU time of the copies, split into builds and test runs.
 
@@ -767,7 +767,7 @@ Rows sit in every unit with RTL: hazard, ingress, filter, snoop, data buffer, me
 
 M80 to M87 were drawn with draw.sh -f on the atomic credits of the tracker, the operand queue and the DAT-in head of the data buffer. M87, on the head's stall for line-event room, survived unit_databuf. The databuf_evt proof shows that the line-event FIFO never holds more than two of its four events, so that stall could never act. It was taken out of the RTL, a_din_evt_room still checks the room, and M87 left the table with its line. M32 moved with the arming of an atomic operand to the GoWrite, and M36 with the free count to its new line that counts the frees of the cycle. After the atomic credits and the free-count change were merged, M79 (the tracker's RSP-out turn) survived random_retry_mesi_9 and dr7_fairness_classes, and M83 (the credit return) survived atomic_dat_out_starved and atomic_random_dat_hold_1. They now run against fairness_retry and atomic_cas_mesi, which kill them through a_msg_turn and a_atomic_take_held. M80, M81 and M79 are killed by assertions that restate the rule they break, which is weaker evidence than a failure at the ports. M95 and M96 run M80 and M81 again against atomic_credits_out, which runs every atomic credit out, and they are still killed first by a_atomic_offer (see the table below for what the ports show).
 
-M25 survives its tests and is waived in dv/mutants/waivers.tsv. M23 turns the tracker's check of a WriteData event into an OR, so that a WriteData of a tracker's own requester counts as taken while the tracker waits for none. It runs first against stray_writedata_own, where the test's own check of the error log kills it, because under the fault neither the requester's WriteData at its ReadShared nor the second WriteData of its WriteBack is logged as ERR_UNEXPECTED. The memory checks of that test pass under the fault, so the stray data reaches memory in neither case. M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
+M25 survives its tests and is waived in dv/mutants/waivers.tsv. M23 (the tracker's check of a WriteData event) and M32 (the arming of an Atomic's operand) left the table with their lines when the tracker and the snoop unit began to judge every DAT-in flit on arrival. M98 to M101 were then drawn with draw.sh -f and -m on that logic: the tracker's WriteData verdict (M98, M99), the snoop unit's open data answer (M100) and the drop at the DAT-in head (M101). M14 (data buffer urgent DAT-in priority) is killed by a phase of unit_databuf that fills the DAT-in FIFO to its urgent level while memory R contends for the same banks.
 
 M36 and M38 moved again when the tracker's free count and its RSP-out ready were reworked for the port budgets (doc/design.rst, Port budgets of the unit layouts). They now sit on the lines that hold the early free count and the ready, and run against retry_headroom and random_retry_mesi_9, which kill them through a_free_count and a_msg_ready_credit. M88 to M92 came with the release checks below.
 

@@ -113,19 +113,19 @@ make netlist-xprop BUILD=build
 
 make pnr without LAYOUT_UNIT lays out every run of LAYOUT_UNITS in the Makefile in turn. That list is the one place that names the runs: the eight units that fit one run, the two partitions of the tracker and the six partitions of the data buffer. The tracker is listed as its two partitions (LAYOUT_TRACKER_RUNS). syn/pnr_units.sh first checks that every name has its module, so a misspelt run fails at once instead of after the runs before it. Each run prints one line (result, cells at synthesis and finish, router DRC violations, setup and hold slack at WC and BC, wall time, cores and peak memory), the lines of all runs are printed again at the end with the total wall time, and the target fails if any run fails syn/pnr_check.sh.
 
-The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and the 55% port budgets. The rows marked "ports on the ideal clock" were routed before the port clock. The rows on commit ba29987 ran under the port clock and its output rule, with the port clock latencies of doc/design.rst (Port clock). The last column compares the run's unit RTL and the SDC with the current commit:
+The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and the 55% port budgets. The rows marked "ports on the ideal clock" were routed before the port clock, under an SDC that gave every input a minimum delay of 5%. The other rows ran under the port clock, its output rule and inputs with no minimum delay, with the port clock latencies of doc/design.rst (Port clock). The last column compares the run's unit RTL and the SDC with the current commit:
 
 | run | commit | cells (synthesis / finish) | result | router DRC | WC setup / hold slack | BC setup / hold slack | wall time | cores | peak memory | RTL and SDC on the current commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| regs | ba29987 | 3,839 / 4,312 | passed | 0 | +137.2 / +107.0 ps | +251.5 / +51.9 ps | 11 min 52 s | 3 | 2.4 GB | the same |
-| walker | ba29987 | 2,629 / 3,053 | passed | 0 | +89.3 / +88.2 ps | +203.7 / +43.2 ps | 8 min 31 s | 3 | 2.1 GB | RTL changed (out rule of removal, one AND term less) |
-| hazard | ba29987 | 13,456 / 13,057 | passed | 0 | +7.0 / +88.9 ps | +622.2 / +29.7 ps | 20 min 20 s | 3 | 5.6 GB | the same |
-| memport | 1bbdba7 | 20,954 / 23,049 | passed, ports on the ideal clock | 0 | +60.2 / +40.0 ps | +240.6 / +49.0 ps | 53 min | 3 | 8.1 GB | RTL the same, SDC changed (port clock) |
+| regs | 03796ce | 4,971 / 5,690 | passed | 0 | +83.6 / +29.6 ps | +244.6 / +38.5 ps | 13 min 40 s | 2 | 2.3 GB | the same |
+| walker | 03796ce | 2,641 / 3,444 | passed | 0 | +17.0 / +32.2 ps | +171.9 / +42.1 ps | 7 min 37 s | 2 | 1.8 GB | the same |
+| hazard | a274ca0 | 13,456 / 13,282 | passed | 0 | +8.4 / +50.4 ps | +623.7 / +29.6 ps | 1 h 00 min | 2 | 8.6 GB | the same |
+| memport | 03796ce | 20,981 / 22,752 | passed | 0 | +154.2 / +59.9 ps | +230.8 / +12.8 ps | 31 min 03 s | 3 | 7.8 GB | the same |
 | snoop | 80bfd53 | 39,417 / 40,651 | passed, ports on the ideal clock | 0 | +69.1 / +76.1 ps | +263.7 / +47.4 ps | 1 h 32 min | 4 | 14.0 GB | RTL the same, SDC changed (port clock) |
 | ingress | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
-| filter | 80bfd53 | 44,780 / not reached | stopped in the clock tree step's hold repair, ports on the ideal clock | not reached | -547.0 ps setup at the csr.init_done output after clock tree synthesis and setup repair, 6,133 hold violations (worst -806.3 ps) when stopped | not reached | stopped at 1 h 01 min | 4 | not recorded | RTL the same, SDC changed (port clock, row write share) |
-| ioport | 36abd82 | 45,413 / 52,586 | passed, ports on the ideal clock | 0 | +53.3 / +87.9 ps | +188.8 / +47.8 ps | 52 min | 5 | 16.6 GB | RTL changed (DMA candidate FIFO), SDC changed (port clock, candidate shares) |
-| tracker_pipe | ba29987 | 26,987 / 27,515 | passed | 0 | +18.4 / +85.3 ps | +98.6 / +7.8 ps | 42 min 07 s | 3 | 9.7 GB | the same |
+| filter | 80bfd53 | 44,780 / not reached | stopped in the clock tree step's hold repair, ports on the ideal clock | not reached | -547.0 ps setup at the csr.init_done output after clock tree synthesis and setup repair, 6,133 hold violations (worst -806.3 ps) when stopped | not reached | stopped at 1 h 01 min | 4 | not recorded | RTL the same, SDC changed (port clock, row write share, inputs with no minimum delay) |
+| ioport | 36abd82 | 45,413 / 52,586 | passed, ports on the ideal clock | 0 | +53.3 / +87.9 ps | +188.8 / +47.8 ps | 52 min | 5 | 16.6 GB | RTL changed (DMA candidate FIFO), SDC changed (port clock, candidate shares, inputs with no minimum delay) |
+| tracker_pipe | a274ca0 | 26,987 / 29,321 | passed | 0 | +32.9 / +73.9 ps | +96.9 / +6.5 ps | 1 h 07 min | 3 | 9.9 GB | the same |
 | tracker_state | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | databuf_core | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | databuf_merge | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
@@ -207,7 +207,7 @@ The make test figures are from one run of make test on commit 5843734, outside C
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst. Both models take in the candidate stages of the tracker, with the give-back and the DMA stage's load order (doc/protocol_check.rst). They do not cover the atomic credits or the port-budget cuts in the tracker.
 
-The planted-fault table (dv/mutants/table.tsv) holds 88 deliberate test bugs, 45 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M23 and M25 survive their tests and are waived in dv/mutants/waivers.tsv.
+The planted-fault table (dv/mutants/table.tsv) holds 90 deliberate test bugs, 44 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M25 survives its tests and is waived in dv/mutants/waivers.tsv.
 
 ## Known issues
 
@@ -239,7 +239,7 @@ Verification gaps:
 - walker_scrub_top, which runs scrub until MAINT_STATUS.scrub_rounds stops at 0xFFFF, simulates 6.3 million cycles, and its one run took 2,794 s of wall time on the shared host. It therefore sits in dv/tests/cases/testlist_long, which neither make test nor CI runs (doc/verification.rst gives the command).
 - The message model runs at one line to stay within five minutes. It therefore does not check the set rule across lines, second ingress slots (AO2) or the hold of a head whose own pair is queued (AO3), and the models leave out what doc/protocol_check.rst lists. Neither model covers DMA merge credits.
 - A back-invalidation that reads a live wake at P5 instead of its carried result does no harm at the ports, so no top-level test can catch that fault. The hazard unit test checks the carried result.
-- Mutants M23 and M25 (tracker) survive their tests and are waived with reasons worked out from the RTL, not proved with eqy or mcy.
+- Mutant M25 (tracker) survives its tests and is waived with a reason worked out from the RTL, not proved with eqy or mcy.
 - The memory R and memory W bank ports take their requests from the memory port, and the memory port's queues see the grant through the interface ready in the same cycle. These paths between two units have their shares in the SDC (25% in the data buffer) and no request stage, unlike the other bank ports (doc/design.rst, Bank requests). A stage in the data buffer would add a cycle to every memory fill and memory write, and it was not made.
 - Two merges of the same DMA flit start four cycles apart, because the merge pipeline has no forwarding. W beats from the I/O port enter the DMA merge through a two-entry FIFO with a registered ready, which adds a cycle before a W beat can issue (dma_throughput keeps its figures). The Verilator and slang lint do not report a net with two drivers between an interface and a plain port. make elab does, because it checks drivers on the kept hierarchy (doc/verification.rst, Elaboration check).
 - The inclusion checker reads filter data bits without their check bits, and the testbench's X checks cannot fire under two-state Verilator.
