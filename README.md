@@ -236,7 +236,7 @@ Verification gaps:
 - A stray first flit (idx 0) whose second flit never comes, sent to a WriteBack's tracker or as SnpRespData, is dropped but never logged, because the tracker and the snoop unit log a stray message at its idx 1 flit. The interface specification counts a two-flit message as one event and does not say what a lone half is. No test sends one.
 - The snoop unit keeps one open data answer per tracker, from an expected idx 0 flit to the same agent's idx 1 flit. A second snooped agent that starts a SnpRespData to the same tracker meanwhile is judged stray, and the tracker then waits for that agent's answer without end. The snoop answers of the interface specification give data from one agent per snoop at most, so legal agents never do this, and no test does it.
 - An Atomic's operand flit is taken whichever half of the line its idx names, where the interface specification (Atomic operands) has the agent send idx = addr[5].
-- The tracker's snoop-done error port (err_tracker_done) has no assertion in the tracker checker. Its events are counted in the top-level error tests only where a test builds them.
+- The tracker's snoop-done error port (err_tracker_done) has no assertion in the tracker checker.
 - The data buffer logs a malformed DAT-in flit ahead of the error events that its bank readers queue, so a long stream of malformed flits would hold those events back and stall the readers. Nothing is lost, and no test sends such a stream.
 - The databuf_arb proof assumes that the DAT-in head keeps its request and bank until it is granted and is never held for the error log. Both are asserted in simulation (a_din_req_kept, a_din_never_held), not proved.
 - The random filter-error tests (random_dma_state_errors_*, random_removal_ue_*) send an Upgrade or an Atomic as the first request on every line whose word they break, so random DMA traffic no longer finds a broken state word first in them. Unknown presence for a DMA read and a DMA write is reached by dma_unknown_mesi and dma_unknown_moesi_dct only.
