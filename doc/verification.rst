@@ -257,7 +257,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - unit_snoop
      - first-flit timing, lowest agent first, link credits, answer accumulation, the verdict to the buffer on every DAT-in flit, and unexpected answers and RSP opcode 3 on both channels, at random and in every cycle of a 200-cycle run. Whole SnpRespData answers from agents that a busy job did not snoop go between the flits of the job's own answers, and a SnpResp comes now and then from an agent whose data answer is open. Both are logged and count nothing. A job gets at most one data answer, as in the protocol. Each error-event port must report the flit's event two cycles after it, with its code, agent and tracker, and the bench replays the case of 14 unexpected SnpResp and four SnpRespData messages in consecutive cycles, which must give 18 events
    * - unit_databuf, unit_mempath
-     - buffer banks, read-after-event ordering, SECDED injection into several lines at once, memory port outstanding limits and R-channel fill. The bench gives the verdicts of the tracker and the snoop unit, and sends flits judged unexpected to lines being read, between the two flits of a message and, as WriteData, to the trackers of Atomics waiting for their operands. None of them may change a line, an event or an old value
+     - buffer banks, read-after-event ordering, SECDED injection into several lines at once, memory port outstanding limits and R-channel fill. The bench gives the verdicts of the tracker and the snoop unit, and sends flits judged unexpected to lines being read, between the two flits of a message and, as WriteData, to the trackers of Atomics waiting for their operands. None of them may change a line, an event or an old value. In unit_mempath the memory model answers about one read and one write in 50 with an error response. ERR_AXI_RD events must match the RRESP errors in number. Each ERR_AXI_WR event must name the AXI ID of a write that the model answered with SLVERR or DECERR, each such write must be logged, and ``wr_done_err`` must follow the BRESP of its tracker's write. The bench fails when no write gets an error response
    * - unit_databuf_dma
      - W beats and snoop data merged under the byte mask, the poison rule and the memory-write strobes, against the bench's own byte model of every line. Full-line bursts must stream one beat a cycle. Bursts of DMA_MERGE_LINES partial writes get their snoop data back to back with the flits of different lines interleaved, and at every snoop line event both flits are read from the banks and compared with the model, so the event never comes before the merged data. Memory data for other lines keeps the event port busy during the bursts. Dirty snoop data judged unexpected goes before, between and after the flits of a line's own snoop data and must not reach the merge. Last, lines with one flipped bit in every flit are read by the AXI R path and the memory W path back to back, and every read must be logged as ERR_BUF_CE
    * - unit_atomic

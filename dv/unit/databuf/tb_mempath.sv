@@ -168,7 +168,7 @@ module tb_mempath;
   typedef struct {
     logic [TRK_W-1:0] id;
     int unsigned      due;
-    logic             error;
+    logic [1:0]       resp;
   } mem_b_t;
 
   logic [LINE_BITS-1:0] memory[logic [LINE_W-1:0]];
@@ -198,7 +198,11 @@ module tb_mempath;
   int unsigned wr_queue[$];
   int unsigned cd_queue[$];
   int unsigned err_rd_expected;
-  int unsigned err_wr_expected;
+  logic b_answered[NUM_TRACKERS];  // B taken, wr_done not yet seen
+  logic b_error[NUM_TRACKERS];  // that B was SLVERR or DECERR
+  int unsigned err_wr_pending[NUM_TRACKERS];  // write error events owed, by AXI ID
+  int unsigned err_wr_given;
+  int unsigned err_wr_logged;
   int unsigned cycle;
   int unsigned errors;
   int unsigned ops;
@@ -213,6 +217,7 @@ module tb_mempath;
   logic wr_taken;
   logic cd_taken;
   logic r_taken;
+  logic b_taken;
   logic w_taken;
   logic aw_taken;
   logic ar_taken;
@@ -284,13 +289,13 @@ module tb_mempath;
     end
 
     // B responses
-    if (!bvalid || bready) begin
+    if (!bvalid || b_taken) begin
       bvalid = 1'b0;
       foreach (b_pending[i]) begin
         if (!bvalid && b_pending[i].due <= cycle) begin
           bvalid = 1'b1;
           bid = b_pending[i].id;
-          bresp = b_pending[i].error ? 2'b10 : 2'b00;
+          bresp = b_pending[i].resp;
           b_pending.delete(i);
         end
       end
@@ -327,6 +332,18 @@ module tb_mempath;
       beat.poison = wuser;
       w_queue.push_back(beat);
     end
+    if (b_taken) begin
+      int trk;
+      trk = int'(bid);
+      if (state[trk] != K_WRITE || b_answered[trk])
+        fail($sformatf("B for tracker %0d, which has no write open", trk));
+      b_answered[trk] = 1'b1;
+      b_error[trk] = bresp[1];
+      if (bresp[1]) begin
+        err_wr_pending[trk]++;
+        err_wr_given++;
+      end
+    end
     if (r_taken) begin
       r_beats++;
       if (reads_pending[r_current].beat == 1) begin
@@ -361,7 +378,8 @@ module tb_mempath;
       memory_poison[aw.line] = poison;
       b.id = aw.id;
       b.due = cycle + $urandom_range(2, 30);
-      b.error = $urandom_range(0, 49) == 0;
+      b.resp = 2'b00;
+      if ($urandom_range(0, 49) == 0) b.resp = $urandom_range(0, 1) == 1 ? 2'b11 : 2'b10;
       b_pending.push_back(b);
     end
   endtask
@@ -425,7 +443,10 @@ module tb_mempath;
         end
         if (read_poison(trk_line[trk]) != trk_poison[trk])
           fail($sformatf("WUSER poison of tracker %0d", trk));
-        if (mem.wr_done_err) err_wr_expected++;
+        if (!b_answered[trk]) fail($sformatf("wr_done for tracker %0d before its B response", trk));
+        else if (mem.wr_done_err != b_error[trk])
+          fail($sformatf("wr_done error flag of tracker %0d differs from its BRESP", trk));
+        b_answered[trk] = 1'b0;
         writes_done++;
         state[trk] = K_IDLE;
       end
@@ -436,8 +457,15 @@ module tb_mempath;
       else fail($sformatf("read error event code %0d not expected", csr.err_memport_rd.code));
     end
     if (csr.err_memport_wr.valid) begin
-      if (csr.err_memport_wr.code == ERR_AXI_WR && err_wr_expected != 0) err_wr_expected--;
-      else fail($sformatf("write error event code %0d not expected", csr.err_memport_wr.code));
+      int trk;
+      trk = int'(csr.err_memport_wr.trk);
+      if (csr.err_memport_wr.code != ERR_AXI_WR)
+        fail($sformatf("write error event code %0d not expected", csr.err_memport_wr.code));
+      else if (err_wr_pending[trk] == 0)
+        fail($sformatf("write error event for AXI ID %0d, whose B was OKAY", trk));
+      else err_wr_pending[trk]--;
+      if (csr.err_memport_wr.line != '0) fail("write error event with a line");
+      err_wr_logged++;
     end
     if (csr.err_databuf.valid) fail("data buffer error event");
   endtask
@@ -499,6 +527,7 @@ module tb_mempath;
     wr_taken = mem.wr_valid && mem.wr_ready;
     cd_taken = dout.cd_valid && dout.cd_ready;
     r_taken  = rvalid && rready;
+    b_taken  = bvalid && bready;
     w_taken  = wvalid && wready;
     aw_taken = awvalid && awready;
     ar_taken = arvalid && arready;
@@ -536,6 +565,13 @@ module tb_mempath;
     return 1'b1;
   endfunction
 
+  task automatic check_write_errors_logged();
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (err_wr_pending[t] != 0)
+        fail($sformatf("%0d write error events missing for AXI ID %0d", err_wr_pending[t], t));
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     real fill_54;
@@ -551,12 +587,18 @@ module tb_mempath;
     credits_given = 0;
     reads_open = 0;
     err_rd_expected = 0;
-    err_wr_expected = 0;
+    err_wr_given = 0;
+    err_wr_logged = 0;
     r_current = -1;
     func_phase = 1'b1;
     read_cap = 64;
-    {rd_taken, wr_taken, cd_taken, r_taken, w_taken, aw_taken, ar_taken} = '0;
-    for (int t = 0; t < NUM_TRACKERS; t++) state[t] = K_IDLE;
+    {rd_taken, wr_taken, cd_taken, r_taken, b_taken, w_taken, aw_taken, ar_taken} = '0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      state[t] = K_IDLE;
+      b_answered[t] = 1'b0;
+      b_error[t] = 1'b0;
+      err_wr_pending[t] = 0;
+    end
     rst_n = 1'b0;
     dat_in_valid = 1'b0;
     dat_in_flit = '0;
@@ -594,7 +636,8 @@ module tb_mempath;
 
     // FUNCTIONAL PHASE: random readiness, jitter, interleaved R, errors, writes
     while ((ops < FUNC_OPS || !all_idle()) && cycle < WATCHDOG) step();
-    if (err_rd_expected != 0 || err_wr_expected != 0) fail("AXI error events missing");
+    if (err_rd_expected != 0) fail("AXI read error events missing");
+    check_write_errors_logged();
 
     // BANDWIDTH: fixed 120-cycle memory, every read followed by CompData
     func_phase = 1'b0;
@@ -602,7 +645,10 @@ module tb_mempath;
     measure(64, fill_64);
 
     if (cycle >= WATCHDOG) fail("watchdog");
+    check_write_errors_logged();
+    if (err_wr_given == 0) fail("no write got an error response");
     $display("reads %0d, writes %0d, cycles %0d", reads_done, writes_done, cycle);
+    $display("write error responses %0d, write error events %0d", err_wr_given, err_wr_logged);
     $display("R channel fill: %0.3f with 54 reads open, %0.3f with 64", fill_54, fill_64);
     if (fill_64 < 0.90) fail("R channel fill with 64 reads open below 0.90");
     if (errors == 0) begin
