@@ -77,7 +77,7 @@ make mutants
 | target | what it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the full-size and layout-size builds, Verible format check |
-| make test | unit tests and top-level tests with assertions on, on builds instrumented for coverage, measured targets printed |
+| make test | unit tests and top-level tests with assertions on, each from random initial state on its own seed, on builds instrumented for coverage, measured targets printed |
 | make coverage | runs make test if its results do not match the sources, then merges the data of that run: line and branch coverage of the RTL per unit and for the slice, and the cover points with their hits (fails below 90% on either slice figure) |
 | make elab | Yosys reads the design with the synthesis flow's read_slang options and RAMs as macros, at 4,096 sets, 256 sets and the layout configuration, and rejects latches, undriven and multiply driven nets on the kept hierarchy (a modport output beside a plain port driving the same net included) and combinational loops after flattening |
 | make formal | SymbiYosys proofs at small sizes of the hazard wait lists, the ingress credits, retry queue, retry choice, retry hold and resend order, the I/O port's same-ID order, the tracker pool, the atomic credits, the data buffer's line-event room and bank arbiters, the snoop answers, the FIFO and the round-robin arbiter at four, five and nine ports (doc/verification.rst) |
