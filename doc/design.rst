@@ -1159,9 +1159,9 @@ The table gives each unit synthesized alone, timed at the slow corner with an id
      - 0
      - init_done register to its port
    * - snoop
-     - 39,417
-     - 6,157
-     - +160.1 ps
+     - 209.4 ps
+     - 327.7 ps
+     - make pnr on the snoop RTL and SDC of commit c22ff5d, failed its check (BC hold -8.8 ps)
      - 0
      - job valid to the agents owed an answer
    * - ingress
