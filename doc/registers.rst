@@ -300,7 +300,7 @@ The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level fro
    * - AGENT_FLUSH_DONE
      - Writing 1 while AGENT_FLUSH_WAIT bit a is set makes the agent out as soon as no snoop flit is owed to it. Writing 1 to any other bit has no effect.
    * - AGENT_OUT
-     - Set when the agent is out. Cleared from the second cycle after the access cycle of the write that sets AGENT_EN bit a. For a bit set during removal, cleared from the cycle after the first cycle in which AGENT_OUT shows the agent, so the bit reads 1 in that one cycle.
+     - Set when the agent is out. Cleared from the second cycle after the access cycle A of the write that sets AGENT_EN bit a. For a bit set during removal, A is the cycle before the first cycle in which AGENT_OUT shows the agent, so the bit reads 1 in that one cycle.
 
 An agent that is enabled again is owed two request credits from cycle A+3, where A is the access cycle of the AGENT_EN write. They go back with the other credits, one credit a cycle and round-robin over the agents owed one, so the first pulse comes in cycles A+4 to A+4+(NUM_AGENTS-1) and the second at most NUM_AGENTS cycles after the first. When no other agent is owed a credit, the pulses come in cycles A+4 and A+5. For a bit set again before the agent is out, A is the cycle before the first cycle in which AGENT_OUT shows the agent. AGENT_REMOVING, AGENT_FLUSH_WAIT and AGENT_OUT are never set for an agent from NUM_AGENTS up.
 
