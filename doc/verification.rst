@@ -1241,7 +1241,7 @@ We did not shorten any test. The runs are spread over many tests, and the larges
 After the changes
 -----------------
 
-We ran .ci/run on commit aeb3810 from a clean clone with an empty HOME, first on all 8 cores with nothing else running, then under taskset on two cores with the other six idle. The commit has 306 top-level tests and 88 planted faults, against 290 and 91 on b296f47, whose runs under the same conditions are given beside them.
+We ran .ci/run on commit aeb3810 from a clean clone with an empty HOME, first on all 8 cores with nothing else running, then under taskset on two cores with the other six idle. The commit has 306 top-level tests and 88 planted faults, against 290 and 91 on b296f47, whose runs under the same conditions are given beside them. A later 8-core run on commit edfcf83, with 313 top-level tests, 90 planted faults and every test from random initial state, took 1,176 s and 106.1 CPU minutes (lint 45 s, test 547 s, elab 71 s, formal 102 s, mutants 629 s). It was not run on two cores.
 
 .. list-table::
    :header-rows: 1
