@@ -462,7 +462,7 @@ Every SnpRespData and WriteData flit is judged in the cycle after it arrives, wh
 The judges take the two flits of a message together, so a line gets both flits of a message or neither:
 
 * WriteData. A tracker expects WriteData from its requester from the grant of its GoWrite until the last flit of the message is judged: the idx 0 and then the idx 1 flit of a WriteBack, or the one operand flit of an Atomic, which goes to the operand queue instead of a bank. The wait ends at the verdict and not at the line event, so a second message from the requester finds it gone while the first is still in the FIFO. A flit before the GoWrite, from another agent, out of order, or to a tracker in the cycle of its allocation or release is unexpected. A stray message is logged once, at its idx 1 flit. At an Atomic's tracker a message has one flit, so every stray flit there is logged.
-* SnpRespData. The idx 0 flit from an agent whose answer the tracker still expects opens the tracker's data answer, and only that agent's idx 1 flit closes it and counts the answer. While the answer is open, every other data flit to the tracker and a SnpResp from the same agent are unexpected. The unit keeps one open answer a tracker, because a transaction gets at most one data answer (see `Merge credits`_). A stray message is logged at its idx 1 flit.
+* SnpRespData. The idx 0 flit from an agent whose answer the tracker still expects opens the tracker's data answer, and only that agent's idx 1 flit closes it and counts the answer. While the answer is open, every other SnpRespData flit to the tracker and a SnpResp from the same agent are unexpected. A SnpResp and an idx 0 flit of the same agent for the same tracker, judged in the same cycle, count on RSP in, and the data flit is dropped as stray. WriteData is judged by the tracker alone, and an Atomic's GoWrite leaves only after its snoops are answered, so an open answer never meets the operand. The unit keeps one open answer a tracker, because a transaction gets at most one data answer (see `Merge credits`_). A stray message is logged at its idx 1 flit.
 
 Each verdict is one lookup by the registered tracker number: the wait flags and the requester field in the tracker, the table of expected answers and the open answers in the snoop unit. It crosses to the buffer within the default port shares and adds no cycle to DAT in. lhn_tracker_chk, lhn_snoop_chk and lhn_databuf_chk assert the rule, the snoop proof of make formal holds the snoop unit's verdict against its reference, and unit_snoop, unit_databuf and unit_databuf_dma send stray flits into and between the messages that they check.
 

@@ -237,7 +237,7 @@ Verification gaps:
 - A grant condition that fires only while fewer than eight trackers are free (M93) survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota. retry_grant_hold kills it with its own check: an earlier grant on a set, held 400 cycles in the mesh, holds back the next pair of the queue while 16 more trackers free, and after that grant's resend no CreditGrant follows. The other way a grant is held back while trackers free, the DMA turn, has no such test.
 - The hang that random_adm_stress_small_removal_6 showed with the data buffer's DAT-out and memory-write FIFOs at three entries was in the removal of an agent. The agent sent an Evict after it had drained, the Evict got Retry behind a full tracker pool, the agent went out when its walk ended, and ingress dropped the resend that answered the grant without returning the grant's promise and record, which then held every grant and admission (doc/design.rst, Walker). An agent now goes out only while ingress holds nothing of it and the snoop unit owes it no flit, and a resend from an agent that is out returns its grant. removal_late_evict reaches the first change, and M97 in the planted-fault table removes it. The second change acts only on a flit that reaches ingress in the two cycles by which its view lags the walker, which no test builds, so it rests on a reading of the grant records and promises. The FIFOs have three entries again. Out still waits for a late WriteBack or Evict that sits in ingress, which is stricter than the register map's rule (out as soon as no snoop flit is owed); such a request can itself wait behind a full tracker pool on a held snoop answer, and no test builds that case (doc/design.rst, Walker). The per-cut cell figures of the data buffer's area work vary by about 2,000 cells between synthesis runs of the same RTL, so the small cuts are not measured more finely than that.
 - The builds with and without coverage points ran one seed as two different tests, because Verilator draws $urandom of every always block from one generator per thread and the coverage points changed the order of the clocked testbench processes within an edge. retry_headroom also failed on that alone: its check that the low-class REQ flit reaches the port first depended on two random mesh delays, so the test now issues the high-class requests once that flit is on the port. The clocked testbench processes now have a generator each (doc/verification.rst, Testbench), and the port monitor prints a digest of every handshake at the ports. On the RTL of the fix, with the FIFOs at three entries, both builds ran 35 top-level tests once (with the C++ compiled mostly at -O0, outside make test): 19 at 4,096 sets, 11 at 16 sets, 2 at 256 sets, 1 at 256 sets with 8 agents and 32 trackers and 2 at 16 sets with 16 agents and 32 trackers, among them random_adm_stress_small_removal_6, retry_headroom and removal_late_evict. Every test passed in both builds with equal digests (doc/verification.rst, Testbench). The full testlist has since run on commit 5843734 in the coverage build of make test only, and random_adm_stress_small_removal_6, retry_headroom and removal_late_evict passed in it.
-- A stray first flit (idx 0) whose second flit never comes, sent to a WriteBack's tracker or as SnpRespData, is dropped but never logged, because the tracker and the snoop unit log a stray message at its idx 1 flit. The interface specification counts a two-flit message as one event and does not say what a lone half is. No test sends one.
+- A stray WriteData or SnpRespData is logged at its idx 1 flit, except that every stray flit to an Atomic's tracker is logged, because an operand is one flit. A flit does not say how many flits its message has, so the count can differ from the one event per message of the interface specification: a stray one-flit WriteData (idx 0) to a WriteBack's tracker or to a free tracker, or a lone idx 0 flit of SnpRespData, is dropped and never logged, a stray two-flit WriteData to an Atomic's tracker counts twice, and a stray message whose tracker is released and reused between its two flits can count twice. No test sends these.
 - The snoop unit keeps one open data answer per tracker, from an expected idx 0 flit to the same agent's idx 1 flit. A second snooped agent that starts a SnpRespData to the same tracker meanwhile is judged stray, and the tracker then waits for that agent's answer without end. The snoop answers of the interface specification give data from one agent per snoop at most, so legal agents never do this, and no test does it.
 - An Atomic's operand flit is taken whichever half of the line its idx names, where the interface specification (Atomic operands) has the agent send idx = addr[5].
 - The tracker's snoop-done error port (err_tracker_done) has no assertion in the tracker checker.
