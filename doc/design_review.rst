@@ -306,3 +306,37 @@ Placing P1's candidate registers inside the tracker (see the design description,
      - Ingress is the one owner of the pool. It reserves a tracker when it loads a fresh request or a DMA candidate into the stage, sets the DMA candidate's tracker aside a cycle ahead in a register, and gets a reservation back when the take or give-back is reported. P1 checks only the set, the bank and removal.
      - a_promise_free, a_grant_needs_free, a_reserve_needs_free and a_reserved_count (lhn_ingress_chk), a_resend_finds_tracker (lhn_tracker_chk), pr3_last_tracker_resend, every top-level test
      - no assertion fired in the 290 top-level tests, unit_ingress and unit_ingress_8, and make formal passed its ingress and tracker proofs. pr3_last_tracker_resend passed in make test on commit 5843734. All 27 cases reached one free general tracker with no retried request waiting. On another set X was granted in 9 cases and Y took the tracker first in 4, and on X's set X was granted and served in all 13
+
+Review of the DAT-in verdicts
+-----------------------------
+
+Judging every DAT-in flit on arrival (see the design description, DAT in and RSP in) was reviewed after the RTL was written, by a reviewer who read only the requirements, that section and the message, snoop answer, atomic operand and error sections of the interface specification. The reviewer also worked through back-to-back WriteData flits, interleaved messages of different trackers, a tracker allocated or released around a flit, unknown presence with every agent snooped, a DMA partial write's merge, an Atomic operand in the upper half, a full DAT-in FIFO, reset between two flits, agent removal and a cancelled WriteBack, and found them to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 28 14 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - DV1
+     - Agent C sends a one-flit WriteData (idx 0) naming the tracker of agent A's WriteBack after its GoWrite. The flit is dropped and never logged, because a stray WriteData is logged at its idx 1 flit. A two-flit stray WriteData to an Atomic's tracker is logged at both flits, and a stray message whose tracker is released and reused between its flits can be too.
+     - lost or extra error count
+     - None. A flit does not carry the length of its message, so the one event per message of the interface specification needs a counting rule that hardware can apply. Listed in the README's known issues.
+     - none
+     - not tested
+   * - DV2
+     - Agent A's SnpResp and its SnpRespData idx 0 flit for tracker T, A's last expected answer, arrive in the same cycle. If the data judge reads the answer table of the cycle before, it opens a data answer after the SnpResp has counted, and both flits are stored into T's line, which may already serve a new transaction.
+     - data corruption under an agent fault
+     - The RTL already had it: an idx 0 flit of the agent whose SnpResp counts in the same cycle for the same tracker does not open an answer and is dropped as stray. The design description now states it.
+     - lhn_snoop.sv (dat_twice in the open condition)
+     - read in the RTL, no test builds the same cycle
+   * - DV3
+     - An Atomic's operand arrives while a snooped agent's data answer is open at its tracker, and the plan's text made every other data flit to the tracker unexpected, which would drop the operand and hold the Atomic and its credit for good.
+     - hang (wording)
+     - The snoop unit judges SnpRespData only, and an Atomic's GoWrite leaves after its snoops are answered. The design description now says both.
+     - unit_databuf (operands and snoop data to the same lines)
+     - text only
