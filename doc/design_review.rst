@@ -338,5 +338,5 @@ Judging every DAT-in flit on arrival (see the design description, DAT in and RSP
      - An Atomic's operand arrives while a snooped agent's data answer is open at its tracker, and the plan's text made every other data flit to the tracker unexpected, which would drop the operand and hold the Atomic and its credit for good.
      - hang (wording)
      - The snoop unit judges SnpRespData only, and an Atomic's GoWrite leaves after its snoops are answered. The design description now says both.
-     - unit_databuf (operands and snoop data to the same lines)
+     - none
      - text only
