@@ -1250,9 +1250,9 @@ The flow keeps a source latency when it propagates the clocks after the tree, wh
      - not yet measured
      - not yet run
    * - ioport
-     - not yet measured
-     - not yet measured
-     - not yet run
+     - 252.3 ps
+     - 394.3 ps
+     - make pnr on commit 58ef027, failed its check (BC hold -24.0 ps)
    * - tracker_pipe
      - 177.0 ps
      - 282.8 ps

@@ -124,7 +124,7 @@ The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and
 | snoop | c22ff5d | 40,888 / 39,709 | failed its check: BC hold -8.8 ps | 0 | +12.3 / +74.8 ps | +293.1 / -8.8 ps | 1 h 02 min | 4 | 13.3 GB | the same |
 | ingress | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | filter | 80bfd53 | 44,780 / not reached | stopped in the clock tree step's hold repair, ports on the ideal clock | not reached | -547.0 ps setup at the csr.init_done output after clock tree synthesis and setup repair, 6,133 hold violations (worst -806.3 ps) when stopped | not reached | stopped at 1 h 01 min | 4 | not recorded | RTL the same, SDC changed (port clock, row write share, inputs with no minimum delay) |
-| ioport | 36abd82 | 45,413 / 52,586 | passed, ports on the ideal clock | 0 | +53.3 / +87.9 ps | +188.8 / +47.8 ps | 52 min | 5 | 16.6 GB | RTL changed (DMA candidate FIFO), SDC changed (port clock, candidate shares, inputs with no minimum delay) |
+| ioport | 58ef027 | 45,268 / 48,292 | failed its check: BC hold -24.0 ps | 0 | +63.7 / +93.9 ps | +182.9 / -24.0 ps | 28 min 47 s | 7 | 16.2 GB | the same |
 | tracker_pipe | a274ca0 | 26,987 / 29,321 | passed | 0 | +32.9 / +73.9 ps | +96.9 / +6.5 ps | 1 h 07 min | 3 | 9.9 GB | the same |
 | tracker_state | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | databuf_core | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
@@ -134,7 +134,7 @@ The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and
 | databuf_out | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | databuf_dma | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 
-The snoop run was made on a merge of the same branches before their merge commit c22ff5d, and its snoop RTL and SDC are those of c22ff5d. It missed BC hold by 8.8 ps at the snp_flit[39] output. After routing, that output's register is clocked at 135.3 ps at BC, 74.1 ps before the 209.4 ps early latency that the SDC carries from the clock tree step, and its path to the port has a clock-to-Q and one buffer. The clock tree step's hold repair inserted 6 buffers and left this path alone. Why the repair missed it was not traced. The I/O port has not been run under the current SDC.
+The snoop run was made on a merge of the same branches before their merge commit c22ff5d, and its snoop RTL and SDC are those of c22ff5d. It missed BC hold by 8.8 ps at the snp_flit[39] output. After routing, that output's register is clocked at 135.3 ps at BC, 74.1 ps before the 209.4 ps early latency that the SDC carries from the clock tree step, and its path to the port has a clock-to-Q and one buffer. The clock tree step's hold repair inserted 6 buffers and left this path alone. Why the repair missed it was not traced. The I/O port run missed BC hold by 24.0 ps in the same way, at the dma.br_req_idx output, whose register (u_rd/r_offset[5]) is clocked at 155.0 ps at BC, 97.3 ps before the 252.3 ps early latency, after 3,944 hold buffers in the clock tree step.
 
 Cells of all runs against the make synth-layout total of the same RTL: not summed, because the snoop, I/O port, tracker_state, ingress, filter and data buffer runs have not passed under the current SDC. The runs that passed under it hold 69,036 synthesis cells (regs, walker, hazard, memport and tracker_pipe).
 
@@ -199,7 +199,7 @@ The make test figures are from the test stage of one .ci/run on commit edfcf83 (
 | Clock | 333 MHz on ASAP7 | worst setup slack +508.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on commit 5843734. Path: from the rsp_in_flit input, at its 55% input delay, into the tracker's CompAck table (24 cells). 1,402 s and 2.4 GB for the run | make synth |
 | Size | none given (40,000-cell layout guide) | 683,826 cells, 84,403 flops, 111 RAM macros and 365,461.7 um2 at 4,096 sets (commit 5843734). Largest units: data buffer 161,678, tracker 113,101, filter 96,110, ingress 89,585, snoop 89,067, hazard 61,306 | make synth |
 | Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 415,595 cells, 61,761 flops, 32 RAM macros and 104,776.4 um2 for the whole slice (commit 5843734), worst setup slack +587.2 ps at the slow corner on the netlist (paddr into the register block's error counters, 20 cells), 304 s and 1.3 GB for the synthesis step. Largest units: data buffer 145,491, tracker 63,035 (tracker_pipe 27,279 and tracker_state 35,756), I/O port 44,997, filter 44,651 | make synth-layout |
-| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not met: the register block, walker, hazard, memory port and tracker_pipe runs passed under the current SDC (commits a274ca0 and 03796ce), 69,036 of the 415,595 cells of make synth-layout on commit 5843734 (16.6%), counting the synthesis cells of each run. snoop missed BC hold by 8.8 ps, and the I/O port, tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC (known issue) | make pnr LAYOUT_UNIT=regs, walker, hazard, memport, tracker_pipe, snoop |
+| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not met: the register block, walker, hazard, memory port and tracker_pipe runs passed under the current SDC (commits a274ca0 and 03796ce), 69,036 of the 415,595 cells of make synth-layout on commit 5843734 (16.6%), counting the synthesis cells of each run. snoop and the I/O port missed BC hold by 8.8 and 24.0 ps at one output each, and tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC (known issue) | make pnr LAYOUT_UNIT=regs, walker, hazard, memport, tracker_pipe, snoop, ioport |
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | met: after the flow's buffering and sizing step, 433,138 cells and 32 macros placed on a 595.1 by 595.1 um die at 31.0% utilization, worst setup slack +28.7 ps at WC, from the s_axi_rready input through the I/O port into the tracker (18 cells, 204.0 ps in wires). Right after global placement -314.3 ps, from the I/O port's read channel register to the s_axi_rresp output (10 cells, 529.1 ps in wires), which the buffering step closes. 37 min 57 s and 3.3 GB to global placement, 12 min 25 s and 3.5 GB for the buffering step, on commit 5843734 | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout of commit 5843734 | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 623 requests by cycle 4,092, 280 Retry, 158 DMA writes and 109 DMA reads, 128 reads of DMA data checked for same-ID order, 39 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the netlist of make synth-layout of commit 5843734 (785 s wall time with the cell mapping and the build). The wrapper's view of the atomic credits had to follow the tracker split (commit 7b7524c) before the test would build | make netlist-test |
@@ -217,13 +217,13 @@ Targets and layout:
 
 - make pnr has met its checks under the current SDC on 69,036 of the 415,595 cells of make synth-layout (16.6%), so the requirement that every standard cell of the layout configuration is placed and routed is not met. The register block, walker, hazard, memory port and tracker_pipe runs passed with inputs at no minimum delay (doc/design.rst, Port clock). What remains:
   - snoop (40,888 cells) failed its check on BC hold by 8.8 ps at the snp_flit[39] output, in its first run under the current SDC (Synthesis and layout). Every other figure of the run met. It has not been run again or mended by an ECO.
-  - The I/O port (45,413 cells) passed only on older RTL with its ports on the ideal clock, and has not been run under the port clock. A run needs about 17 GB, so it cannot go beside another large run or CI on this host.
+  - The I/O port (45,268 cells) failed its check on BC hold by 24.0 ps at the dma.br_req_idx output, in its first run under the current SDC, in the same way as snoop. Every other figure of the run met. A run needs about 16 GB, so it cannot go beside another large run or CI on this host.
   - tracker_state (about 36,500 cells) has not been run. A run of that size takes over an hour on three cores and did not fit beside the other work of the host.
   - The filter (44,780 cells) stopped in the clock tree step of its run on commit 80bfd53, when its ports were timed against the ideal clock: csr.init_done missed by 547.0 ps after the clock tree's setup repair and 6,133 inputs had hold violations. The port clock and the row write's 75% share address both, but the filter has not been run again.
   - Ingress (36,699 cells) meets its budgets in make synth-layout since the candidate stages (+32.7 ps on commit 5843734), and has not been run under them. Its 20% utilization and 0.40 density in syn/config.mk, set against the 1,827 router violations of its earlier run, have not been tried.
   - None of the data buffer's six partitions (at most 44,206 cells each) has been through make pnr.
   - The output rule of the port clock (doc/design.rst, Port clock) lowers every maximum output delay by the spread between the BC and WC latencies, so an output's setup check is exact at WC and looser by the spread at BC, and its hold check the other way round. That the loose checks are covered by the exact ones is reasoned, not shown by a run.
-  - The routed tree's mean arrival can differ from the clock tree step's figure that the SDC carries. In the runs before the current SDC it came out 14 to 63 ps earlier, and hazard and tracker_pipe were then timed again by hand at the routed means and still met every check. The runs under the current SDC were not timed that way, and syn/pnr_check.sh does not compare the two. The snoop miss above is of this kind at one register.
+  - The routed tree's mean arrival can differ from the clock tree step's figure that the SDC carries. In the runs before the current SDC it came out 14 to 63 ps earlier, and hazard and tracker_pipe were then timed again by hand at the routed means and still met every check. The runs under the current SDC were not timed that way, and syn/pnr_check.sh does not compare the two. The snoop and I/O port misses above are of this kind, at registers that the routed tree clocks well before the early latency.
   Layout runs have now been made in four rounds, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In make test on commit 5843734 it reaches 87.6% (0.438 lines a cycle) against a bound of 94.7%, with the share held in 92.5% of the reads and no Retry in the measured window. The release reached 87.8% against 94.8% with the share held in 96.7%, so the fill is 0.2 points lower and the share 4.2 points lower. The fall was traced with counters in a scratch copy of the testbench, not in the product: in 197 of the 201 reads that fall short, admission had been open for the six cycles before, so the missing trackers were free and not reserved while P1 ran behind bursts of releases. Over the 8,001-cycle window P1 spent 305 cycles on Evict re-passes (225 on the RTL just before the candidate stages, commit b296f47) and idled in 199 cycles in which every entry of the ingress stage sat on the bank that P6 wrote, while another waiting head had its bank and set free. Ingress picks a candidate's bank a cycle ahead, and that choice goes stale while the entry waits in the stage. Having ingress also avoid the bank of the pass in P3, or letting P1 fall back to another head, might close the gap and was not tried. Why the re-passes rose was not traced. The test's share check is also looser than the interface specification (Same tracker pool): it counts a released tracker both as busy until STATUS shows it freed and in the reuse window, and counted exactly as the specification counts, from the state in the read's own cycle, the share held in 60.1% of the reads (71.2% on b296f47). The same scratch counters found 1,243 of 7,003 releases in the window after which the tracker was allocated later than the one-a-cycle reuse time of the specification allows, by up to 9 cycles. They compared per tracker, so this may only show the release turn freeing trackers in another order, and it was not resolved which. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.445 Atomics a cycle with the 13 atomic credits (0.443 on the release), against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it there has not been traced. The interface specification gives no Atomic target.
