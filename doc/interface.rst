@@ -878,7 +878,7 @@ Unknown presence
 
 An entry whose state word is uncorrectable, and a lookup that misses the good ways of a set that has a quarantined way, give unknown presence. The line is then treated as held by U, the set of every agent that is enabled or still being removed, the requester included. Every request type then follows one rule: snoop U, collect any dirty data, and finish as below. The memory read, where needed, is issued after the last answer and only when no data came.
 
-U is taken when the transaction is decided at P5. An agent in removal leaves U once its walk has ended (and, with a quarantined way, its AGENT_FLUSH_DONE write has been taken), although AGENT_REMOVING shows it until its last owed snoop flit has left, because it holds no line from then on. An agent whose AGENT_EN bit is set again while such a transaction is in flight also holds no line at that time, so whether it is in that transaction's U is free.
+U is taken when the transaction is decided at P5. An agent in removal leaves U once its walk has ended (and, with a quarantined way, its AGENT_FLUSH_DONE write has been taken), although AGENT_REMOVING shows it until it is out, because it holds no line from then on. An agent whose AGENT_EN bit is set again while such a transaction is in flight also holds no line at that time, so whether it is in that transaction's U is free.
 
 .. list-table::
    :header-rows: 1
@@ -1069,7 +1069,7 @@ These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOV
 #. The agent is drained when its ingress buffer is empty and it has no tracker, no queued retry and no grant awaiting a resend. The agent's queued retries still get their grants.
 #. The walker then back-invalidates every entry with the agent's bit, sending SnpUnique to that agent only. Dirty data is written to memory.
 #. When no way of the filter is quarantined, the agent is out. Otherwise a quarantined way may hold one of its lines, and the walker cannot find such a line. The agent then stays in removal (AGENT_FLUSH_WAIT bit set). It is still snooped under unknown presence, and its WriteBack and Evict are still served. Software makes the agent write back its whole cache (each line by WriteBack or Evict at its home) and then writes 1 to the agent's bit in AGENT_FLUSH_DONE. Only then is the agent out.
-#. When the agent is out, AGENT_OUT shows it. It is never snooped, its REQ flits are dropped and logged (ERR_AGENT_OFF), and it holds no request credits. Setting the AGENT_EN bit again returns two credits. A bit set again before the agent is out takes effect when it is out.
+#. The agent goes out only when the slice has no message left to send it: every request of it that reached the slice, a retried one included, has had its last response, and no snoop flit is owed to it. A WriteBack or Evict that a tracker still serves therefore keeps the agent in removal. When the agent is out, AGENT_OUT shows it. It is never snooped, its REQ flits are dropped and logged (ERR_AGENT_OFF), and it holds no request credits. Setting the AGENT_EN bit again returns two credits. A bit set again before the agent is out takes effect when it is out.
 
 The slice cannot tell when an agent has stopped sending. A request sent after the bit is cleared gets CompErr while the agent is in removal, but the agent can look drained between two such requests and go out, and a later flit is then dropped without a response. A WriteBack or Evict still in the mesh when the agent goes out is dropped the same way. Software therefore resets the agent's request state before it sets the AGENT_EN bit again.
 
@@ -1125,7 +1125,7 @@ A REQ flit from an agent that is out is ERR_AGENT_OFF whatever its opcode. Other
      - Dropped. A malformed request returns its credit and gets no response. Each malformed DAT-in flit is one event.
    * - Answer, CompAck or WriteData that no tracker waits for from that agent
      - ERR_UNEXPECTED
-     - Ignored, data not stored. An unexpected SnpRespData or WriteData is one event. An Atomic's operand flit whose idx is not addr[5] is a WriteData that no tracker waits for.
+     - Ignored, data not stored. An unexpected SnpRespData or WriteData is one event, logged even when its idx 1 flit never comes. When the flits of several stray messages interleave, each of them is one or two events. An Atomic's operand flit whose idx is not addr[5] is a WriteData that no tracker waits for.
    * - Filter word with a correctable error
      - ERR_FLT_CE
      - Corrected in the pass, and the row is written back.
