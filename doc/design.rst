@@ -477,12 +477,11 @@ A flit does not say how many flits its message has, so the tracker logs a stray 
 
 A release leaves the records alone, so a message whose tracker is released and reused between its two flits counts once. The record is read by the registered tracker number beside the requester field, and its result feeds only the error register and the record itself, so the verdict to the buffer is no deeper than before.
 
-The count is exact for any number of stray messages of one agent open at once to different trackers, for lone idx 0 and lone idx 1 flits, and for messages at an Atomic's tracker. It still differs from one event per message in these cases, none of which a correct agent produces:
+The count is one event a message for any number of stray messages of one agent open at once to different trackers, for lone idx 0 and lone idx 1 flits, and for messages at an Atomic's tracker. A lone idx 0 flit followed by a lone idx 1 flit of the same agent to the same tracker number is one message, because its flits need not come in consecutive cycles. When stray messages to one tracker number interleave, a message can count twice, which the interface specification allows (Errors):
 
-* A lone idx 0 flit followed by a lone idx 1 flit of the same agent to the same tracker number, with no other flit of that agent to that number in between, counts once, because the pair looks like one message.
 * The record holds one sender. When another agent's stray idx 0 flit reaches the same tracker number between the two flits of a stray message, that message counts twice.
 * Two stray messages of one agent to one tracker number whose flits interleave count three times.
-* In a reduced slice, a tracker number past the last tracker shares the record of the tracker with the same low bits, and the record keeps the high bits beside the agent (8 bits a record at 32 trackers). Messages open at once to two such numbers count as in the second case.
+* In a reduced slice, a tracker number past the last tracker shares the record of the tracker with the same low bits, and the record keeps the high bits beside the agent (8 bits a record at 32 trackers). Messages open at once to two such numbers count as in the first case.
 
 lhn_tracker_chk keeps its own copy of the rule by full tracker number and asserts every event on ``err_tracker_data`` against it. stray_writedata_split sends interleaved messages and lone flits of both kinds to idle trackers, and a message whose tracker, an Atomic's, is released between its flits.
 
