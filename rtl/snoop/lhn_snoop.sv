@@ -327,10 +327,50 @@ module lhn_snoop
   assign dat_hit = dat_valid && dat_in_range && dat_data_open;
   assign rsp_unexpected = rsp_valid && !rsp_hit;
   assign rsp_error = rsp_unexpected || rsp_bad;
-  assign dat_unexpected = dat_valid && !dat_hit;
 
   // The buffer stores the flit in its input register only on this verdict.
   assign datin.sdata_expected = dat_open || dat_hit;
+
+  // STRAY RECORDS
+  // The idx 0 flit of a stray message raises its event, and the sender goes
+  // into the record of its tracker number, so the sender's next idx 1 flit to
+  // that number passes without a second event. Records are kept across jobs
+  // because a tracker can take a new job between the two flits of a stray
+  // message. Only the error event reads them, to keep the verdict path short.
+  localparam int unsigned RECORDS = 1 << TRK_IDX_W;
+  localparam int unsigned TAG_W = AGENT_W + TRK_W - TRK_IDX_W;
+
+  typedef logic [RECORDS-1:0] rec_vec_t;
+
+  rec_vec_t                          stray_open;  // stray idx 0 logged, idx 1 not seen
+  logic     [RECORDS-1:0][TAG_W-1:0] stray_tag;  // sender, and tracker bits above the index
+  logic     [  TAG_W-1:0]            dat_tag;
+  logic                              dat_recorded;
+  logic                              stray_first;
+
+  if (TRK_W > TRK_IDX_W) begin : g_tag_high
+    assign dat_tag = {dat.htrk[TRK_W-1:TRK_IDX_W], dat.agent};
+  end else begin : g_tag_agent
+    assign dat_tag = dat.agent;
+  end
+
+  assign dat_recorded = (dat_first || dat_valid) && stray_open[dat_trk] &&
+      stray_tag[dat_trk] == dat_tag;
+  assign stray_first = dat_first && !dat_open;
+  assign dat_unexpected = stray_first || (dat_valid && !dat_hit && !dat_recorded);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_open <= '0;
+    end else begin
+      stray_open <= (stray_open & ~(rec_vec_t'(dat_recorded) << dat_trk)) |
+          (rec_vec_t'(stray_first) << dat_trk);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stray_first) stray_tag[dat_trk] <= dat_tag;
+  end
 
   // PER-TRACKER COLLECTION
   /* verilator lint_off UNUSEDSIGNAL */

@@ -193,46 +193,78 @@ module lhn_snoop_chk
   end
 
   // EVERY ERROR EVENT REPORTED
-  // A SnpResp that does not count, an idx 1 SnpRespData flit that does not
-  // close an open answer, or an RSP flit with opcode 3 gives an event two
-  // cycles after it arrived, on the port of its channel. An idx 0 flit gives
-  // none, because its message is logged once, at the idx 1 flit. The events
-  // of a cycle match those flits one for one, so none is dropped, whatever
-  // arrives in the cycles before and after.
-  lhn_err_evt_t               rsp_due;
-  lhn_err_evt_t               dat_due;
-  logic                       rsp_answer_in;
-  logic                       rsp_answer_q;
-  logic                       rsp_bad_q;
-  logic                       dat_answer_q;
-  logic         [  TRK_W-1:0] rsp_htrk_q;
-  logic         [AGENT_W-1:0] rsp_src_in_q;
-  logic         [  TRK_W-1:0] dat_htrk_q;
-  logic         [AGENT_W-1:0] dat_agent_in_q;
-  logic         [        1:0] events_due;
-  logic         [        1:0] events_sent;
+  // A SnpResp that does not count, or an RSP flit with opcode 3, gives an
+  // event two cycles after it arrived on RSP in. A SnpRespData message that
+  // neither opens nor closes an answer gives one on DAT in: its idx 0 flit is
+  // logged and noted for its slot, and an idx 1 flit is logged unless its
+  // sender holds the note of that slot for the same tracker number. Any other
+  // flit of the sender to that number takes the note away. The events of a
+  // cycle match those flits one for one, whatever arrives around them.
+  localparam int unsigned SLOTS = 1 << TRK_IDX_W;
+
+  lhn_err_evt_t                              rsp_due;
+  lhn_err_evt_t                              dat_due;
+  logic                                      rsp_answer_in;
+  logic                                      rsp_answer_q;
+  logic                                      rsp_bad_q;
+  logic                                      dat_first_q;
+  logic                                      dat_answer_q;
+  logic         [    TRK_W-1:0]              rsp_htrk_q;
+  logic         [  AGENT_W-1:0]              rsp_src_in_q;
+  logic         [    TRK_W-1:0]              dat_htrk_q;
+  logic         [  AGENT_W-1:0]              dat_agent_in_q;
+  logic         [    SLOTS-1:0]              note_held;
+  logic         [    SLOTS-1:0][  TRK_W-1:0] note_trk;
+  logic         [    SLOTS-1:0][AGENT_W-1:0] note_agent;
+  logic         [TRK_IDX_W-1:0]              dat_slot;
+  logic                                      noted_sender;
+  logic                                      stray_first;
+  logic                                      stray_logged;
+  logic         [          1:0]              events_due;
+  logic         [          1:0]              events_sent;
 
   assign rsp_answer_in = rsp_in_op == RSPI_SNP_RESP || rsp_in_op == RSPI_SNP_RESP_FWDED;
 
   always_ff @(posedge clk) begin
     rsp_answer_q   <= rst_n && rsp_in_valid && rsp_answer_in;
     rsp_bad_q      <= rst_n && rsp_in_valid && rsp_in_op == lhn_rspi_op_e'(2'd3);
+    dat_first_q    <= rst_n && dat_in_valid && dat_in_op == DAT_SNP_RESP_DATA && !dat_in_idx;
     dat_answer_q   <= rst_n && dat_in_valid && dat_in_op == DAT_SNP_RESP_DATA && dat_in_idx;
     rsp_htrk_q     <= rsp_in_htrk;
     rsp_src_in_q   <= rsp_in_src;
     dat_htrk_q     <= dat_in_htrk;
     dat_agent_in_q <= dat_in_agent;
+  end
 
-    rsp_due.valid  <= rst_n && ((rsp_answer_q && !rsp_hit) || rsp_bad_q);
-    rsp_due.code   <= rsp_bad_q ? ERR_BAD_OPCODE : ERR_UNEXPECTED;
-    rsp_due.agent  <= rsp_src_in_q;
-    rsp_due.trk    <= rsp_htrk_q;
-    rsp_due.line   <= '0;
-    dat_due.valid  <= rst_n && dat_answer_q && !dat_hit;
-    dat_due.code   <= ERR_UNEXPECTED;
-    dat_due.agent  <= dat_agent_in_q;
-    dat_due.trk    <= dat_htrk_q;
-    dat_due.line   <= '0;
+  assign dat_slot = dat_htrk_q[TRK_IDX_W-1:0];
+  assign noted_sender = note_held[dat_slot] && note_trk[dat_slot] == dat_htrk_q &&
+      note_agent[dat_slot] == dat_agent_in_q;
+  assign stray_first = dat_first_q && !dat_open;
+  assign stray_logged = stray_first || (dat_answer_q && !dat_hit && !noted_sender);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_held <= '0;
+    end else if (stray_first) begin
+      note_held[dat_slot]  <= 1'b1;
+      note_trk[dat_slot]   <= dat_htrk_q;
+      note_agent[dat_slot] <= dat_agent_in_q;
+    end else if ((dat_first_q || dat_answer_q) && noted_sender) begin
+      note_held[dat_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_due.valid <= rst_n && ((rsp_answer_q && !rsp_hit) || rsp_bad_q);
+    rsp_due.code  <= rsp_bad_q ? ERR_BAD_OPCODE : ERR_UNEXPECTED;
+    rsp_due.agent <= rsp_src_in_q;
+    rsp_due.trk   <= rsp_htrk_q;
+    rsp_due.line  <= '0;
+    dat_due.valid <= rst_n && stray_logged;
+    dat_due.code  <= ERR_UNEXPECTED;
+    dat_due.agent <= dat_agent_in_q;
+    dat_due.trk   <= dat_htrk_q;
+    dat_due.line  <= '0;
   end
 
   assign events_due  = 2'(rsp_due.valid) + 2'(dat_due.valid);

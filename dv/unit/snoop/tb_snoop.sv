@@ -98,6 +98,12 @@ module tb_snoop;
   int unsigned both_cycles;  // cycles with an event due on both ports
   int unsigned verdicts_checked;
   int unsigned stray_data_sent;
+  int unsigned lone_first_sent;  // stray idx 0 flits with no idx 1 to follow
+  int unsigned open_first_sent;  // stray idx 0 flits to a tracker with an open answer
+  int unsigned twice_sent;  // idx 0 flits beside a SnpResp of the same agent and tracker
+  int unsigned dat_events_due;
+  logic stray_held[NUM_TRACKERS];  // stray idx 0 logged, by tracker number
+  logic [AGENT_W-1:0] stray_agent[NUM_TRACKERS];
   logic verdict_due;  // a SnpRespData or WriteData flit was driven in the cycle before
   logic verdict_expected;
   logic lcrd_driven;
@@ -225,6 +231,39 @@ module tb_snoop;
         void'(events.pop_front());
       end
     end
+  endtask
+
+  // STRAY SNPRESPDATA COUNT
+  // A stray message is one event, raised at its idx 0 flit. The sender is noted
+  // for the tracker number, and its next idx 1 flit there raises none. Any
+  // other flit of the noted sender to that number, an expected one included,
+  // takes the note away. A stray idx 1 flit without the note raises an event.
+  task automatic judge_data(input lhn_dat_flit_t flit, input logic expected);
+    logic noted;
+    noted = stray_held[flit.htrk] && stray_agent[flit.htrk] == flit.agent;
+    if (!expected && !flit.idx) begin
+      expect_event(dat_events, ERR_UNEXPECTED, flit.agent, flit.htrk);
+      dat_events_due++;
+      stray_held[flit.htrk]  = 1'b1;
+      stray_agent[flit.htrk] = flit.agent;
+    end else begin
+      if (!expected && !noted) begin
+        expect_event(dat_events, ERR_UNEXPECTED, flit.agent, flit.htrk);
+        dat_events_due++;
+      end
+      if (noted) stray_held[flit.htrk] = 1'b0;
+    end
+  endtask
+
+  task automatic send_stray_first(input logic [TRK_W-1:0] trk, input logic [AGENT_W-1:0] agent);
+    dat_in_valid = 1'b1;
+    dat_in_flit = '0;
+    dat_in_flit.opcode = DAT_SNP_RESP_DATA;
+    dat_in_flit.agent = agent;
+    dat_in_flit.htrk = trk;
+    dat_in_flit.state = ST_I;
+    dat_in_flit.dirty = 1'b1;
+    dat_in_flit.data = {8{$urandom()}};
   endtask
 
   // CHECKS OF THE DUT OUTPUTS
@@ -389,6 +428,21 @@ module tb_snoop;
       end
     end
 
+    // An idx 0 flit beside a SnpResp of the same agent for the same tracker
+    // is stray, because the answer counts on RSP in.
+    if (rsp_in_valid && !dat_in_valid && $urandom_range(0, 29) == 0) begin
+      send_stray_first(rsp_in_flit.htrk, rsp_in_flit.src);
+      twice_sent++;
+    end
+
+    // An idx 0 flit to a tracker whose answer is open is stray, from the open
+    // agent or another one.
+    if (!dat_in_valid && dat_second.size() != 0 && $urandom_range(0, 29) == 0) begin
+      send_stray_first(dat_second[0].dat.htrk, $urandom_range(0, 1
+                       ) == 0 ? dat_second[0].dat.agent : AGENT_W'($urandom()));
+      open_first_sent++;
+    end
+
     // answers nobody waits for, now and then, on either channel or both
     if (!rsp_in_valid && $urandom_range(0, 49) == 0) begin
       int unsigned trk;
@@ -425,7 +479,19 @@ module tb_snoop;
       dat_in_flit.agent = agent;
       dat_in_flit.htrk = TRK_W'(trk);
       dat_in_flit.idx = 1'b1;
-      expect_event(dat_events, ERR_UNEXPECTED, agent, TRK_W'(trk));
+    end
+
+    // lone idx 0 flits nobody waits for, to a tracker without a job or from an
+    // agent that its job did not snoop
+    if (!dat_in_valid && $urandom_range(0, 59) == 0) begin
+      int unsigned trk;
+      logic [AGENT_W-1:0] agent;
+      trk   = $urandom_range(0, NUM_TRACKERS - 1);
+      agent = AGENT_W'($urandom());
+      if (trk >= JOB_TRACKERS || (jobs[trk].busy && !jobs[trk].targets[agent])) begin
+        send_stray_first(TRK_W'(trk), agent);
+        lone_first_sent++;
+      end
     end
 
     // CompAck and WriteData are for other units and must be ignored
@@ -444,7 +510,7 @@ module tb_snoop;
     end
 
     // A whole SnpRespData from an agent that a busy job did not snoop: neither
-    // flit is stored, and the idx 1 flit is logged. Its idx 0 flit goes in
+    // flit is stored, and the message is logged once. Its idx 0 flit goes in
     // between the flits of the job's own answers.
     // A stray idx 1 flit is dropped unsent once a new job on its tracker has
     // snooped its agent, because that agent's own answer would take it.
@@ -455,7 +521,6 @@ module tb_snoop;
     if (!dat_in_valid && stray_second.size() != 0 && $urandom_range(0, 3) == 0) begin
       dat_in_valid = 1'b1;
       dat_in_flit  = stray_second.pop_front();
-      expect_event(dat_events, ERR_UNEXPECTED, dat_in_flit.agent, dat_in_flit.htrk);
     end else if (!dat_in_valid && $urandom_range(0, 59) == 0) begin
       int unsigned trk;
       logic [AGENT_W-1:0] agent;
@@ -475,6 +540,8 @@ module tb_snoop;
         stray_data_sent++;
       end
     end
+    if (dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA)
+      judge_data(dat_in_flit, verdict_expected);
     verdict_due = dat_in_valid;
     count_both();
   endtask
@@ -488,9 +555,9 @@ module tb_snoop;
 
   // UNEXPECTED ANSWERS IN CONSECUTIVE CYCLES
   // Agent 4 sends SnpResp to idle trackers 7 to 10 in 14 cycles in a row. From
-  // the fourth cycle DAT in carries four SnpRespData messages of agent 5, with
-  // their second flits in pairs of consecutive cycles. Every one of the 18
-  // answers is reported, and no flit of the four messages is judged expected.
+  // the fourth cycle DAT in carries four SnpRespData messages of agent 5, two
+  // at a time with their flits interleaved. Every one of the 18 answers is
+  // reported once, and no flit of the four messages is judged expected.
   task automatic burst_case();
     logic [TRK_W-1:0] dat_trk[8] = '{12, 13, 12, 13, 14, 15, 14, 15};
     logic dat_idx[8] = '{0, 0, 1, 1, 0, 0, 1, 1};
@@ -526,9 +593,9 @@ module tb_snoop;
         dat_in_flit.htrk = dat_trk[n-3];
         dat_in_flit.state = ST_I;
         dat_in_flit.idx = dat_idx[n-3];
-        if (dat_idx[n-3]) expect_event(dat_events, ERR_UNEXPECTED, AGENT_W'(5), dat_trk[n-3]);
       end
       verdict_expected = 1'b0;
+      if (dat_in_valid) judge_data(dat_in_flit, 1'b0);
       verdict_due = dat_in_valid;
       count_both();
     end
@@ -538,12 +605,56 @@ module tb_snoop;
       fail($sformatf("case gave %0d error events, expected 18", events_seen - seen_before));
   endtask
 
+  // STRAY MESSAGES AND LONE FLITS
+  // Agents 6 and 7 send nine SnpRespData flits to idle trackers 20 to 23, one
+  // every third cycle: a whole message to 20, a lone idx 0 flit to 21, an idx 0
+  // flit of agent 7 to 22 followed by an idx 1 flit of agent 6 and then of
+  // agent 7, and a whole message to 23 followed by a lone idx 1 flit. Each
+  // starts a number afresh with an idx 0 flit, so the six events do not depend
+  // on earlier flits. A lone idx 0 flit is reported although no idx 1 follows.
+  task automatic stray_case();
+    logic [TRK_W-1:0] trk[9] = '{20, 20, 21, 22, 22, 22, 23, 23, 23};
+    logic [AGENT_W-1:0] agent[9] = '{6, 6, 6, 7, 6, 7, 6, 6, 6};
+    logic idx[9] = '{0, 1, 0, 0, 1, 1, 0, 1, 1};
+    int unsigned seen_before;
+    int unsigned due_before;
+
+    seen_before = events_seen;
+    due_before  = dat_events_due;
+    for (int n = 0; n < 3 * 9 + 20; n++) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      snp.job_valid = 1'b0;
+      snp_lcrd = 1'b0;
+      lcrd_driven = 1'b0;
+      expect_first = 1'b0;
+      rsp_in_valid = 1'b0;
+      dat_in_valid = 1'b0;
+      if (n % 3 == 0 && n / 3 < 9) begin
+        send_stray_first(trk[n/3], agent[n/3]);
+        dat_in_flit.idx = idx[n/3];
+        judge_data(dat_in_flit, 1'b0);
+      end
+      verdict_expected = 1'b0;
+      verdict_due = dat_in_valid;
+      count_both();
+    end
+    if (dat_events_due - due_before != 6)
+      fail($sformatf("model gave %0d stray events, expected 6", dat_events_due - due_before));
+    if (events_seen - seen_before != 6)
+      fail($sformatf("nine stray flits gave %0d error events, expected 6", events_seen - seen_before
+           ));
+  endtask
+
   // Both channels bring an event in every cycle of a long run, with opcode 3
   // and SnpRespFwded on RSP in.
   task automatic burst_both(input int unsigned length);
     int unsigned seen_before;
+    int unsigned sent_before;
 
     seen_before = events_seen;
+    sent_before = unexpected_sent;
     for (int n = 0; n < int'(length + EVENT_DELAY) + 1; n++) begin
       @(negedge clk);
       cycle++;
@@ -575,15 +686,19 @@ module tb_snoop;
         dat_in_flit.agent = AGENT_W'($urandom());
         dat_in_flit.htrk = TRK_W'($urandom_range(0, NUM_TRACKERS - 1));
         dat_in_flit.idx = 1'b1;
-        expect_event(dat_events, ERR_UNEXPECTED, dat_in_flit.agent, dat_in_flit.htrk);
       end
       verdict_expected = 1'b0;
+      if (dat_in_valid) judge_data(dat_in_flit, 1'b0);
       verdict_due = dat_in_valid;
       count_both();
     end
-    if (events_seen - seen_before != 2 * length)
+    if (events_seen - seen_before != unexpected_sent - sent_before)
       fail($sformatf(
-           "%0d cycles of two answers gave %0d error events", length, events_seen - seen_before));
+           "%0d cycles of two answers gave %0d error events, expected %0d",
+           length,
+           events_seen - seen_before,
+           unexpected_sent - sent_before
+           ));
   endtask
 
   task automatic run_phase(input int unsigned limit, input int unsigned target_jobs);
@@ -617,6 +732,11 @@ module tb_snoop;
     verdict_expected = 1'b0;
     verdicts_checked = 0;
     stray_data_sent = 0;
+    lone_first_sent = 0;
+    open_first_sent = 0;
+    twice_sent = 0;
+    dat_events_due = 0;
+    for (int t = 0; t < NUM_TRACKERS; t++) stray_held[t] = 1'b0;
     for (int t = 0; t < NUM_TRACKERS; t++) jobs[t] = '{default: '0};
     rst_n = 1'b0;
     snp_lcrd = 1'b0;
@@ -652,9 +772,14 @@ module tb_snoop;
     if (jobs_done != jobs_started) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs_started));
     if (first_checked < NUM_JOBS / 4) fail("too few first-flit timing checks");
     if (stray_data_sent < 20) fail($sformatf("%0d stray data answers, too few", stray_data_sent));
+    if (lone_first_sent < 20) fail($sformatf("%0d lone idx 0 flits, too few", lone_first_sent));
+    if (open_first_sent < 20)
+      fail($sformatf("%0d idx 0 flits to open answers, too few", open_first_sent));
+    if (twice_sent < 20) fail($sformatf("%0d idx 0 flits beside a SnpResp, too few", twice_sent));
 
     // every tracker is idle now
     burst_case();
+    stray_case();
     burst_both(200);
     if (rsp_events.size() != 0 || dat_events.size() != 0)
       fail($sformatf("%0d error events missing", rsp_events.size() + dat_events.size()));
@@ -663,9 +788,10 @@ module tb_snoop;
     if (both_cycles < 200) fail("too few cycles with events on both ports");
 
     $display(
-        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d (%0d whole stray data answers), events %0d, cycles with two %0d, verdicts %0d, cycles %0d",
-        jobs_started, flits_seen, first_checked, unexpected_sent, stray_data_sent, events_seen,
-        both_cycles, verdicts_checked, cycle);
+        "jobs %0d, flits %0d, first-flit timing checks %0d, unexpected answers %0d (%0d whole stray data answers, %0d lone idx 0, %0d idx 0 to open answers, %0d idx 0 beside SnpResp, %0d DAT-in events), events %0d, cycles with two %0d, verdicts %0d, cycles %0d",
+        jobs_started, flits_seen, first_checked, unexpected_sent, stray_data_sent, lone_first_sent,
+        open_first_sent, twice_sent, dat_events_due, events_seen, both_cycles, verdicts_checked,
+        cycle);
     if (errors == 0) begin
       $display("PASS");
       $finish;
