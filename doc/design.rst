@@ -395,6 +395,16 @@ Per tracker the unit counts the expected answers and collects: the agents that a
 
 An answer counts only if the bit of its sender is set in the tracker's vector of expected answers, so an answer from an agent that was not snooped, or to a tracker without a job, is logged as ERR_UNEXPECTED. So is a SnpResp from an agent whose data answer is open. The unit also logs RSP in flits with opcode 3 as ERR_BAD_OPCODE. RSP in and DAT in report on error-event ports of their own (``err_snoop_rsp``, ``err_snoop_dat``), two cycles after the flit.
 
+A SnpRespData flit that neither opens nor closes an answer is stray. We count stray SnpRespData messages by the rule that the tracker uses for WriteData (see `Stray WriteData count`_), with records of the snoop unit's own:
+
+* A stray idx 0 flit is logged and writes the record of its tracker number with its sender.
+* A stray idx 1 flit from the sender in the record is dropped without an event and clears the record. A stray idx 1 flit from any other agent is logged.
+* Any other SnpRespData flit of the recorded sender to that tracker number, an expected one included, clears the record.
+
+An idx 0 flit beside a SnpResp of the same agent for the same tracker, and an idx 0 flit to a tracker whose answer is open, are stray, so they are logged at once. A new job leaves the records alone. The records take 768 flops at full size and 256 at the layout size, where each record also keeps the two tracker-number bits above the index. They are read by the registered tracker number and feed only ``err_snoop_dat`` and themselves, so the verdict to the buffer does not wait for them. The count differs from one event a message in the cases listed for WriteData, and also when a stray message interleaves with its sender's own data answer to the same tracker. That message counts twice, because the idx 1 flit of the answer clears the record.
+
+lhn_snoop_chk keeps its own copy of the rule by full tracker number and asserts every event on ``err_snoop_dat`` against it. The snoop proof of make formal holds both error ports of the unit against its reference at 4 trackers and 4 agents, for answers to tracker numbers below 4. unit_snoop sends lone idx 0 and idx 1 flits, interleaved stray messages, and idx 0 flits to open answers and beside a SnpResp, and stray_snpdata_lone_idx0 sends a lone idx 0 flit at the top.
+
 Data buffer
 ===========
 
@@ -462,7 +472,7 @@ Every SnpRespData and WriteData flit is judged in the cycle after it arrives, wh
 The judges take the two flits of a message together, so a line gets both flits of a message or neither:
 
 * WriteData. A tracker expects WriteData from its requester from the grant of its GoWrite until the last flit of the message is judged: the idx 0 and then the idx 1 flit of a WriteBack, or the one operand flit of an Atomic, which goes to the operand queue instead of a bank. Each tracker keeps the idx of the flit that it waits for next, and an Atomic's decision sets it to addr[5], so an operand flit that names the other half is unexpected and the Atomic waits on. The wait ends at the verdict and not at the line event, so a second message from the requester finds it gone while the first is still in the FIFO. A flit before the GoWrite, from another agent, out of order, or to a tracker in the cycle of its allocation or release is unexpected. A stray message is logged once, at its first flit (see `Stray WriteData count`_).
-* SnpRespData. The idx 0 flit from an agent whose answer the tracker still expects opens the tracker's data answer, and only that agent's idx 1 flit closes it and counts the answer. While the answer is open, every other SnpRespData flit to the tracker and a SnpResp from the same agent are unexpected. A SnpResp and an idx 0 flit of the same agent for the same tracker, judged in the same cycle, count on RSP in, and the data flit is dropped as stray. WriteData is judged by the tracker alone, and an Atomic's GoWrite leaves only after its snoops are answered, so an open answer never meets the operand. The unit keeps one open answer a tracker, because a transaction gets at most one data answer (see `Merge credits`_). A stray message is logged at its idx 1 flit.
+* SnpRespData. The idx 0 flit from an agent whose answer the tracker still expects opens the tracker's data answer, and only that agent's idx 1 flit closes it and counts the answer. While the answer is open, every other SnpRespData flit to the tracker and a SnpResp from the same agent are unexpected. A SnpResp and an idx 0 flit of the same agent for the same tracker, judged in the same cycle, count on RSP in, and the data flit is dropped as stray. WriteData is judged by the tracker alone, and an Atomic's GoWrite leaves only after its snoops are answered, so an open answer never meets the operand. The unit keeps one open answer a tracker, because a transaction gets at most one data answer (see `Merge credits`_). A stray message is logged once, at its idx 0 flit (see `Snoop unit`_).
 
 Each verdict is one lookup by the registered tracker number: the wait flags and the requester field in the tracker, the table of expected answers and the open answers in the snoop unit. It crosses to the buffer within the default port shares and adds no cycle to DAT in. lhn_tracker_chk, lhn_snoop_chk and lhn_databuf_chk assert the rule, the snoop proof of make formal holds the snoop unit's verdict against its reference, and unit_snoop, unit_databuf and unit_databuf_dma send stray flits into and between the messages that they check.
 

@@ -1,4 +1,4 @@
-// Proof harness for lhn_snoop: each answer counted once, data answers whole, done after the last answer and within its bound.
+// Proof harness for lhn_snoop: each answer counted once, data answers whole, done after the last answer and within its bound, stray answers logged once.
 module lhn_snoop_fv
   import lhn_pkg::*;
 #(
@@ -79,6 +79,7 @@ module lhn_snoop_fv
   // ANSWERS AS THE UNIT SEES THEM
   // SnpResp and SnpRespFwded count on RSP, the second flit of SnpRespData on DAT.
   logic               rsp_seen;
+  logic               rsp_bad_seen;
   logic [AGENT_W-1:0] rsp_src;
   idx_t               rsp_trk;
   logic               dat_first_seen;
@@ -89,12 +90,14 @@ module lhn_snoop_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_seen <= 1'b0;
+      rsp_bad_seen <= 1'b0;
       dat_first_seen <= 1'b0;
       dat_seen <= 1'b0;
     end else begin
       dat_first_seen <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && !dat_in_flit.idx;
       rsp_seen <= rsp_in_valid && (rsp_in_flit.opcode == RSPI_SNP_RESP ||
                                    rsp_in_flit.opcode == RSPI_SNP_RESP_FWDED);
+      rsp_bad_seen <= rsp_in_valid && rsp_in_flit.opcode == lhn_rspi_op_e'(2'd3);
       dat_seen <= dat_in_valid && dat_in_flit.opcode == DAT_SNP_RESP_DATA && dat_in_flit.idx;
     end
     rsp_src <= rsp_in_flit.src;
@@ -187,6 +190,69 @@ module lhn_snoop_fv
       end
       assume (32'(rsp_in_flit.htrk) < N && 32'(rsp_in_flit.src) < AGENTS);
       assume (32'(dat_in_flit.htrk) < N && 32'(dat_in_flit.agent) < AGENTS);
+    end
+  end
+
+  // REFERENCE ERROR EVENTS
+  // A SnpResp that does not count and opcode 3 are logged on RSP. A stray
+  // SnpRespData is logged at its idx 0 flit, which notes the sender for the
+  // tracker number. The noted sender's next idx 1 flit there is not logged, and
+  // any other flit of that sender to the number takes the note away.
+  logic [      N-1:0] ref_noted;
+  logic [AGENT_W-1:0] ref_noted_agent[N];
+  logic               noted;
+  logic               first_stray;
+  logic               dat_logged;
+  logic               rsp_logged_q;
+  logic               rsp_bad_q;
+  logic [AGENT_W-1:0] rsp_src_q;
+  idx_t               rsp_trk_q;
+  logic               dat_logged_q;
+  logic [AGENT_W-1:0] dat_src_q;
+  idx_t               dat_trk_q;
+
+  always_comb begin
+    noted = ref_noted[dat_trk] && ref_noted_agent[dat_trk] == dat_src;
+    first_stray = dat_first_seen && !dat_opens;
+    dat_logged = first_stray || (dat_seen && !dat_counts && !noted);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_noted    <= '0;
+      rsp_logged_q <= 1'b0;
+      dat_logged_q <= 1'b0;
+    end else begin
+      if (first_stray) begin
+        ref_noted[dat_trk] <= 1'b1;
+        ref_noted_agent[dat_trk] <= dat_src;
+      end else if ((dat_first_seen || dat_seen) && noted) begin
+        ref_noted[dat_trk] <= 1'b0;
+      end
+      rsp_logged_q <= (rsp_seen && !rsp_counts) || rsp_bad_seen;
+      dat_logged_q <= dat_logged;
+    end
+    rsp_bad_q <= rsp_bad_seen;
+    rsp_src_q <= rsp_src;
+    rsp_trk_q <= rsp_trk;
+    dat_src_q <= dat_src;
+    dat_trk_q <= dat_trk;
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      a_rsp_event : assert (csr.err_snoop_rsp.valid == rsp_logged_q);
+      if (rsp_logged_q) begin
+        a_rsp_event_fields :
+        assert (csr.err_snoop_rsp.code == (rsp_bad_q ? ERR_BAD_OPCODE : ERR_UNEXPECTED) &&
+                csr.err_snoop_rsp.agent == rsp_src_q && csr.err_snoop_rsp.trk == TRK_W'(rsp_trk_q));
+      end
+      a_dat_event : assert (csr.err_snoop_dat.valid == dat_logged_q);
+      if (dat_logged_q) begin
+        a_dat_event_fields :
+        assert (csr.err_snoop_dat.code == ERR_UNEXPECTED && csr.err_snoop_dat.agent == dat_src_q &&
+                csr.err_snoop_dat.trk == TRK_W'(dat_trk_q));
+      end
     end
   end
 
