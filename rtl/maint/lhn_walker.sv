@@ -15,7 +15,7 @@ module lhn_walker
 
   localparam int unsigned SET_W = $clog2(FILTER_SETS);
   localparam logic [MAX_AGENTS-1:0] AGENT_MASK = MAX_AGENTS'((64'd1 << NUM_AGENTS) - 64'd1);
-  localparam int unsigned QUIET_CYCLES = 3;  // drained samples in a row before the walk
+  localparam int unsigned QUIET_CYCLES = 3;  // idle samples before the one that drains or makes out
   localparam int unsigned QUIET_W = 2;
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(FILTER_SETS - 1);
   localparam logic [WAY_W-1:0] LAST_WAY = WAY_W'(WAYS - 1);
@@ -33,7 +33,7 @@ module lhn_walker
   agent_vec_t drained_q;  // waits for a walk round
   agent_vec_t walking_q;  // in the round under way
   agent_vec_t flush_wait_q;
-  agent_vec_t out_wait_q;  // done, snoop flits still owed
+  agent_vec_t out_wait_q;  // done, messages still owed
   agent_vec_t out_q;
   logic [QUIET_W-1:0] quiet_q[MAX_AGENTS];
 
@@ -114,10 +114,12 @@ module lhn_walker
   assign res_window = walk.res_valid && inflight_kind_q == KIND_WINDOW;
 
   // DRAIN
-  // An agent is drained when ingress holds nothing of it and it has no
-  // tracker. Both views lag the pipeline by a cycle or two, so the agent
-  // must look drained in several cycles in a row.
+  // An agent is idle when ingress holds nothing of it and it has no tracker.
+  // Both views lag the pipeline by a cycle or two, and a request between them
+  // shows in neither, so drain and out both need the agent idle in several
+  // cycles in a row. The count runs through every step of the removal.
   agent_vec_t quiet;
+  agent_vec_t settled;  // quiet now and in the QUIET_CYCLES before
 
   assign quiet = ~csr.agent_ingress_busy & ~csr.agent_trk_busy;
 
@@ -125,8 +127,7 @@ module lhn_walker
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         quiet_q[a] <= '0;
-      end else if (!removing_q[a] || drained_q[a] || walking_q[a] || flush_wait_q[a] ||
-                   out_wait_q[a] || !quiet[a]) begin
+      end else if (!removing_q[a] || !quiet[a]) begin
         quiet_q[a] <= '0;
       end else if (quiet_q[a] != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q[a] <= quiet_q[a] + QUIET_W'(1);
@@ -138,8 +139,9 @@ module lhn_walker
 
   always_comb begin
     for (int a = 0; a < int'(MAX_AGENTS); a++) begin
+      settled[a] = quiet[a] && quiet_q[a] == QUIET_W'(QUIET_CYCLES);
       now_drained[a] = removing_q[a] && !drained_q[a] && !walking_q[a] && !flush_wait_q[a] &&
-          !out_wait_q[a] && quiet[a] && quiet_q[a] == QUIET_W'(QUIET_CYCLES);
+          !out_wait_q[a] && settled[a];
     end
   end
 
@@ -221,8 +223,9 @@ module lhn_walker
   // The removal is done after the round when no way is quarantined, and
   // otherwise when software confirms the flush of its cache. The agent then
   // leaves the unknown-presence snoop set and goes out once the snoop unit
-  // owes it no flit. A job chosen at P5 in the cycle of the change is offered
-  // to the snoop unit a cycle later, which the owed view already includes.
+  // owes it no flit and it is settled. A job chosen at P5 in the cycle of the
+  // change is offered to the snoop unit a cycle later, which the owed view
+  // already includes.
   logic safe;
 
   assign safe = !csr.flt_quarantined;
@@ -232,11 +235,11 @@ module lhn_walker
     if (tail_done) removal_done = safe ? walking_q : '0;
     removal_done = removal_done | (flush_wait_q & ~out_wait_q & maint.flush_done_wr);
     // A WriteBack or Evict that the agent sent after it drained may still wait
-    // in ingress, so the agent goes out only while ingress holds nothing of it.
-    // Out, it would get Retry and a grant that ingress drops the resend of.
-    // Its trackers are not waited for. They serve only such requests, which
-    // may wait for another agent's answer to an unknown-presence snoop.
+    // in ingress, in the pipeline or in a tracker, and its Comp must reach the
+    // agent before out. Out waits for it even when its tracker waits for
+    // another agent's snoop answer.
     make_out = out_wait_q & ~csr.agent_snp_owed & ~csr.agent_ingress_busy;
+    make_out = make_out & settled;
     enable_again = out_q & maint.agent_en & AGENT_MASK;
   end
 

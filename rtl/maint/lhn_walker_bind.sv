@@ -1,6 +1,7 @@
 // Binds the walker checker.
 bind lhn_walker lhn_walker_chk #(
-    .NUM_AGENTS(NUM_AGENTS)
+    .NUM_AGENTS  (NUM_AGENTS),
+    .QUIET_CYCLES(QUIET_CYCLES)
 ) u_walker_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -21,6 +22,7 @@ bind lhn_walker lhn_walker_chk #(
     .make_out    (make_out),
     .snp_owed    (csr.agent_snp_owed),
     .ingress_busy(csr.agent_ingress_busy),
+    .trk_busy    (csr.agent_trk_busy),
     .out_q       (out_q),
     .round_q     (round_q),
     .tail_q      (tail_q),

@@ -2,7 +2,8 @@
 module lhn_walker_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned NUM_AGENTS = 32
+    parameter int unsigned NUM_AGENTS   = 32,
+    parameter int unsigned QUIET_CYCLES = 3
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -23,6 +24,7 @@ module lhn_walker_chk
     input logic [MAX_AGENTS-1:0] make_out,
     input logic [MAX_AGENTS-1:0] snp_owed,
     input logic [MAX_AGENTS-1:0] ingress_busy,
+    input logic [MAX_AGENTS-1:0] trk_busy,
     input logic [MAX_AGENTS-1:0] out_q,
     input logic                  round_q,
     input logic                  tail_q,
@@ -74,15 +76,37 @@ module lhn_walker_chk
   a_out_owes_no_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) (make_out & snp_owed) == '0);
 
-  // A late WriteBack or Evict in ingress keeps its agent in removal. One that
-  // a tracker holds does not, so AGENT_FLUSH_DONE never waits on another
-  // agent's snoop answer.
+  // BUSY HISTORY
+  // Reset to busy, so that no agent looks idle before it has been seen idle.
+  logic [MAX_AGENTS-1:0] busy_now;
+  logic [MAX_AGENTS-1:0] busy_past[QUIET_CYCLES];
+  logic [MAX_AGENTS-1:0] busy_recent;
+
+  assign busy_now = ingress_busy | trk_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < int'(QUIET_CYCLES); i++) busy_past[i] <= '1;
+    end else begin
+      busy_past[0] <= busy_now;
+      for (int i = 1; i < int'(QUIET_CYCLES); i++) busy_past[i] <= busy_past[i-1];
+    end
+  end
+
+  always_comb begin
+    busy_recent = busy_now;
+    for (int i = 0; i < int'(QUIET_CYCLES); i++) busy_recent = busy_recent | busy_past[i];
+  end
+
+  // A late WriteBack or Evict keeps its agent in removal while ingress or a
+  // tracker holds it, and for QUIET_CYCLES more cycles that cover the pipeline
+  // between the two views.
   a_out_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) (make_out & ingress_busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (make_out & busy_recent) == '0);
 
   a_out_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      make_out == (out_wait_q & ~snp_owed & ~ingress_busy));
+      make_out == (out_wait_q & ~snp_owed & ~busy_recent));
 
   a_walking_in_round :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -273,9 +273,9 @@ module lhn_tracker_chk
   assert property (1'b1 |=> trk_busy == $past((TRK_W + 1)'($countones(alloc))));
 
   // TRACKERS OF AN AGENT PAST ITS WALK
-  // The walker lets an agent in out wait go out without waiting for its
-  // trackers, so each of them must serve a WriteBack or Evict sent after the
-  // agent drained.
+  // Ingress refuses the reads, Upgrades and Atomics of a drained agent, so a
+  // tracker that an agent in out wait holds serves a WriteBack or Evict sent
+  // after the drain. The walker keeps the agent in removal until it is freed.
   logic [GEN_TRACKERS-1:0] write_evict;
   logic [  MAX_AGENTS-1:0] out_wait;
   logic [GEN_TRACKERS-1:0] held_in_out_wait;

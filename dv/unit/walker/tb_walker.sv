@@ -228,6 +228,41 @@ module tb_walker;
     end
   endtask
 
+  // OUT REFERENCE
+  // An agent in out wait goes out in the cycle after the first one in which
+  // the snoop unit owes it nothing and neither ingress nor the tracker has
+  // shown it busy for OUT_QUIET samples in a row, this one included.
+  localparam int unsigned OUT_QUIET = 4;
+
+  int unsigned idle_run[MAX_AGENTS];
+  logic [MAX_AGENTS-1:0] out_expect;
+  logic [MAX_AGENTS-1:0] out_before;
+  int unsigned outs_checked;
+
+  always @(posedge clk) begin
+    logic [MAX_AGENTS-1:0] out_rise;
+    logic [MAX_AGENTS-1:0] in_out_wait;
+    if (!rst_n) begin
+      foreach (idle_run[a]) idle_run[a] = 0;
+      out_expect = '0;
+      out_before = '0;
+    end else begin
+      out_rise = maint.agent_out & ~out_before;
+      if (out_rise != out_expect) begin
+        fail($sformatf("agents out %b, reference %b", out_rise, out_expect));
+      end
+      outs_checked += $countones(out_expect);
+
+      in_out_wait = csr.agent_removing & ~csr.agent_unknown;
+      for (int a = 0; a < int'(MAX_AGENTS); a++) begin
+        if (csr.agent_ingress_busy[a] || csr.agent_trk_busy[a]) idle_run[a] = 0;
+        else if (idle_run[a] < OUT_QUIET) idle_run[a]++;
+        out_expect[a] = in_out_wait[a] && !csr.agent_snp_owed[a] && idle_run[a] == OUT_QUIET;
+      end
+      out_before = maint.agent_out;
+    end
+  end
+
   // AGENT SIDE
   task automatic idle_inputs();
     maint.agent_en = '1;
@@ -372,42 +407,68 @@ module tb_walker;
     csr.flt_quarantined = 1'b0;
   endtask
 
-  // OUT AFTER AGENT_FLUSH_DONE WITH A LATE REQUEST
-  // A late request still in ingress holds the agent in removal. Once a tracker
-  // holds it, the agent goes out without waiting for it.
-  task automatic removal_late_request(input int agent);
+  // OUT WITH A LATE REQUEST
+  // A late request holds the agent in removal while ingress or a tracker holds
+  // it, in the cycles between the two, and for OUT_QUIET samples after the
+  // tracker is freed. With a quarantined filter out follows AGENT_FLUSH_DONE.
+  task automatic removal_late_request(input int agent, input logic quarantine);
     int unsigned n;
     logic [MAX_AGENTS-1:0] bit_a;
 
     bit_a = MAX_AGENTS'(1) << agent;
     fill_filter(30);
-    csr.flt_quarantined = 1'b1;
+    csr.flt_quarantined = quarantine;
     maint.agent_en = ~bit_a;
     n = 0;
-    while (!maint.agent_flush_wait[agent] && n < 50000) begin
+    while (!maint.removal_busy && n < 50000) begin
       @(negedge clk);
       n++;
     end
-    if (!maint.agent_flush_wait[agent]) fail("quarantined filter: no AGENT_FLUSH_WAIT");
+    if (!maint.removal_busy) fail("walk round never started");
 
+    // The request is sent during the walk.
     csr.agent_ingress_busy = bit_a;
-    maint.flush_done_wr = bit_a;
+    n = 0;
+    while (csr.agent_unknown[agent] && !maint.agent_flush_wait[agent] && n < 50000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (quarantine) begin
+      if (!maint.agent_flush_wait[agent]) fail("quarantined filter: no AGENT_FLUSH_WAIT");
+      maint.flush_done_wr = bit_a;
+      @(negedge clk);
+      maint.flush_done_wr = '0;
+    end
     @(negedge clk);
-    maint.flush_done_wr = '0;
+    if (csr.agent_unknown[agent]) fail("done agent still in the unknown-presence set");
     repeat (30) begin
       @(negedge clk);
       if (maint.agent_out[agent]) fail("out while ingress holds a late request");
+    end
+
+    // Two cycles in neither view, then a tracker.
+    csr.agent_ingress_busy = '0;
+    repeat (2) @(negedge clk);
+    if (maint.agent_out[agent]) fail("out while a late request is between ingress and a tracker");
+    csr.agent_trk_busy = bit_a;
+    repeat (60) begin
+      @(negedge clk);
+      if (maint.agent_out[agent]) fail("out while a tracker serves a late request");
       if (!maint.agent_removing[agent]) fail("AGENT_REMOVING cleared before out");
     end
 
-    csr.agent_ingress_busy = '0;
-    csr.agent_trk_busy = bit_a;
-    @(negedge clk);
-    if (!maint.agent_out[agent]) fail("out waited for a tracker of a late request");
+    csr.agent_trk_busy = '0;
+    n = 0;
+    while (!maint.agent_out[agent] && n < 20) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n != OUT_QUIET) begin
+      fail($sformatf("out %0d cycles after the tracker was freed, expected %0d", n, OUT_QUIET));
+    end
     if (maint.agent_removing[agent] || maint.agent_flush_wait[agent])
       fail("removal bits still set when out");
 
-    csr.agent_trk_busy = '0;
     maint.agent_en = '1;
     repeat (2) @(negedge clk);
     csr.flt_quarantined = 1'b0;
@@ -543,6 +604,7 @@ module tb_walker;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    outs_checked = 0;
     cycle = 0;
     max_gap = 0;
     accept_percent = 20;
@@ -554,7 +616,8 @@ module tb_walker;
     removal_enable_early(1);
     removal_snoop_owed(6, 1'b0);
     removal_snoop_owed(7, 1'b1);
-    removal_late_request(4);
+    removal_late_request(4, 1'b1);
+    removal_late_request(2, 1'b0);
     removal_several();
     flush();
     window();
@@ -586,7 +649,8 @@ module tb_walker;
              window_passes);
     $display("back-invalidations %0d, passes without a tracker %0d", alloc_results,
              no_tracker_results);
-    if (alloc_results == 0 || no_tracker_results == 0 || window_passes == 0)
+    $display("agents out checked against the reference %0d", outs_checked);
+    if (alloc_results == 0 || no_tracker_results == 0 || window_passes == 0 || outs_checked == 0)
       fail("a scenario was never reached");
 
     if (errors == 0) begin
