@@ -49,7 +49,7 @@ Built and tested, each feature with the top-level tests that exercise it (names 
 | Snoop multicast with answer collection, a 128-line data buffer with SECDED (72,64) and poison that stores only the SnpRespData and WriteData flits that a tracker waits for from their agent, and an AXI4 memory master with up to 64 reads and 32 writes outstanding, whose reads and writes never hold each other up | dr10_snoop_latency, stray_writedata_compdata, stray_snpdata_compdata, stray_writedata_writeback, snoop_latency_moesi_dct, snoop_unused_fields, buffer_correctable, buffer_ue_\*, buffer_errors_no_stream, backpressure_memory, axi_error, error_axi_decerr |
 | An AXI4 I/O-coherent slave for DMA: bursts within one line, INCR and WRAP, narrow and unaligned, up to 32 in flight. Reads snoop a Unique or Owned holder and never allocate, full-line writes invalidate every holder, partial writes merge over the owner's dirty data through an eight-flit merge queue with merge credits, and writes with one AXI ID become visible and get B in issue order | dma_\*, stray_snpdata_dma_merge, dr2_dmaread\*, hr2_dma_same_id, random_dma_\*, backpressure_dma, layout_dma_\*, dma_throughput |
 | Agent removal with CompErr, drain, back-invalidation and the AGENT_FLUSH_WAIT handshake, filter flush, ECC scrub at a programmed interval and a filter entry read window, all through one walker that takes at least one pipeline pass in sixteen | removal_\*, dr5_removal_retry, comp_err_removal, flush_\*, scrub, walker_\*, random_removal_\*, random_walk_mix_\* |
-| APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, the filter read window, and the read-only CONFIG and VERSION registers (doc/registers.rst, sw/lhn_regs.h) | registers, register_map, config_registers\*, error_\*, stray_\* (stray_snpdata_lone_idx0 is a known issue), mode_change_directed, random_mode_change_\* |
+| APB registers: modes, AGENT_EN and the removal status, flush and scrub control, the error log with a counter per error code, interrupt enable and status, the filter read window, and the read-only CONFIG and VERSION registers (doc/registers.rst, sw/lhn_regs.h) | registers, register_map, config_registers\*, error_\*, stray_\*, mode_change_directed, random_mode_change_\* |
 | Reset of each port's logic under traffic, and an access in the first cycle after reset | reset_ports, random_mesi_reset_6, random_moesi_reset_7, retry_reset, atomic_reset, dma_reset, removal_reset, flush_reset, walker_apb_reset, adm_age_reset |
 
 ## Documents
@@ -244,7 +244,6 @@ Verification gaps:
 - A grant condition that fires only while fewer than eight trackers are free (M93) survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota. retry_grant_hold kills it with its own check: an earlier grant on a set, held 400 cycles in the mesh, holds back the next pair of the queue while 16 more trackers free, and after that grant's resend no CreditGrant follows. The other way a grant is held back while trackers free, the DMA turn, has no such test.
 - The hang that random_adm_stress_small_removal_6 showed with the data buffer's DAT-out and memory-write FIFOs at three entries was in the removal of an agent. The agent sent an Evict after it had drained, the Evict got Retry behind a full tracker pool, the agent went out when its walk ended, and ingress dropped the resend that answered the grant without returning the grant's promise and record, which then held every grant and admission (doc/design.rst, Walker). An agent now goes out only while ingress holds nothing of it and the snoop unit owes it no flit, and a resend from an agent that is out returns its grant. removal_late_evict reaches the first change, and M97 in the planted-fault table removes it. The second change acts only on a flit that reaches ingress in the two cycles by which its view lags the walker, which no test builds, so it rests on a reading of the grant records and promises. The FIFOs have three entries again. Out still waits for a late WriteBack or Evict that sits in ingress, which is stricter than the register map's rule (out as soon as no snoop flit is owed); such a request can itself wait behind a full tracker pool on a held snoop answer, and no test builds that case (doc/design.rst, Walker). The per-cut cell figures of the data buffer's area work vary by about 2,000 cells between synthesis runs of the same RTL, so the small cuts are not measured more finely than that.
 - The builds with and without coverage points ran one seed as two different tests, because Verilator draws $urandom of every always block from one generator per thread and the coverage points changed the order of the clocked testbench processes within an edge. retry_headroom also failed on that alone: its check that the low-class REQ flit reaches the port first depended on two random mesh delays, so the test now issues the high-class requests once that flit is on the port. The clocked testbench processes now have a generator each (doc/verification.rst, Testbench), and the port monitor prints a digest of every handshake at the ports. On the RTL of the fix, with the FIFOs at three entries, both builds ran 35 top-level tests once (with the C++ compiled mostly at -O0, outside make test): 19 at 4,096 sets, 11 at 16 sets, 2 at 256 sets, 1 at 256 sets with 8 agents and 32 trackers and 2 at 16 sets with 16 agents and 32 trackers, among them random_adm_stress_small_removal_6, retry_headroom and removal_late_evict. Every test passed in both builds with equal digests (doc/verification.rst, Testbench). The full testlist has since run on commit 5843734 in the coverage build of make test only, and random_adm_stress_small_removal_6, retry_headroom and removal_late_evict passed in it.
-- A stray SnpRespData is logged at its idx 1 flit, so a lone idx 0 flit of SnpRespData is dropped and never logged, against the interface specification (Errors), which logs such a message even when its idx 1 flit never comes (stray_snpdata_lone_idx0, known issue).
 - The snoop unit keeps one open data answer per tracker, from an expected idx 0 flit to the same agent's idx 1 flit. A second snooped agent that starts a SnpRespData to the same tracker meanwhile is judged stray, and the tracker then waits for that agent's answer without end. The snoop answers of the interface specification give data from one agent per snoop at most, so legal agents never do this, and no test does it.
 - A bank reader of the data buffer waits at most 40 cycles in a row for its error queue, because a queued flit gives one event a marked word. The databuf_evt proof bounds only the wait of a queue head (20 cycles). The 40-cycle bound is asserted in simulation (a_err_wait_bound), and only unit_databuf drives it with a long stream of events, for DAT out and memory W, where the readers waited at most 15 cycles. The AXI R, atomic and merge readers are not stressed this way.
 - The merge read of the data buffer is the one bank reader whose error events no bench reaches with marked words. unit_databuf marks words on the CompData, memory W and atomic target reads, and unit_databuf_dma on the AXI R and memory W reads. The atomic target flits get corrected words only, because the bench's reference does not model the data of an uncorrectable word.
