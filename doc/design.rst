@@ -787,18 +787,18 @@ The walker steps through a set way by way: after a way was taken the next pass s
 
 Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
 
-Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is drained when neither ingress nor the tracker holds anything of it in four cycles in a row, because both views lag the pipeline by up to two cycles. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of U, and it becomes out only in a cycle in which the snoop unit owes it no flit and ingress holds nothing of it. A decision taken at P5 in the cycle before out wait is offered to the snoop unit in the first cycle of out wait, where the owed view already counts it, so no decision that names the agent can reach the snoop unit after it is out. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, so an agent that is out is never snooped.
+Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is idle in a cycle in which neither ingress nor the tracker holds anything of it, and drained when it has been idle in four cycles in a row, because both views lag the pipeline by up to two cycles and a request between them shows in neither. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of U. It becomes out in the first cycle in which the snoop unit owes it no flit and it has been idle in four cycles in a row, as for the drain. The idle count runs through every step of the removal, so an agent that stayed idle through its round goes out in the first cycle of out wait. A decision taken at P5 in the cycle before out wait is offered to the snoop unit in the first cycle of out wait, where the owed view already counts it, so no decision that names the agent can reach the snoop unit after it is out. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, so an agent that is out is never snooped.
 
-The agent may still send a WriteBack or Evict after it has drained, and ingress takes it and serves it while the agent is in removal. Such a request can outlast the round, for example when it waits at its ingress head behind a full tracker pool, gets Retry and then waits for a grant. This is why out waits for ingress as well. random_adm_stress_small_removal_6 stopped on that case while out waited only for the snoop unit:
+The agent may still send a WriteBack or Evict after it has drained, and the slice serves it while the agent is in removal. Its Comp must reach the agent before the agent is out, and this is why out waits for ingress and the trackers. Such a request can outlast the round in several ways. It can wait in its tracker behind a back-invalidation of the walk or a DMA write on its line, or for another agent's answer to an unknown-presence snoop. It can also wait at its ingress head behind a full tracker pool, get Retry and then wait for a grant. AGENT_FLUSH_DONE therefore leaves the agent in out wait while its Evict waits on a held snoop answer, and the agent goes out a few cycles after that Evict's Comp. Once the agent has drained, ingress refuses its other requests, so every general tracker of an agent in out wait serves a WriteBack or Evict, which the tracker checker asserts (a_out_wait_write_evict). The walker checker keeps its own history of both views and asserts the out rule (a_out_prompt, a_out_quiet).
+
+random_adm_stress_small_removal_6 stopped on the ingress case while out waited only for the snoop unit:
 
 #. Agent 3 drained, and its walk started. It then sent an Evict, which waited at its ingress head until it got Retry, and its pair entered the retry queue.
 #. The round ended, and agent 3 went out with the pair still queued.
 #. The pair was granted, which promised a tracker and wrote a grant record for set 4. The resend reached ingress while agent 3 was out and was dropped as a flit of an agent that is out, without freeing the record or the promise.
 #. The promise kept admission closed to every fresh request, and the record held the next pair of the queue, which was on set 4. Every head then expired and was retried or waited behind its pair, and no request was admitted, retried or granted again.
 
-The fix changes steps 2 and 3. The agent now stays in out wait until its late request has left ingress, which the walker checker asserts (a_out_quiet), and a resend that still reaches ingress after its agent is out returns its grant (see `Admission order`_). The view of ingress lags by up to two cycles, so a flit that reaches ingress in the last cycles before out can still be buffered for an agent that is out, and the second change covers that case. removal_late_evict builds the first two steps at 16 sets: with every general tracker held, the victim evicts its lines once its walk has started, and reads of other agents follow the release of the trackers. On the RTL before the fix its agent went out, its resends were dropped, and the closing flush stopped at a grant record, in both builds. Its flits then do not reach ingress near the cycle of out, so the test reaches the walker's rule only. The hang did not depend on the data buffer. Its DAT-out and memory-write FIFOs, cut from four entries to three just before, changed only the timing of the random test.
-
-Out does not wait for the agent's trackers. The fix first waited for them too, and walker_removal_busy_flush_wait then failed. There the agent's Evict of a line in a quarantined set snoops U, which holds every enabled agent, and the flush that runs at the same time is held on one of them. The Evict's tracker waited for that agent's answer, so AGENT_FLUSH_DONE did not make the agent out, although the register map makes it out as soon as no snoop flit is owed to it. A tracker cannot send Retry or a grant, and once the agent has drained it holds only WriteBack and Evict requests, which the slice finishes after the agent is out as it does for any request it has taken. The tracker checker asserts that every general tracker of an agent in out wait serves a WriteBack or Evict (a_out_wait_write_evict), and the walker checker asserts that out waits for nothing but the snoop unit and ingress (a_out_prompt). An Evict or WriteBack still in ingress can itself wait on a held snoop answer, for example behind a full tracker pool, and then still delays out.
+Waiting for ingress removes step 2, and a resend that still reaches ingress after its agent is out returns its grant (see `Admission order`_), which removes the effect of step 3. The view of ingress lags by up to two cycles, so a flit that reaches ingress in the last cycles before out can still be buffered for an agent that is out, and the grant return covers that case. removal_late_evict builds the first two steps at 16 sets: with every general tracker held, the victim evicts its lines once its walk has started, and reads of other agents follow the release of the trackers. Its flits do not reach ingress near the cycle of out, so the test reaches the walker's rule only.
 
 Ingress refuses the ReadShared, ReadUnique, Upgrade and Atomic requests of a removing agent at the head of its buffer or resend slots, one a cycle. The refused request leaves with CompErr through a four-entry FIFO that takes turns with the retry messages on the way to RSP out. A refused buffer head returns its credit, and a refused resend returns its promised tracker. A head that has already waited 64 cycles gets its Retry instead, and its resend is refused later. A REQ flit from an agent that is out is dropped and logged as ERR_AGENT_OFF. When the agent becomes out its credit counts are cleared, and when it is enabled again it is owed two credits.
 
