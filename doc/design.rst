@@ -357,7 +357,7 @@ Unknown presence
 
 lhn_tracker_unknown sits beside lhn_tracker_decide at P5 and decides every pass whose lookup gives unknown presence, so the table module keeps only the rows of known entries. The pipe takes its action instead of the table's when it reports ``take``. It takes an active decision pass of ReadShared, ReadUnique, Upgrade, WriteBack, Evict and a legal Atomic, a corrective pass, and a back-invalidation whose victim way is quarantined or has a lost state word. An illegal Atomic still goes to the table, which sends CompErr and writes nothing. A DMA decision pass with unknown presence is also taken here, ahead of lhn_tracker_dma.
 
-U is ``mode.agent_enable`` (agents neither in removal nor out) or ``agent_unknown`` from the walker (removing agents not yet in out wait). The requester is not added on its own. A requester that is enabled, or in removal but not yet in out wait, is already in U, and a requester in out wait or out must not be snooped, although its late WriteBack or Evict can still be decided. Such a WriteBack or Evict gets Comp(I) without snoops when U is empty. Every agent row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
+U is ``mode.agent_enable`` (agents neither in removal nor out) or ``agent_unknown`` from the walker (removing agents not yet in out wait). The requester is not added on its own. A requester that is enabled, or in removal but not yet in out wait, is already in U, and a requester in out wait must not be snooped, although its late WriteBack or Evict can still be decided, because the agent goes out only after that request is answered. Such a WriteBack or Evict gets Comp(I) without snoops when U is empty. Every agent row sends SnpUnique to U and expects no forwarding. The rows set the tracker flags that the table rows already use:
 
 .. list-table::
    :header-rows: 1

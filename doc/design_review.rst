@@ -245,7 +245,7 @@ The code review of the landed design at closure gave the rows below, each with i
    * - CR3
      - An agent in removal sent an Evict after it drained, the Evict got Retry, and the agent went out with its pair queued. The resend that answered the grant was dropped without returning it, so its promise closed admission for good and its record held the next grant on its set (random_adm_stress_small_removal_6, no request completed for 20,000 cycles). Cutting the DAT-out and memory-write FIFOs to three entries had shown it, and putting them back to four had hidden it. The FIFOs changed only the timing.
      - hang
-     - An agent goes out only once ingress holds nothing of it and no snoop flit is owed to it (a tracker may still serve its late WriteBack or Evict), and a resend from an agent that is out returns its grant (design description, Walker and Admission order). The FIFOs have three entries again.
+     - An agent goes out only once ingress holds nothing of it and no snoop flit is owed to it (CR10 adds its trackers), and a resend from an agent that is out returns its grant (design description, Walker and Admission order). The FIFOs have three entries again.
      - a_out_quiet, a_out_prompt (walker checker), a_out_wait_write_evict (tracker checker), removal_late_evict, walker_removal_busy_flush_wait, planted fault M97, random_adm_stress_small_removal_6 in both builds
      - removal_late_evict passed in both builds, and on the RTL before the fix the cycle watchdog stopped it in both. M97 killed by a_out_quiet. unit_databuf, unit_databuf_dma, unit_mempath, unit_walker, unit_ingress and unit_ingress_8 passed. No test reaches the grant return
    * - CR5
