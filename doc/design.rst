@@ -401,7 +401,7 @@ A SnpRespData flit that neither opens nor closes an answer is stray. We count st
 * A stray idx 1 flit from the sender in the record is dropped without an event and clears the record. A stray idx 1 flit from any other agent is logged.
 * Any other SnpRespData flit of the recorded sender to that tracker number, an expected one included, clears the record.
 
-An idx 0 flit beside a SnpResp of the same agent for the same tracker, and an idx 0 flit to a tracker whose answer is open, are stray, so they are logged at once. A new job leaves the records alone. The records take 768 flops at full size and 256 at the layout size, where each record also keeps the two tracker-number bits above the index. They are read by the registered tracker number and feed only ``err_snoop_dat`` and themselves, so the verdict to the buffer does not wait for them. As for WriteData, a message counts twice only when its flits interleave with another message to the same tracker number, which the interface specification allows (Errors). A stray message that interleaves with its sender's own data answer to the same tracker is such a case, because the idx 1 flit of the answer clears the record.
+An idx 0 flit beside a SnpResp of the same agent for the same tracker, and an idx 0 flit to a tracker whose answer is open, are stray, so they are logged at once. A new job leaves the records alone. The records take 768 flops at full size and 256 at the layout size, where each record also keeps the two tracker-number bits above the index. They are read by the registered tracker number and feed only ``err_snoop_dat`` and themselves, so the verdict to the buffer does not wait for them. As for WriteData, a message counts twice only when its flits interleave with another message to the same tracker number, which the interface specification allows (Errors). A stray message that interleaves with its sender's own data answer to the same tracker is such a case, because the idx 1 flit of the answer clears the record. The slice cannot tell the two messages apart, because their flits carry the same agent and tracker.
 
 lhn_snoop_chk keeps its own copy of the rule by full tracker number and asserts every event on ``err_snoop_dat`` against it. The snoop proof of make formal holds both error ports of the unit against its reference at 4 trackers and 4 agents, for answers to tracker numbers below 4. unit_snoop sends lone idx 0 and idx 1 flits, interleaved stray messages, and idx 0 flits to open answers and beside a SnpResp, and stray_snpdata_lone_idx0 sends a lone idx 0 flit at the top.
 
