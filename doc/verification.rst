@@ -550,6 +550,10 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - the mesh returns no DAT-out link credit from reset on. Four read misses, then eight more by agents 4 to 11, wait with their lines in the data buffer, and the eight later lines get flipped bits: a data bit in one word of each flit, data bits in two words of one flit, two check bits in one word, and two check bits in one word with a data bit in the other flit, ten correctable and four uncorrectable words in all. Agent 3 then sends a malformed DAT-in flit every cycle (opcode 3 and CompData in turn, other fields random). The credits return 100 cycles later, and agents 24 to 31 then stream ReadShared misses and Evicts, which send nothing on DAT in. The stream runs alone until every broken read has filled and for at least 400 cycles, then for 1,000 cycles beside random traffic of agents 16 to 31. Every broken read must fill while the stream runs and within 16,000 cycles of its start, with poison on exactly its uncorrectable words and the memory value otherwise. ERR_CNT_BAD_OPCODE must equal the malformed flits that a port probe counts, ERR_CNT_BUF_CE and ERR_CNT_BUF_UE must count one event for each broken word, ERR_COUNT must be the sum (each counter held at 0xFFFF), the other counters must read zero, and the log must hold the first malformed flit with overflow set. DAT in has no ready, so the test checks that it is never held back by accounting for every flit: each malformed flit counts once, and the WriteData and snoop data of the random traffic reach the reference model's values. buffer_errors_no_stream (``+malformed=0``) runs the same without the malformed flits. error_count_saturation (``+plant=0 +stream_cycles=70000``) breaks no word and runs the stream alone for at least 70,000 cycles, so ERR_CNT_BAD_OPCODE and ERR_COUNT must read 0xFFFF at the end
    * - stray_writedata_split
      - agent 3 sends stray WriteData flits to idle trackers 20 to 23: idx 0 to 20 and to 21, idx 1 to 20, a lone idx 0 to 22, idx 1 to 21 and a lone idx 1 to 23, with gaps between some flits, and agent 4 then sends both flits to 22. ERR_COUNT and ERR_CNT_UNEXPECTED must count five, with agent 3 and tracker 20 logged. Agent 3 then sends an idx 0 flit to the tracker of an Atomic ADD whose GoWrite is held 300 cycles in the mesh, which must give one event. The Atomic completes and the slice goes idle, and agent 3's idx 1 flit to that tracker number must give none. A further lone idx 1 flit of agent 3 there must give one, and memory must hold the Atomic's result
+   * - stray_snpdata_no_idx1
+     - the setup of stray_snpdata_compdata, but agent 3 sends only idx 0 of a SnpRespData (state I, dirty) to the tracker of agent 12's read, taken from its ARID, and never sends idx 1. ERR_COUNT, ERR_CNT_UNEXPECTED and ERR_STATUS.valid are polled in turn from the cycle the flit crosses DAT in, and each must show the event within 20 cycles, judged at the cycle its APB read returns. The event is logged once, with agent 3, that tracker and a zero line, and no CompData leaves. When the credits return, every read is filled in E with the memory value. A second round from a new reset sends a lone idx 0 WriteData (txn 77) in the same place, with the same checks
+   * - stray_snpdata_split
+     - stray SnpRespData flits (state I, dirty), first to six idle trackers picked at random while STATUS shows none allocated, then all to the tracker of a MESI ReadShared whose Modified owner holds its answer. Each of six cases uses agents of its own: a whole message, a lone idx 0, a lone idx 1, and an idx 0 followed 200 cycles later by idx 1, each one event logged with its agent, the tracker and a zero line. Two agents A and B interleave whole messages one flit a cycle (idx 0 of A, idx 0 of B, idx 1 of A, idx 1 of B), and two more nest theirs with gaps (idx 0 of A, idx 0 of B three cycles later, idx 1 of B, idx 1 of A), and each pair must count two to four events with one of its agents logged. A port probe checks the order and cycles of the flits. The reader gets no CompData while the owner holds its answer, and once the owner answers the reader gets S with the owner's data, which also reaches memory in one write
    * - dma_axi_errors
      - DMA reads whose memory read gets SLVERR or DECERR on its first beat: SLVERR on the first R beat only, the data returned, ERR_AXI_RD with the AXI ID, and OKAY on a later read of the line. A DMA write whose memory write gets DECERR: B SLVERR and ERR_AXI_WR, and OKAY on the next write. The illegal bursts and poisoned words are covered by dma_illegal and dma_poison
    * - comp_err_removal

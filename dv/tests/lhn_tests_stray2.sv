@@ -650,9 +650,285 @@ task automatic t_stray_writedata_burst();
   apb_write(REG_IRQ_EN, 32'h0);
 endtask
 
+// DIRECTED: LONE IDX 0 FLIT TO A READ WAITING FOR DAT-OUT CREDITS
+// As stray_snpdata_compdata, but agent 3 sends only idx 0 of the stray message and
+// never its idx 1. The event must show in ERR_COUNT, ERR_CNT_UNEXPECTED and
+// ERR_STATUS within 20 cycles of the flit crossing DAT in. The SnpRespData round runs
+// first, then a WriteData round from a second reset as a control.
+localparam int LONE_READERS = 8;  // agents 5 to 12
+localparam int LONE_READER = 12;
+localparam int LONE_WINDOW = 20;  // cycles from the flit to the event in the registers
+
+task automatic stray_lone_to_read(lhn_dat_op_e op, int first_line);
+  string what = $sformatf(
+      "lone idx 0 %s to a read waiting for DAT-out credits",
+      op == DAT_WRITE_DATA ? string'("WriteData") : string'("SnpRespData")
+  );
+  string names[3] = '{"ERR_COUNT", "ERR_CNT_UNEXPECTED", "ERR_STATUS.valid"};
+  logic [11:0] polled[3] = '{REG_ERR_COUNT, reg_err_count(ERR_UNEXPECTED), REG_ERR_STATUS};
+  longint seen[3] = '{-1, -1, -1};
+  line_t lines[LONE_READERS];
+  longint flits0;
+  longint crossed;
+  longint started;
+  logic [31:0] value;
+  int trk;
+  int waited = 0;
+
+  // NO DAT-OUT CREDIT FROM RESET ON
+  u_mesh.lcrd_stop[LINK_DAT] = 1;
+  reset_all();
+  set_mode(cfg_moesi, cfg_dct, cfg_policy);
+  wait_credits();
+  apb_write(REG_IRQ_EN, 32'h1);
+  u_mesh.clear_stats();
+  flits0 = agents[LONE_READER].data_flits;
+  expect_log_empty({what, ": before the reads"});
+
+  // EIGHT READ MISSES, THE LAST ONE WATCHED
+  for (int k = 0; k < LONE_READERS; k++) lines[k] = plain_line(first_line + k);
+  read_watch_line = lines[LONE_READERS-1];
+  read_watch_trk = -1;
+  started = cycle - rst_release_at;
+  for (int k = 0; k < LONE_READERS; k++) begin
+    agents[LONE_READER-LONE_READERS+1+k].request(REQ_READ_SHARED, lines[k]);
+    wait_cycles(2);
+  end
+  while (read_watch_trk < 0 || read_watch_beats < FLITS_PER_LINE) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 2000, $sformatf("%s: memory data of the read", what))) return;
+  end
+  trk = read_watch_trk;
+  wait_cycles(20);
+  $display("%s: reads from cycle %0d after reset, agent %0d on tracker %0d, memory data in by %0d",
+           what, started, LONE_READER, trk, cycle - rst_release_at);
+  check(u_mesh.dat_out_flits == 0 && agents[LONE_READER].data_flits == flits0, $sformatf(
+        "%s: CompData left without a DAT-out credit", what));
+
+  // IDX 0 ONLY
+  stray_dat_in_at.delete();
+  stray_window = 1;
+  u_mon.allow_input_errors(1);
+  u_mesh.dat_in_at(stray_flit(STRAY_AGENT, op, op == DAT_WRITE_DATA ? STRAY_TXN : 0, trk, 0),
+                   u_mesh.now + 2);
+  waited = 0;
+  while (stray_dat_in_at.size() == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 200, $sformatf("%s: the flit on DAT in", what))) return;
+  end
+  crossed = stray_dat_in_at[0];
+
+  // THE EVENT IN THE REGISTERS
+  // A register counts as showing the event at the cycle its read returns, which is
+  // never before the read was sampled.
+  while (cycle <= crossed + LONE_WINDOW && (seen[0] < 0 || seen[1] < 0 || seen[2] < 0)) begin
+    foreach (polled[r]) begin
+      apb_read(polled[r], value);
+      if (seen[r] < 0 && (r == 2 ? value[0] : value == 32'd1)) seen[r] = cycle;
+    end
+  end
+  $display(
+      "%s: flit at cycle %0d after reset, ERR_COUNT, ERR_CNT_UNEXPECTED, ERR_STATUS seen %0d, %0d, %0d cycles later (-1 none within %0d)",
+      what, crossed - rst_release_at, seen[0] < 0 ? -1 : seen[0] - crossed,
+      seen[1] < 0 ? -1 : seen[1] - crossed, seen[2] < 0 ? -1 : seen[2] - crossed, LONE_WINDOW);
+  foreach (polled[r])
+    check(seen[r] >= 0 && seen[r] <= crossed + LONE_WINDOW, $sformatf(
+          "%s: %s does not show the event within %0d cycles of the flit at cycle %0d after reset",
+          what,
+          names[r],
+          LONE_WINDOW,
+          crossed - rst_release_at
+          ));
+  while (cycle < crossed + STRAY_SETTLE) @(posedge clk);
+  stray_window = 0;
+  u_mon.allow_input_errors(0);
+  check(stray_dat_in_at.size() == 1, $sformatf(
+        "%s: %0d flits crossed DAT in, one sent", what, stray_dat_in_at.size()));
+  expect_logged(ERR_UNEXPECTED, STRAY_AGENT, trk, '0, 1, what);
+  check(u_mesh.dat_out_flits == 0 && agents[LONE_READER].state(lines[LONE_READERS-1]) == ST_I,
+        $sformatf("%s: the read filled without a DAT-out credit", what));
+
+  // CREDITS RETURN
+  u_mesh.lcrd_stop[LINK_DAT] = 0;
+  wait_idle();
+  for (int k = 0; k < LONE_READERS; k++)
+    expect_state(LONE_READER - LONE_READERS + 1 + k, lines[k], ST_E, what);
+  check(agents[LONE_READER].data(lines[LONE_READERS-1]) == expected_value(lines[LONE_READERS-1]),
+        $sformatf("%s: the CompData of tracker %0d does not carry the memory value", what, trk));
+  expect_log_empty({what, ": after the fills"});
+  apb_write(REG_IRQ_EN, 32'h0);
+endtask
+
+task automatic t_stray_snpdata_no_idx1();
+  stray_lone_to_read(DAT_SNP_RESP_DATA, 1960);
+  stray_lone_to_read(DAT_WRITE_DATA, 1970);
+endtask
+
+// DIRECTED: STRAY SNPRESPDATA FLITS SPLIT APART
+// The same six cases first at idle trackers, then at the tracker of a MESI ReadShared
+// whose Modified owner holds its answer. Each case has agents of its own, so no open
+// message of one case can take a flit of another.
+localparam int SPLIT_CASES = 6;
+localparam int SPLIT_OWNER = 23;
+localparam int SPLIT_READER = 22;
+localparam int SPLIT_GAP = 200;  // cycles between idx 0 and idx 1 of one message
+
+typedef struct {
+  int agent;
+  bit idx;
+  int at;  // cycles after the first flit
+} split_flit_t;
+
+// Flits at the cycles given, checked on the port, then the settle time
+task automatic send_split_flits(split_flit_t flits[$], int htrk, string what);
+  longint base = u_mesh.now + 4;
+  int faults = 0;
+  stray_seen.delete();
+  stray_log_agents = '0;
+  foreach (flits[i]) stray_log_agents[flits[i].agent] = 1'b1;
+  stray_log_on = 1;
+  u_mon.allow_input_errors(1);
+  foreach (flits[i])
+    u_mesh.dat_in_at(stray_flit(flits[i].agent, DAT_SNP_RESP_DATA, 0, htrk, flits[i].idx),
+                     base + flits[i].at);
+  wait_cycles(4 + flits[flits.size()-1].at + STRAY_SETTLE);
+  u_mon.allow_input_errors(0);
+  stray_log_on = 0;
+  check(stray_seen.size() == flits.size(), $sformatf(
+        "%s: %0d stray flits on the port, %0d sent", what, stray_seen.size(), flits.size()));
+  foreach (stray_seen[i]) begin
+    if (i >= flits.size()) break;
+    if (stray_seen[i].agent != flits[i].agent || stray_seen[i].htrk != htrk ||
+        stray_seen[i].idx != flits[i].idx ||
+        stray_seen[i].at - stray_seen[0].at != flits[i].at - flits[0].at)
+      faults++;
+  end
+  check(faults == 0, $sformatf(
+        "%s: %0d stray flits out of the order or cycles asked for", what, faults));
+endtask
+
+// Interleaved messages of two agents: one or two events each
+task automatic expect_split_bound(int first, int second, int htrk, string what);
+  logic [31:0] info;
+  int count;
+  read_count(ERR_UNEXPECTED, count);
+  apb_read(REG_ERR_INFO0, info);
+  $display("%s: %0d ERR_UNEXPECTED events, first logged of agent %0d", what, count, info[8:4]);
+  check(count >= 2 && count <= 4, $sformatf(
+        "%s: ERR_CNT_UNEXPECTED %0d, two to four due", what, count));
+  check(int'(info[8:4]) inside {first, second}, $sformatf(
+        "%s: ERR_INFO0 agent %0d, %0d or %0d due", what, info[8:4], first, second));
+  expect_logged(ERR_UNEXPECTED, -1, htrk, '0, -1, what);
+endtask
+
+// The six cases at one tracker each, agents from the first given
+task automatic snpdata_split_cases(int trks[SPLIT_CASES], int first_agent, string where);
+  int a = first_agent;
+  string what;
+  int count;
+
+  // WHOLE MESSAGE
+  what = $sformatf("whole stray SnpRespData at %s", where);
+  send_split_flits('{'{a, 0, 0}, '{a, 1, 1}}, trks[0], what);
+  expect_logged(ERR_UNEXPECTED, a, trks[0], '0, 1, what);
+
+  // LONE IDX 0
+  what = $sformatf("lone idx 0 SnpRespData at %s", where);
+  send_split_flits('{'{a + 1, 0, 0}}, trks[1], what);
+  expect_logged(ERR_UNEXPECTED, a + 1, trks[1], '0, 1, what);
+
+  // LONE IDX 1
+  what = $sformatf("lone idx 1 SnpRespData at %s", where);
+  send_split_flits('{'{a + 2, 1, 0}}, trks[2], what);
+  expect_logged(ERR_UNEXPECTED, a + 2, trks[2], '0, 1, what);
+
+  // IDX 0, THEN IDX 1 LATER
+  what = $sformatf("SnpRespData split %0d cycles apart at %s", SPLIT_GAP, where);
+  send_split_flits('{'{a + 3, 0, 0}}, trks[3], what);
+  read_count(ERR_UNEXPECTED, count);
+  $display("%s: %0d ERR_UNEXPECTED events after idx 0", what, count);
+  wait_cycles(SPLIT_GAP - STRAY_SETTLE);
+  send_split_flits('{'{a + 3, 1, 0}}, trks[3], what);
+  expect_logged(ERR_UNEXPECTED, a + 3, trks[3], '0, 1, what);
+
+  // TWO AGENTS INTERLEAVED, ONE FLIT A CYCLE
+  what =
+      $sformatf("stray SnpRespData of agents %0d and %0d interleaved at %s", a + 4, a + 5, where);
+  send_split_flits('{'{a + 4, 0, 0}, '{a + 5, 0, 1}, '{a + 4, 1, 2}, '{a + 5, 1, 3}}, trks[4],
+                   what);
+  expect_split_bound(a + 4, a + 5, trks[4], what);
+
+  // TWO AGENTS NESTED, WITH GAPS
+  what = $sformatf("stray SnpRespData of agents %0d and %0d nested at %s", a + 6, a + 7, where);
+  send_split_flits('{'{a + 6, 0, 0}, '{a + 7, 0, 3}, '{a + 7, 1, 5}, '{a + 6, 1, 9}}, trks[5],
+                   what);
+  expect_split_bound(a + 6, a + 7, trks[5], what);
+endtask
+
+task automatic t_stray_snpdata_split();
+  line_t line = plain_line(1980);
+  int idle_trks[SPLIT_CASES];
+  int snooped[SPLIT_CASES];
+  bit taken[int];
+  longint flits;
+  longint writes0;
+  int htrk;
+  int waited = 0;
+  apb_write(REG_IRQ_EN, 32'h1);
+  make_dirty(SPLIT_OWNER, line);
+  expect_log_empty("before the split SnpRespData");
+
+  // IDLE TRACKERS, AGENTS 3 TO 10
+  expect_trackers_free("before the split SnpRespData at idle trackers");
+  foreach (idle_trks[c]) begin
+    do idle_trks[c] = $urandom_range(NUM_TRACKERS - 1); while (taken.exists(idle_trks[c]));
+    taken[idle_trks[c]] = 1'b1;
+  end
+  $display("split SnpRespData: idle trackers %p", idle_trks);
+  snpdata_split_cases(idle_trks, 3, "idle trackers");
+  expect_trackers_free("after the split SnpRespData at idle trackers");
+
+  // READSHARED SNOOPS THE OWNER, WHO HOLDS ITS ANSWER
+  agents[SPLIT_OWNER].hold_snoops = 1;
+  u_mesh.clear_stats();
+  flits   = agents[SPLIT_READER].data_flits;
+  writes0 = u_mem.aw_count;
+  agents[SPLIT_READER].request(REQ_READ_SHARED, line);
+  while (u_mesh.snoop_to[SPLIT_OWNER] == 0) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 2000, "SnpShared of the ReadShared")) break;
+  end
+  htrk = int'(u_mesh.last_snp.htrk);
+  check(u_mesh.last_snp.opcode == SNP_SHARED && u_mesh.last_snp.line == line,
+        "split SnpRespData: the ReadShared did not snoop the owner with SnpShared");
+  $display("split SnpRespData: ReadShared of agent %0d snoops agent %0d on tracker %0d",
+           SPLIT_READER, SPLIT_OWNER, htrk);
+
+  // THE SAME CASES AT THE SNOOPED TRACKER, AGENTS 13 TO 20
+  foreach (snooped[c]) snooped[c] = htrk;
+  snpdata_split_cases(snooped, 13, "a tracker with a snoop outstanding");
+  check(agents[SPLIT_READER].data_flits == flits,
+        "split SnpRespData: the reader got CompData before the owner answered");
+  check(u_mem.aw_count == writes0, "split SnpRespData: memory written before the owner answered");
+
+  // THE OWNER ANSWERS WITH ITS OWN DATA
+  agents[SPLIT_OWNER].hold_snoops = 0;
+  wait_idle();
+  expect_state(SPLIT_READER, line, ST_S, "reader after the split SnpRespData");
+  expect_state(SPLIT_OWNER, line, ST_S, "owner after the split SnpRespData");
+  check(agents[SPLIT_READER].data(line) == expected_value(line),
+        "split SnpRespData: the reader does not hold the owner's data");
+  check(u_mem.aw_count - writes0 == 1, $sformatf(
+        "split SnpRespData: %0d memory writes, one due", u_mem.aw_count - writes0));
+  expect_memory(line, "owner's dirty data after the split SnpRespData");
+  expect_log_empty("after the owner's answer");
+  apb_write(REG_IRQ_EN, 32'h0);
+endtask
+
 function automatic bit is_stray2_test(string name);
   return name inside {"error_malformed_stream", "stray_writedata_reuse",
-                      "stray_writedata_reuse_atomic", "stray_writedata_burst"};
+                      "stray_writedata_reuse_atomic", "stray_writedata_burst",
+                      "stray_snpdata_no_idx1", "stray_snpdata_split"};
 endfunction
 
 task automatic run_stray2_test(string name);
@@ -660,6 +936,8 @@ task automatic run_stray2_test(string name);
     "error_malformed_stream": t_error_malformed_stream();
     "stray_writedata_reuse": t_stray_writedata_reuse(0);
     "stray_writedata_reuse_atomic": t_stray_writedata_reuse(1);
+    "stray_snpdata_no_idx1": t_stray_snpdata_no_idx1();
+    "stray_snpdata_split": t_stray_snpdata_split();
     default: t_stray_writedata_burst();
   endcase
 endtask
