@@ -553,7 +553,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - stray_snpdata_no_idx1
      - the setup of stray_snpdata_compdata, but agent 3 sends only idx 0 of a SnpRespData (state I, dirty) to the tracker of agent 12's read, taken from its ARID, and never sends idx 1. ERR_COUNT, ERR_CNT_UNEXPECTED and ERR_STATUS.valid are polled in turn from the cycle the flit crosses DAT in, and each must show the event within 20 cycles, judged at the cycle its APB read returns. The event is logged once, with agent 3, that tracker and a zero line, and no CompData leaves. When the credits return, every read is filled in E with the memory value. A second round from a new reset sends a lone idx 0 WriteData (txn 77) in the same place, with the same checks
    * - stray_snpdata_split
-     - stray SnpRespData flits (state I, dirty), first to six idle trackers picked at random while STATUS shows none allocated, then all to the tracker of a MESI ReadShared whose Modified owner holds its answer. Each of six cases uses agents of its own: a whole message, a lone idx 0, a lone idx 1, and an idx 0 followed 200 cycles later by idx 1, each one event logged with its agent, the tracker and a zero line. Two agents A and B interleave whole messages one flit a cycle (idx 0 of A, idx 0 of B, idx 1 of A, idx 1 of B), and two more nest theirs with gaps (idx 0 of A, idx 0 of B three cycles later, idx 1 of B, idx 1 of A), and each pair must count two to four events with one of its agents logged. A port probe checks the order and cycles of the flits. The reader gets no CompData while the owner holds its answer, and once the owner answers the reader gets S with the owner's data, which also reaches memory in one write
+     - stray SnpRespData flits (state I, dirty), first to six idle trackers picked at random while STATUS shows none allocated, then all to the tracker of a MESI ReadShared whose Modified owner holds its answer. Each of six cases uses agents of its own: a whole message, a lone idx 0, a lone idx 1, and an idx 0 followed 200 cycles later by idx 1, each one event logged with its agent, the tracker and a zero line. Two agents A and B interleave whole messages one flit a cycle (idx 0 of A, idx 0 of B, idx 1 of A, idx 1 of B), and two more nest theirs with gaps (idx 0 of A, idx 0 of B three cycles later, idx 1 of B, idx 1 of A), and each pair must count two to four events with one of its agents logged. A port probe checks the order and cycles of the flits. The reader gets no CompData while the owner holds its answer. The owner then answers while agent 21 sends eight whole stray messages one flit a cycle, and the probe must see a stray flit between the two flits of the answer. No two stray messages interleave there, so the eight must count exactly eight events. The reader gets S with the owner's data, which also reaches memory in one write
    * - dma_axi_errors
      - DMA reads whose memory read gets SLVERR or DECERR on its first beat: SLVERR on the first R beat only, the data returned, ERR_AXI_RD with the AXI ID, and OKAY on a later read of the line. A DMA write whose memory write gets DECERR: B SLVERR and ERR_AXI_WR, and OKAY on the next write. The illegal bursts and poisoned words are covered by dma_illegal and dma_poison
    * - comp_err_removal

@@ -767,11 +767,15 @@ endtask
 // DIRECTED: STRAY SNPRESPDATA FLITS SPLIT APART
 // The same six cases first at idle trackers, then at the tracker of a MESI ReadShared
 // whose Modified owner holds its answer. Each case has agents of its own, so no open
-// message of one case can take a flit of another.
+// message of one case can take a flit of another. The owner's answer then comes amid
+// whole stray messages of one agent, which interleave with no other stray message and
+// so count one event each.
 localparam int SPLIT_CASES = 6;
 localparam int SPLIT_OWNER = 23;
 localparam int SPLIT_READER = 22;
 localparam int SPLIT_GAP = 200;  // cycles between idx 0 and idx 1 of one message
+localparam int AROUND_AGENT = 21;
+localparam int AROUND_MESSAGES = 8;
 
 typedef struct {
   int agent;
@@ -872,6 +876,11 @@ task automatic t_stray_snpdata_split();
   bit taken[int];
   longint flits;
   longint writes0;
+  longint base;
+  longint owner_first = -1;
+  longint owner_last = -1;
+  int stray_flits = 0;
+  int between = 0;  // stray flits between the two flits of the owner's answer
   int htrk;
   int waited = 0;
   apb_write(REG_IRQ_EN, 32'h1);
@@ -911,8 +920,47 @@ task automatic t_stray_snpdata_split();
         "split SnpRespData: the reader got CompData before the owner answered");
   check(u_mem.aw_count == writes0, "split SnpRespData: memory written before the owner answered");
 
-  // THE OWNER ANSWERS WITH ITS OWN DATA
+  // THE OWNER ANSWERS AMID STRAY MESSAGES OF AGENT 21
+  // The mesh takes DAT in round robin, so the answer's flits fall between the stray
+  // flits, which come one a cycle.
+  stray_seen.delete();
+  stray_log_agents = '0;
+  stray_log_agents[AROUND_AGENT] = 1'b1;
+  stray_log_agents[SPLIT_OWNER] = 1'b1;
+  stray_log_on = 1;
+  u_mon.allow_input_errors(1);
+  base = u_mesh.now + 2;
+  for (int m = 0; m < AROUND_MESSAGES; m++)
+    for (int idx = 0; idx < FLITS_PER_LINE; idx++)
+      u_mesh.dat_in_at(stray_flit(AROUND_AGENT, DAT_SNP_RESP_DATA, 0, htrk, idx[0]),
+                       base + FLITS_PER_LINE * m + idx);
   agents[SPLIT_OWNER].hold_snoops = 0;
+  wait_cycles(FLITS_PER_LINE * AROUND_MESSAGES + STRAY_SETTLE);
+  u_mon.allow_input_errors(0);
+  stray_log_on = 0;
+  foreach (stray_seen[i]) begin
+    if (stray_seen[i].agent == SPLIT_OWNER) begin
+      if (stray_seen[i].idx) owner_last = stray_seen[i].at;
+      else owner_first = stray_seen[i].at;
+    end else begin
+      stray_flits++;
+      if (owner_first >= 0 && owner_last < 0) between++;
+    end
+  end
+  $display("split SnpRespData: owner's answer at cycles %0d and %0d, %0d stray flits between",
+           owner_first, owner_last, between);
+  check(stray_flits == FLITS_PER_LINE * AROUND_MESSAGES, $sformatf(
+        "split SnpRespData: %0d stray flits of agent %0d on the port, %0d sent",
+        stray_flits,
+        AROUND_AGENT,
+        FLITS_PER_LINE * AROUND_MESSAGES
+        ));
+  check(owner_first >= 0 && owner_last > owner_first && between > 0, $sformatf(
+        "split SnpRespData: the owner's answer did not interleave with the stray flits"));
+  expect_logged(ERR_UNEXPECTED, AROUND_AGENT, htrk, '0, AROUND_MESSAGES,
+                "stray SnpRespData messages around the owner's answer");
+
+  // THE OWNER'S DATA REACHES THE READER
   wait_idle();
   expect_state(SPLIT_READER, line, ST_S, "reader after the split SnpRespData");
   expect_state(SPLIT_OWNER, line, ST_S, "owner after the split SnpRespData");
