@@ -541,7 +541,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own
      - a DAT-in message that no tracker waits for from its agent, sent to a live tracker once the event it waits on has shown at the ports. A WriteData flit of another agent (txn 77, in the target's half) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late, a dirty SnpRespData of an agent that was not snooped after the SnpUnique of an 8-byte DMA partial write whose Modified owner holds its answer, a WriteData of the requester itself while its ReadShared waits only for the held CompAck, and a second WriteData of a WriteBack whose first was taken while memory holds AW and W. Each must be logged as ERR_UNEXPECTED with its agent, the tracker and a zero line, and change nothing else. The Atomic computes on its own operand and returns the old value to its requester only, the merged line is the DMA bytes over the owner's data, the reader gets E without a memory write, and the WriteBack writes its own data. The reference model checks the old value and every memory write
    * - stray_writedata_lone_idx0, stray_writedata_atomic_pair, stray_snpdata_lone_idx0
-     - stray messages whose flits alone do not show where they end, each sent by agent 3 once the event it waits on has shown at the ports. A one-flit WriteData (idx 0) to the tracker of agent 5's WriteBack after both of its flits are in, while memory holds AW and W behind the WriteBacks of agents 6 to 10, and after the slice is idle a second one to a tracker picked at random while STATUS shows none allocated. A two-flit WriteData (idx 0, then idx 1) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late. A lone SnpRespData flit (idx 0, state I, dirty) after the SnpShared of a MESI ReadShared whose Modified owner holds its answer. Each message must count one ERR_UNEXPECTED, logged with agent 3, the tracker and a zero line, and change nothing else. The WriteBack writes its own data, a later WriteBack of agent 3 reaches memory, the Atomic returns the old value to its requester only and memory holds the model's result, and the reader gets S with the owner's data, which also reaches memory. The snoop unit counts no event for the lone SnpRespData flit, so stray_snpdata_lone_idx0 is a known issue (make test)
+     - stray messages whose flits alone do not show where they end, each sent by agent 3 once the event it waits on has shown at the ports. A one-flit WriteData (idx 0) to the tracker of agent 5's WriteBack after both of its flits are in, while memory holds AW and W behind the WriteBacks of agents 6 to 10, and after the slice is idle a second one to a tracker picked at random while STATUS shows none allocated. A two-flit WriteData (idx 0, then idx 1) after the GoWrite of an Atomic ADD whose requester gets that GoWrite 300 cycles late. A lone SnpRespData flit (idx 0, state I, dirty) after the SnpShared of a MESI ReadShared whose Modified owner holds its answer. Each message must count one ERR_UNEXPECTED, logged with agent 3, the tracker and a zero line, and change nothing else. The WriteBack writes its own data, a later WriteBack of agent 3 reaches memory, the Atomic returns the old value to its requester only and memory holds the model's result, and the reader gets S with the owner's data, which also reaches memory.
    * - stray_writedata_reuse, stray_writedata_reuse_atomic
      - agent 3 sends idx 0 of a two-flit WriteData to the tracker T of a ReadShared whose requester holds its CompAck, or of an Atomic whose GoWrite reaches its requester 300 cycles late. T is then released (the CompAck, or the Atomic's old value and the B of its memory write), and WriteBacks of Modified lines whose GoWrite reaches their agents 800 cycles late are started one at a time until one gets T. Held ReadShared misses follow if none does. Only then does idx 1 reach T, while the new WriteBack waits for its own WriteData, and a port probe checks that order. The message must count one ERR_UNEXPECTED event, logged with agent 3, T and a zero line, and both transactions must complete as if it had not been sent. In both tests the first WriteBack took T
    * - stray_writedata_burst
