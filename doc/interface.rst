@@ -1069,7 +1069,7 @@ These rules specify the removal feature. Its registers are AGENT_EN, AGENT_REMOV
 #. The agent is drained when its ingress buffer is empty and it has no tracker, no queued retry and no grant awaiting a resend. The agent's queued retries still get their grants.
 #. The walker then back-invalidates every entry with the agent's bit, sending SnpUnique to that agent only. Dirty data is written to memory.
 #. When no way of the filter is quarantined, the agent is out. Otherwise a quarantined way may hold one of its lines, and the walker cannot find such a line. The agent then stays in removal (AGENT_FLUSH_WAIT bit set). It is still snooped under unknown presence, and its WriteBack and Evict are still served. Software makes the agent write back its whole cache (each line by WriteBack or Evict at its home) and then writes 1 to the agent's bit in AGENT_FLUSH_DONE. Only then is the agent out.
-#. The agent goes out only when the slice has no message left to send it: every request of it that reached the slice, a retried one included, has had its last response, and no snoop flit is owed to it. A WriteBack or Evict that a tracker still serves therefore keeps the agent in removal. When the agent is out, AGENT_OUT shows it. It is never snooped, its REQ flits are dropped and logged (ERR_AGENT_OFF), and it holds no request credits. Setting the AGENT_EN bit again returns two credits. A bit set again before the agent is out takes effect when it is out.
+#. The agent goes out only when no message is left between it and the slice: every request of it that reached the slice, a retried one included, has had its last response, no snoop flit is owed to it, and every snoop sent to it has been answered. A WriteBack or Evict that a tracker still serves therefore keeps the agent in removal. When the agent is out, AGENT_OUT shows it. It is never snooped, its REQ flits are dropped and logged (ERR_AGENT_OFF), and it holds no request credits. Setting the AGENT_EN bit again returns two credits. A bit set again before the agent is out takes effect when it is out.
 
 The slice cannot tell when an agent has stopped sending. A request sent after the bit is cleared gets CompErr while the agent is in removal, but the agent can look drained between two such requests and go out, and a later flit is then dropped without a response. A WriteBack or Evict still in the mesh when the agent goes out is dropped the same way. Software therefore resets the agent's request state before it sets the AGENT_EN bit again.
 

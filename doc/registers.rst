@@ -298,7 +298,7 @@ The ``irq`` output is the OR of IRQ_STATUS AND IRQ_EN over bits 3:0, a level fro
    * - AGENT_FLUSH_WAIT
      - Set when the walk for agent a has finished while some way of the filter is quarantined. Cleared when the agent is out.
    * - AGENT_FLUSH_DONE
-     - Writing 1 while AGENT_FLUSH_WAIT bit a is set makes the agent out as soon as the slice has no message left to send it (see the interface specification, Agent removal and maintenance). Writing 1 to any other bit has no effect.
+     - Writing 1 while AGENT_FLUSH_WAIT bit a is set makes the agent out as soon as no message is left between it and the slice (see the interface specification, Agent removal and maintenance). Writing 1 to any other bit has no effect.
    * - AGENT_OUT
      - Set when the agent is out. Cleared from the second cycle after the access cycle A of the write that sets AGENT_EN bit a. For a bit set during removal, A is the cycle before the first cycle in which AGENT_OUT shows the agent, so the bit reads 1 in that one cycle.
 
