@@ -127,7 +127,7 @@ At the first CompData flit of every read, the port monitor asks the inclusion ch
 Removal and filter errors
 -------------------------
 
-The removal and unknown-presence part of the home model is in ``dv/model/lhn_maint.c``. It follows AGENT_EN from the APB writes that the port monitor sees. A cleared bit puts the agent in removal, and from then on its ReadShared, ReadUnique, Upgrade and Atomic requests must get CompErr with tracker zero and nothing else. A request whose REQ flit came less than three cycles after the write, or that was open at the write, may be served or refused. WriteBack and Evict must be served. The testbench tells the model when it sees AGENT_OUT, and the model then checks that the agent holds no line in the reference model and has no request other than a WriteBack or Evict open at the home. An eviction that arrives after the agent drained is served during the walk and may still be open when the agent is out. From then on a snoop to the agent is an error, the port monitor drops its REQ flits as the slice must (ERR_AGENT_OFF) and expects it to hold no request credit until two return after AGENT_EN is set again.
+The removal and unknown-presence part of the home model is in ``dv/model/lhn_maint.c``. It follows AGENT_EN from the APB writes that the port monitor sees. A cleared bit puts the agent in removal, and from then on its ReadShared, ReadUnique, Upgrade and Atomic requests must get CompErr with tracker zero and nothing else. A request whose REQ flit came less than three cycles after the write, or that was open at the write, may be served or refused. WriteBack and Evict must be served. The testbench tells the model when it sees AGENT_OUT, and the model then checks that the agent holds no line in the reference model and has no request open at the home. A WriteBack or Evict counts as open until its GoWrite or Comp, also while a tracker serves it behind another transaction. From then on a snoop to the agent is an error, the port monitor drops its REQ flits as the slice must (ERR_AGENT_OFF) and expects it to hold no request credit until two return after AGENT_EN is set again. Any RSP-out or DAT-out flit and any request credit to the agent in that time is also an error. The view of AGENT_OUT comes from APB reads, so a message that leaves between the cycle in which the slice sets the bit and the read that shows it is not caught this way. The directed removal tests read AGENT_OUT every few cycles and compare the port cycle of the last response to the request they hold.
 
 A back-invalidation that snoops only agents in removal, and not every holder, is taken as a walk for the removal. It ends when its answers and any memory write are in and the line is needed by another transaction, or after 400 quiet cycles, and it leaves the entry with the snooped agents' bits cleared (an Owned entry whose owner left becomes Shared). Any other back-invalidation, including those of a flush, must snoop every holder and leave no entry.
 
@@ -464,6 +464,8 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
      - reset in the middle of a removal or a flush under traffic, an APB read and a request in the first cycles after reset, the removal and flush state cleared
    * - removal_late_evict
      - an agent that evicts its lines only once its removal walk has started, while every general tracker is held: the Evict gets Retry at its ingress head, the walk ends with its pair queued, and the trackers are then released and four other agents read. The agent must stay in removal until the Evict is served and no Evict may be dropped, and the reads must complete. Without both parts of the removal fix the agent goes out, its resends are dropped with their promises and grant records held, every later fresh request needs Retry, and the closing flush stops at a record, which the cycle watchdog reports
+   * - removal_evict_held
+     - 16 agents and 32 trackers. Agent 1 holds a line L in E and is removed, and the walk's SnpUnique for L is held 70 cycles at the agent. Memory holds AW and W, a DMA full-line write to L (AWID 2) is accepted behind the back-invalidation, and agent 1 then evicts L, which returns its request credit and waits behind the write. The walk ends when agent 1 answers I. AGENT_OUT and AGENT_REMOVING are read every few cycles from then on, and memory is released 400 cycles later. The agent must not be out while memory is held, the Evict's Comp must leave before the read that shows AGENT_OUT, and the model and the monitor check the open requests and messages of an agent that is out. On the RTL in which out waited only for owed snoops and ingress, a run of this row alone read AGENT_OUT set for agent 1 before memory was released, with the Evict still open, and the Comp left 28 cycles after that read
    * - cex3_removal_grant
      - a grant outstanding when its agent is removed. Every general tracker but one is held, the last is promised to a CreditGrant of agent V, and V's AGENT_EN bit is then cleared, first with the grant kept at the agent and then with the resend held 1,500 cycles in the mesh. While the grant awaits its resend, AGENT_OUT must not show V, because it has not drained, AGENT_REMOVING must show it, and a fresh request of another agent must not be served. The resend must get CompErr. Its promised tracker then goes back to the pool, so the other agent's request, retried meanwhile, must be granted and served with the other trackers still held, and a later fresh request of a third agent must be admitted without Retry. V must then go out, and it is enabled again
    * - random_removal_*
@@ -503,7 +505,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - walker_scrub_first_pass
      - the first scrub pass after SCRUB_CTRL.enable is set, with a flipped check bit in one row of every set so that every pass counts one ERR_FLT_CE. For access cycle A of the enabling write and interval N, no read of ERR_CNT_FLT_CE with its setup cycle at or before A+N+1 shows the pass, the first read from A+N+23 on does, and no read up to A+2N+1 shows a second pass. This runs at N 100 from reset, 1, 0 (acting as 1) and 2,000, and with the enable cleared halfway through a 300-cycle interval and set again, where the count starts from the second write. Last, the enable is set at interval 1, cleared and set again at interval 200 while back-to-back FLT_WIN_SEL writes keep window passes ahead of scrub: from six cycles after the clearing write the count holds until the request at 201 cycles after the second enabling write, and the pass then comes as above. On a copy with the earlier walker, in which a waiting request outlived the clearing write, this last case failed: no pass was counted 24 cycles after the request
    * - walker_removal_busy_flush_wait
-     - MAINT_STATUS through a removal that ends in AGENT_FLUSH_WAIT and a flush while the agent waits. While the walk is held on the removed agent's answer it reads 0x6 (removal_busy and the quarantine). removal_busy must be read 1 during the walk, and it and AGENT_FLUSH_WAIT change in one cycle, judged from the setup cycles of alternating reads. During a flush held on another agent's answer it reads 0x5 while the agent waits, while a second agent, removed during the flush, has drained and waits for its round, and after the first agent's software flush and AGENT_FLUSH_DONE have made it out. After the flush the second agent's own round shows removal_busy in the same way, every holder of the flushed lines gets exactly one SnpUnique, and dirty data is in memory
+     - MAINT_STATUS through a removal that ends in AGENT_FLUSH_WAIT and a flush while the agent waits. While the walk is held on the removed agent's answer it reads 0x6 (removal_busy and the quarantine). removal_busy must be read 1 during the walk, and it and AGENT_FLUSH_WAIT change in one cycle, judged from the setup cycles of alternating reads. During a flush held on another agent's answer it reads 0x5 while the agent waits, while a second agent, removed during the flush, has drained and waits for its round, and after the first agent's software flush and AGENT_FLUSH_DONE have made it out. The first agent's WriteBack of its quarantined line snoops every agent under unknown presence and waits for the held answer, so AGENT_OUT must stay clear and AGENT_REMOVING must show both agents for 400 cycles after AGENT_FLUSH_DONE. The holder then answers that snoop alone, and the agent must go out within 2,000 cycles, after the WriteBack's Comp, while the flush is still held. After the flush the second agent's own round shows removal_busy in the same way, every holder of the flushed lines gets exactly one SnpUnique, and dirty data is in memory
    * - walker_mix_flush_removal_dma
      - a flush and a removal while agents 16 to 23 make random requests and three DMA masters read and write on the six sets that hold the removed agent's lines. First the flush waits on another agent's held answer when the agent is removed: the agent drains during the flush round, so MAINT_STATUS reads 0x1 and AGENT_OUT stays clear until the flush has ended and the agent's own round has run. Then the agent holds its answers and the flush is written during its round, and MAINT_STATUS reads 0x3. Each back-invalidation snoop is a SnpUnique, no agent gets two for one line, and the removed agent gets them only for lines it held. The flush ends within 16 x FILTER_SETS + 10,000 cycles, no copy or entry of the walked lines is left and memory holds their last value, flush_done and agent_out are set, and every DMA burst completes with the data of the reference model
    * - walker_mix_scrub_flush

@@ -2269,12 +2269,11 @@ long long lhn_home_policy_checks(void) { return home.policy_checks; }
 long long lhn_home_flag_checks(void) { return home.flag_checks; }
 
 /* FOR THE MAINTENANCE PART */
-/* A WriteBack or Evict that reaches the home after the agent drained is served during the walk, and the agent can
- * be out before it completes. */
+/* Every request that reached the home must have had its last response before the agent is out, a WriteBack or
+ * Evict that a tracker still serves included. */
 int home_agent_busy(int agent) {
   for (int x = 0; x < TXNS; x++) {
     if (!home.req[agent][x].open) continue;
-    if (home.req[agent][x].op == LHN_REQ_WRITE_BACK || home.req[agent][x].op == LHN_REQ_EVICT) continue;
     fail(NULL, "agent %d txn %d %s line 0x%011llx still open", agent, x, op_name[home.req[agent][x].op & 7],
          (unsigned long long)home.req[agent][x].line);
     return 1;

@@ -1604,6 +1604,37 @@ static void maint_out_holding(void) {
   expect("home: agent out while it holds a line", 1);
 }
 
+/* Agent 2 evicts its E line during its removal. Out is shown before or after the Evict's Comp. */
+static void maint_out_eviction(int answered, const char *name, int errors) {
+  long long line = 0x7c00;
+  maint_start(0);
+  home_read_miss(2, 1, 3, line, LHN_REQ_READ_SHARED, LHN_ST_E);
+  remove_agent(2);
+  port();
+  lhn_home_request(2, 2, LHN_REQ_EVICT, line);
+  port();
+  if (answered) lhn_home_response(2, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  port();
+  lhn_home_agent_out(2);
+  port();
+  if (!answered) lhn_home_response(2, 2, 5, LHN_RSP_COMP, LHN_ST_I);
+  view(line, 0, 0, 0, 0);
+  lhn_home_final_check();
+  expect(name, errors);
+}
+
+static void maint_out_writeback(void) {
+  long long line = 0x7d00;
+  maint_start(0);
+  home_read_miss(2, 1, 3, line, LHN_REQ_READ_UNIQUE, LHN_ST_E);
+  remove_agent(2);
+  port();
+  lhn_home_request(2, 2, LHN_REQ_WRITE_BACK, line);
+  port();
+  lhn_home_agent_out(2);
+  expect("home: agent out with its WriteBack waiting", 2);
+}
+
 static void maint_snoop_out(void) {
   long long line = 0x7700;
   maint_start(0);
@@ -2035,6 +2066,9 @@ int main(void) {
   maint_evict_refused();
   maint_legal_walk();
   maint_out_holding();
+  maint_out_eviction(1, "home: agent out after its Evict's Comp", 0);
+  maint_out_eviction(0, "home: agent out before its Evict's Comp", 2);
+  maint_out_writeback();
   maint_snoop_out();
   unknown_read(0, "home: ReadShared under unknown presence", 0);
   unknown_read(1, "home: unknown presence without the requester's snoop", 3);

@@ -201,6 +201,9 @@ module lhn_port_monitor
   logic                    write_valid      [  MAX_AGENTS]                        [MAX_TRACKERS];
   logic        [TXN_W-1:0] write_txn        [  MAX_AGENTS]                        [MAX_TRACKERS];
   int                      open_count       [  MAX_AGENTS];
+  longint                  out_seen_at      [  MAX_AGENTS];
+  longint                  message_at       [  MAX_AGENTS];
+  longint                  response_at      [  MAX_AGENTS]                        [        TXNS];
   int                      req_credits      [  MAX_AGENTS];
   int                      retry_waiting    [  MAX_AGENTS]                        [           2];
   int                      grant_waiting    [  MAX_AGENTS]                        [           2];
@@ -272,6 +275,17 @@ module lhn_port_monitor
     );
   endfunction
 
+  // MESSAGES TO AN AGENT THAT IS OUT
+  // Out comes only when the slice has no message left for the agent, so from the
+  // test's view of AGENT_OUT until AGENT_EN is set again nothing may go to it.
+  function automatic void message_to(int agent, string what);
+    message_at[agent] = cycle_count;
+    if (lhn_home_agent_status(agent) == 2)
+      fail($sformatf(
+           "%s to agent %0d, which the test saw out at cycle %0d", what, agent, out_seen_at[agent]
+           ));
+  endfunction
+
   // RETRY QUEUE SEEN AT THE PORTS
   int retry_queue[$];  // agent * 2 + class, first-retry order
   int retries_pending;
@@ -313,8 +327,11 @@ module lhn_port_monitor
         ack_txn[a][h] = '0;
         write_txn[a][h] = '0;
       end
-      open_count[a] = 0;
+      open_count[a]  = 0;
       req_credits[a] = 0;
+      out_seen_at[a] = -1;
+      message_at[a]  = -1;
+      for (int t = 0; t < TXNS; t++) response_at[a][t] = -1;
       retry_waiting[a][0] = 0;
       retry_waiting[a][1] = 0;
       grant_waiting[a][0] = 0;
@@ -868,6 +885,7 @@ module lhn_port_monitor
            ));
       return;
     end
+    message_to(a, "request credit");
     if (req_credits[a] >= REQ_CREDITS)
       fail($sformatf("request credit returned to agent %0d beyond its %0d", a, REQ_CREDITS));
     else req_credits[a]++;
@@ -1013,6 +1031,7 @@ module lhn_port_monitor
       fail($sformatf("response to agent %0d, outside the %0d agents", q, NUM_AGENTS));
       return;
     end
+    message_to(q, rsp_out_flit.opcode.name());
 
     if (rsp_out_flit.opcode == RSP_CREDIT_GRANT) begin
       if (rsp_out_flit.txn != '0 || rsp_out_flit.htrk != '0 || rsp_out_flit.state != ST_I)
@@ -1031,6 +1050,7 @@ module lhn_port_monitor
       fail($sformatf("response opcode %0d", rsp_out_flit.opcode));
       return;
     end
+    response_at[q][t] = cycle_count;
 
     r = requests[q][t];
     if (!r.open) begin
@@ -1168,6 +1188,7 @@ module lhn_port_monitor
       fail($sformatf("CompData to agent %0d, outside the %0d agents", q, NUM_AGENTS));
       return;
     end
+    message_to(q, "CompData");
     r = requests[q][t];
     if (!r.open) begin
       fail($sformatf("CompData to agent %0d txn %0d, which has no request outstanding", q, t));
@@ -1769,6 +1790,21 @@ module lhn_port_monitor
   function automatic void agent_out(int agent);
     void'(lhn_home_agent_out(agent));
     req_credits[agent] = 0;
+    out_seen_at[agent] = cycle_count;
+  endfunction
+
+  // Port cycles of the last message to an agent and of the last response to one of its
+  // requests, -1 when none
+  function automatic longint last_message_at(int agent);
+    return message_at[agent];
+  endfunction
+
+  function automatic longint last_response_at(int agent, int txn);
+    return response_at[agent][txn];
+  endfunction
+
+  function automatic longint out_seen_cycle(int agent);
+    return out_seen_at[agent];
   endfunction
 
   // An idle agent in removal whose bit was set again: its credits go when it is out,

@@ -904,6 +904,7 @@ task automatic run_test(string name);
     "dma_same_id_held": t_dma_same_id_held();
     "last_tracker_resend": t_last_tracker_resend();
     "removal_late_evict": t_removal_late_evict();
+    "removal_evict_held": t_removal_evict_held();
     "cex_resend_fresh": t_cex_resend(0);
     "cex_resend_held": t_cex_resend(1);
     "cex_same_id_evict": t_cex_same_id();

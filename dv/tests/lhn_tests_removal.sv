@@ -62,3 +62,119 @@ task automatic t_removal_late_evict();
   check(agents[victim].dropped == dropped0, $sformatf(
         "%0d late Evicts of the agent dropped", agents[victim].dropped - dropped0));
 endtask
+
+// DIRECTED: AN EVICT HELD BEHIND A DMA WRITE AT THE END OF THE WALK
+// Agent 1 holds line L in E and is removed. Its walk's SnpUnique for L is held at
+// the agent, a DMA full-line write to L queues behind it with memory holding AW and W,
+// and the agent's Evict of L queues behind the write. The walk ends when the agent
+// answers, but the Evict still waits for the write's B, so the agent may go out only
+// after its Comp.
+task automatic t_removal_evict_held();
+  int victim = 1;
+  line_t line = plain_line(940);
+  line_data_t value = dma_random_value();
+  lhn_dma_burst write;
+  lhn_request eviction;
+  logic [31:0] out;
+  logic [31:0] removing;
+  logic [31:0] maint;
+  int first;
+  int waited;
+  longint snoop_at;
+  longint answer_at;
+  longint walk_end_at;
+  longint release_at = -1;
+  longint out_at = -1;
+  longint comp_at;
+  bit hold_checked = 0;
+
+  u_mem.read_latency = $urandom_range(60, 10);
+  do_request(victim, REQ_READ_SHARED, line);
+  expect_state(victim, line, ST_E, "ReadShared miss before the removal");
+
+  // WALK HELD ON THE AGENT
+  agents[victim].hold_snoops = 1;
+  first = walk_snoops.size();
+  remove_now(32'h1 << victim, "evict_held");
+  wait_walk_snoop(first, victim, "evict_held");
+  snoop_at = cycle;
+  if (walk_snoops.size() > first)
+    check(walk_snoops[first].line == line && walk_snoops[first].opcode == SNP_UNIQUE, $sformatf(
+          "evict_held: walk snoop %0d for line %h, SnpUnique for %h expected",
+          walk_snoops[first].opcode,
+          walk_snoops[first].line,
+          line
+          ));
+
+  // DMA WRITE HELD AT MEMORY
+  u_mem.stall_aw = 1;
+  u_mem.stall_w = 1;
+  write = u_dma.write_line(0, 8'd2, line, value);
+  waited = 0;
+  while (!write.addr_done || write.w_beats < write.beats()) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 200, "evict_held: DMA write accepted")) break;
+  end
+  wait_cycles(4);
+
+  // EVICT BEHIND THE WRITE
+  eviction = agents[victim].start_eviction(line);
+  waited   = 0;
+  while (eviction.port_time < 0 || agents[victim].credits < REQ_CREDITS) begin
+    @(posedge clk);
+    if (waited_too_long(waited, 200, "evict_held: request credit of the Evict")) break;
+  end
+  while (cycle < snoop_at + 70) @(posedge clk);
+  agents[victim].hold_snoops = 0;
+  answer_at = cycle;
+
+  // END OF THE WALK, MEMORY STILL HELD
+  waited = 0;
+  do begin
+    apb_read(REG_MAINT_STATUS, maint);
+    if (waited_too_long(waited, 200, "evict_held: end of the walk")) break;
+  end while (maint[1]);
+  walk_end_at = cycle;
+
+  // AGENT_OUT POLLED UNTIL OUT, MEMORY RELEASED 400 CYCLES AFTER THE WALK
+  forever begin
+    apb_read(REG_AGENT_OUT, out);
+    apb_read(REG_AGENT_REMOVING, removing);
+    if (out[victim]) begin
+      out_at = cycle;
+      agents[victim].credits = 0;
+      u_mon.agent_out(victim);
+      check(!removing[victim], "evict_held: agent shown out and then still in AGENT_REMOVING");
+      break;
+    end
+    check(removing[victim], "evict_held: agent neither out nor in AGENT_REMOVING");
+    if (release_at < 0 && cycle - walk_end_at >= 400) begin
+      hold_checked = 1;
+      u_mem.stall_aw = 0;
+      u_mem.stall_w = 0;
+      release_at = cycle;
+    end
+    if (cycle - walk_end_at > 20000) begin
+      tb_error("evict_held: agent not out 20000 cycles after its walk");
+      break;
+    end
+    wait_cycles(2);
+  end
+  u_mem.stall_aw = 0;
+  u_mem.stall_w = 0;
+  comp_at = u_mon.last_response_at(victim, int'(eviction.txn));
+  $display(
+      "removal: walk snoop at %0d, answer at %0d, walk ended at %0d, memory released at %0d, AGENT_OUT read at %0d, Evict Comp at port cycle %0d, out taken at port cycle %0d",
+      snoop_at, answer_at, walk_end_at, release_at, out_at, comp_at, u_mon.out_seen_cycle(victim));
+  check(hold_checked, "evict_held: agent out while its Evict waited behind the held DMA write");
+  check(comp_at >= 0 && comp_at < u_mon.out_seen_cycle(victim),
+        "evict_held: the Evict had no Comp when AGENT_OUT showed the agent");
+
+  // ENABLED AGAIN
+  wait_idle();
+  check(write.done_cycle >= 0, "evict_held: the DMA write got no B");
+  expect_memory(line, "evict_held: line after the DMA write");
+  agents[victim].reset_requests();
+  enable_again(32'h1 << victim);
+  do_request(victim, REQ_READ_SHARED, line);
+endtask

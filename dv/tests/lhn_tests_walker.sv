@@ -1855,6 +1855,20 @@ task automatic removal_busy_edge(int agent, int limit, string what);
         "%s: removal_busy and AGENT_FLUSH_WAIT do not change in one cycle", what));
 endtask
 
+// One held snoop of an agent answered, the others kept
+function automatic bit answer_held_snoop(int agent, line_t line);
+  foreach (agents[agent].snoop_q[i]) begin
+    if (agents[agent].snoop_q[i].flit.line != line) continue;
+    agents[agent].answer_snoop(agents[agent].snoop_q[i].flit);
+    agents[agent].snoop_q.delete(i);
+    return 1;
+  end
+  return 0;
+endfunction
+
+// The waiting agent's WriteBack of its quarantined line snoops every agent under unknown
+// presence, and holder keeps that answer with those of the flush. The agent must stay
+// in removal after AGENT_FLUSH_DONE until the WriteBack has its Comp.
 task automatic t_walk_removal_busy();
   int victim = 5;
   int holder = 13;
@@ -1866,6 +1880,12 @@ task automatic t_walk_removal_busy();
   walk_pairs_t pairs;
   int first;
   longint since;
+  longint comp_at = -1;
+  longint out_at;
+  logic [31:0] out;
+  logic [31:0] removing;
+  bit answered;
+  lhn_request eviction;
   logic [31:0] maint;
   make_dirty(victim, lost);
   quarantine_line(lost);
@@ -1915,9 +1935,39 @@ task automatic t_walk_removal_busy();
   since = cycle;
   while (agents[victim].resident() != 0 && cycle - since < 2000) @(posedge clk);
   check(agents[victim].resident() == 0, "the waiting agent holds lines after its flush");
+  eviction = agents[victim].pend.exists(lost) ? agents[victim].pend[lost] : null;
+  check(eviction != null, "the WriteBack of the quarantined line was not sent");
   wait_cycles(100);
   apb_write(REG_AGENT_FLUSH_DONE, 32'h1 << victim);
+
+  // its WriteBack waits for the held answer of holder, so the agent stays in removal
+  since = cycle;
+  while (cycle - since < 400) begin
+    apb_read(REG_AGENT_OUT, out);
+    apb_read(REG_AGENT_REMOVING, removing);
+    if (!out[victim] && removing == ((32'h1 << victim) | (32'h1 << late))) continue;
+    tb_error($sformatf(
+             "WriteBack held on another agent's answer: AGENT_OUT %h, AGENT_REMOVING %h %0d cycles after AGENT_FLUSH_DONE",
+             out,
+             removing,
+             cycle - since
+             ));
+    break;
+  end
+  check(agents[victim].pend.exists(lost),
+        "the WriteBack of the quarantined line was answered before holder's answer");
+
+  // holder answers the WriteBack's snoop alone, the flush stays held
+  answered = answer_held_snoop(holder, lost);
+  check(answered, "holder got no snoop for the quarantined line");
   wait_agent_out(victim, 2000);
+  out_at = u_mon.out_seen_cycle(victim);
+  if (eviction != null) comp_at = u_mon.last_response_at(victim, int'(eviction.txn));
+  check(comp_at >= 0 && comp_at < out_at, $sformatf(
+        "the WriteBack of the waiting agent answered at port cycle %0d, out seen at %0d",
+        comp_at,
+        out_at
+        ));
   expect_reg(REG_AGENT_REMOVING, 32'hFFFF_FFFF, 32'h1 << late,
              "waiting agent out during the flush");
   expect_reg(REG_MAINT_STATUS, 32'h7, 32'h5, "waiting agent out during the flush");
