@@ -87,6 +87,7 @@ task automatic t_removal_evict_held();
   longint out_at = -1;
   longint comp_at;
   bit hold_checked = 0;
+  bit left_between = 0;
 
   u_mem.read_latency = $urandom_range(60, 10);
   do_request(victim, REQ_READ_SHARED, line);
@@ -147,7 +148,10 @@ task automatic t_removal_evict_held();
       check(!removing[victim], "evict_held: agent shown out and then still in AGENT_REMOVING");
       break;
     end
-    check(removing[victim], "evict_held: agent neither out nor in AGENT_REMOVING");
+    // An agent that goes out between the two reads shows out in the next round.
+    check(removing[victim] || !left_between,
+          "evict_held: agent neither out nor in AGENT_REMOVING in two rounds");
+    left_between = !removing[victim];
     if (release_at < 0 && cycle - walk_end_at >= 400) begin
       hold_checked = 1;
       u_mem.stall_aw = 0;
