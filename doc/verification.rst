@@ -54,6 +54,8 @@ The port monitor's return of the grant of a dropped resend and the assertion a_o
 
 The first form of the fix also waited for the agent's trackers, and walker_removal_busy_flush_wait failed on it: the agent was not out 2,000 cycles after AGENT_FLUSH_DONE, because its Evict's tracker waited for the held answer of another agent. Out now waits for the snoop unit and ingress only (design description, Walker). On that RTL we ran the quick build (LHN_TB_OPT=-O0, no coverage) of every walker and removal row, dr10_snoop_latency, pr1_pass_rate_evict, pr3_last_tracker_resend, the four cex rows and random_adm_stress_small_removal_6, and all 29 passed. unit_walker, with the new case of a late request at AGENT_FLUSH_DONE, passed, and it failed on the walker from before this change. The tracker proof of make formal passed. M97, whose line changed with the rule, was killed again under ``dv/mutants/run.sh``, by a_out_quiet at time 14,925 in removal_late_evict. Digests were not compared with earlier runs.
 
+The interface specification has since changed that rule: an agent goes out only when the slice has no message left to send it, so a WriteBack or Evict that a tracker serves keeps it in removal. The home model and the port monitor now check this at every AGENT_OUT that a test sees (see `Removal and filter errors`_), walker_removal_busy_flush_wait expects the agent to stay in removal until its WriteBack's Comp, and removal_evict_held was added. Both failed on the RTL whose out waited for the snoop unit and ingress only. On the RTL that also waits for the agent's trackers we ran 40 rows with ``dv/run_tests.sh`` at -O1 without coverage: every removal_*, walker_* and flush_* row, dr5_removal_retry, dr6_ue_removal, sr5_removal_quarantine, comp_err_removal, cex3_removal_grant, random_removal_1, random_removal_2, random_removal_ue_1, random_removal_ue_3, random_adm_stress_small_removal_6, victim_flag_view_removal and adm_age_reset. 39 passed. removal_evict_held failed on its own check, because the agent went out between its reads of AGENT_OUT and AGENT_REMOVING. The test now accepts that for one round, and it then passed. unit_model passed.
+
 The testbench takes the filter size, the agent count and the tracker count from the defines LHN_FILTER_SETS, LHN_NUM_AGENTS and LHN_NUM_TRACKERS (4,096, 32 and 128 by default) and passes them to the slice, the agents, the mesh, the port monitor, the inclusion checker and the reference model. ``dv/run_tests.sh`` builds one testbench for each distinct ``+sets``, ``+agents`` and ``+trackers`` of the test list, and a test fails at once on a testbench built for other counts.
 
 Every test starts from random initial state. The testbench is built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2`` and ``+verilator+seed`` at the test's seed, so every variable without an initializer, flops and RAM words of the slice included, starts from a value drawn from that seed and becomes known only through reset or a write. A run from zeros would hide a read before the first write, because an all-zero word is a valid SECDED code word and an Invalid filter entry. The unit benches start the same way, each on its own seed (seed 1 for the set-index bench, which takes none). The checks bound to the RAM wrappers hold from the second clock edge on, in reset too, because the wrappers have no reset and the first edge samples flops of their callers that no reset has reached yet.
