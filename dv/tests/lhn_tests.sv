@@ -802,6 +802,7 @@ endtask
 `include "lhn_tests_config.sv"
 `include "lhn_tests_candidates.sv"
 `include "lhn_tests_removal.sv"
+`include "lhn_tests_removal_rand.sv"
 `include "lhn_tests_cex.sv"
 
 // DISPATCH
@@ -904,6 +905,7 @@ task automatic run_test(string name);
     "dma_same_id_held": t_dma_same_id_held();
     "last_tracker_resend": t_last_tracker_resend();
     "removal_late_evict": t_removal_late_evict();
+    "removal_prompt_out": t_removal_prompt_out();
     "cex_resend_fresh": t_cex_resend(0);
     "cex_resend_held": t_cex_resend(1);
     "cex_same_id_evict": t_cex_same_id();
