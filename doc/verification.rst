@@ -766,7 +766,9 @@ Planted faults in the tests
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the RTL and runs the row's test on that copy. The rows are deliberate test bugs and never reach the design. A row is killed only when the testbench itself fails (a check, an assertion or the cycle watchdog), never on a build error or a wall-clock time-out. Most rows were drawn at random by ``dv/mutants/draw.sh``.
 
-The table holds 90 rows, 44 of them in control logic and 46 in data paths. One row, M25, is waived in ``dv/mutants/waivers.tsv`` with its reason, and every other row must be killed.
+The table holds 91 rows, 45 of them in control logic and 46 in data paths. One row, M25, is waived in ``dv/mutants/waivers.tsv`` with its reason. One row, M97, is listed with its reason in ``dv/mutants/equivalent.tsv`` as equivalent to the design, and every other row must be killed.
+
+A row listed as equivalent runs no test. ``dv/mutants/run.sh`` applies it to a copy of the RTL as for any other row, and ``dv/mutants/eqy.sh`` then proves with eqy that the row's unit in the copy equals the unit in the design. The unit is read as synthesis reads a layout unit, once at the layout size (256 sets, 8 agents, 32 trackers) and once at full size. Only its ports and registers keep their names, so eqy matches the two at the registers and proves the logic between them for every register state, reachable or not. The row counts as equivalent only when both proofs pass in that run. A failed or undecided proof, a crash or a missing eqy leaves it not decided, which fails make mutants as a survivor does. The report counts the equivalent rows apart (for example ``mutants: 1 killed, 0 survived, 0 waived, 1 equivalent, 0 not decided``).
 
 A row that names several top-level tests runs them one at a time, in the order of the table, and the first test that fails kills the row. The tests after it are not run, and the report names them after the kill (for example ``M30 killed by miss_mesi (211 s), not run: ru_shared_mesi``). A time-out or a crash of one test is no kill, so the next test still runs, and such an outcome is reported only when no later test fails. The report ends with the CPU time of the copies, split into builds and test runs.
 
@@ -785,7 +787,7 @@ M88 to M91 were written by hand for checks that had not yet been shown to fail: 
 
 M93, M95 and M96 came with retry_grant_hold and atomic_credits_out. M93 adds ``short_low`` to the grant condition of ingress, so that a grant fires only while fewer than eight general trackers are free, and M95 and M96 are M80 and M81 run against atomic_credits_out. We ran them with ``dv/mutants/run.sh`` in the same way, after both tests had passed on the unchanged RTL of that run, and ran the copies of M95 and M96 on with a raised error limit (``+verilator+error+limit``) to see what the ports show after the assertion. M79 was run against atomic_credits_out as well and survived, because nothing in that test makes the tracker's RSP-out turn show at the ports, so it stays with fairness_retry and a_msg_turn, and its copy is not in the table.
 
-M97 came with removal_late_evict and the fix of the removal hang (design description, Walker). It takes the walker's wait for ingress out of the cycle in which an agent goes out, and leaves ingress's return of the grant of a resend from an agent that is out in place. Like M79 to M81 it is now killed first by an assertion that restates the rule (a_out_quiet), and the test's own checks kill it without that assertion. No row covers that return, because no test delivers a flit in the cycles by which the view of ingress lags the walker.
+M97 came with removal_late_evict and the fix of the removal hang (design description, Walker). It drops the ingress term from the walker's out condition and leaves ingress's return of the grant of a resend from an agent that is out in place. The out condition also takes the agent's idle count, which needs ingress to hold nothing of the agent in the same cycle, so the dropped term is implied and M97 is equivalent to the design. eqy proves it at both sizes. M102 was written by hand for the idle count instead. It drops that term, so that an agent goes out while a tracker still serves its late request, and unit_walker kills it. Like M79 to M81 it is killed first by an assertion that restates the rule (a_out_quiet), and the bench's own checks kill it without that assertion. No row covers ingress's return of the grant, because no test delivers a flit in the cycles by which the view of ingress lags the walker.
 
 .. list-table::
    :header-rows: 1
@@ -828,9 +830,13 @@ M97 came with removal_late_evict and the fix of the removal hang (design descrip
      - atomic_credits_out
      - killed by a_atomic_offer at about cycle 4,541, some 20 cycles after the Atomics were sent. Run on with a raised error limit, no Atomic GoWrite leaves, the test's own check reports at cycle 6,519 that 13 were never out at once, and the cycle watchdog stops the test at cycle 27,526
    * - M97
-     - an agent in out wait goes out while ingress still holds its late Evict, as before the removal fix
-     - removal_late_evict
-     - killed by a_out_quiet of the walker checker at time 14,675, when agent 1 goes out with its retried Evict in ingress. Run before that assertion was added, the test's own checks killed it: agent 1 was out when its walk ended, and three of its late Evicts were dropped. Its resends returned their grants, so the closing flush completed and the watchdog did not fire. With the port monitor from before it let such a resend return its grant, the monitor also reported the reads of agents 2 to 5 as admitted with a grant awaiting its resend
+     - the out condition of an agent in out wait leaves out the ingress term, which the idle count in the same condition already implies
+     - removal_late_evict (not run, the row is proved)
+     - equivalent. eqy proved the walker of the copy equal to the design's at the layout size and at full size, both proofs in one run (86 s for the row) of ``dv/mutants/run.sh`` on M97 and M102
+   * - M102
+     - the out condition leaves out the idle count, so an agent goes out while a tracker still serves its late request
+     - unit_walker
+     - killed by a_out_quiet of the walker checker at time 135,275, in the same run. In a copy that also lacks a_out_quiet and a_out_prompt, which is not in the table, the bench's own checks fail at cycle 13,525, where agent 4 is out and the reference has no agent out, and then report it out while a tracker serves its late request
 
 M93 was first tried against retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota, and it survived all of them. A queued pair is granted in the cycle a tracker frees, and fresh requests wait behind the queue, so eight trackers are free while a pair waits only when its grant is held back while they free. retry_grant_hold builds that case with an earlier grant on the pair's set that awaits its resend, and kills M93. The other way to hold a grant back, the DMA turn, still has no such test.
 

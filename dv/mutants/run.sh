@@ -24,6 +24,7 @@ build=$(realpath -m "$1")
 shift
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
+equivalents=dv/mutants/equivalent.tsv
 [[ -s $table ]] || { echo "mutant table missing or empty"; exit 1; }
 mkdir -p "$build"
 
@@ -154,13 +155,9 @@ copy_tree() {
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$1"/
 }
 
-# ONE MUTANT
-run_mutant() {
-  local id=$1 file=$2 old=$3 new=$4 test_name=$5
-  local copy=$build/$id outcome start=$SECONDS
-
-  copy_tree "$copy"
-  if ! python3 - "$copy/$file" "$old" "$new" <<'PY'; then
+# The row's line must occur exactly once in its file.
+apply_row() {
+  python3 - "$1" "$2" "$3" <<'PY'
 import sys
 path, old, new = sys.argv[1:4]
 lines = open(path).read().split('\n')
@@ -170,6 +167,15 @@ if len(hits) != 1:
 lines[hits[0]] = new
 open(path, 'w').write('\n'.join(lines))
 PY
+}
+
+# ONE MUTANT
+run_mutant() {
+  local id=$1 file=$2 old=$3 new=$4 test_name=$5
+  local copy=$build/$id outcome start=$SECONDS
+
+  copy_tree "$copy"
+  if ! apply_row "$copy/$file" "$old" "$new"; then
     printf '%s\tline-gone\t%s\n' "$id" "$test_name" >"$copy/outcome"
     return
   fi
@@ -195,6 +201,29 @@ PY
     find "$copy/build" -name '*.log' -exec cp {} "$copy/logs/" \;
     rm -rf "$copy/build"
   fi
+}
+
+# PROVED EQUIVALENT
+# A row in the table of proved equivalents runs no test. It is equivalent only
+# when eqy proves its copy equal to the design in this run, at both sizes.
+# A failed or undecided proof, a crash or a missing tool leaves it not decided.
+prove_mutant() {
+  local id=$1 file=$2 old=$3 new=$4 test_name=$5
+  local copy=$build/$id outcome start=$SECONDS
+
+  copy_tree "$copy"
+  if ! apply_row "$copy/$file" "$old" "$new"; then
+    printf '%s\tline-gone\t%s\n' "$id" "$test_name" >"$copy/outcome"
+    return
+  fi
+
+  if bash dv/mutants/eqy.sh "$root" "$copy" "$file" "$copy/eqy" >"$copy/eqy.log" 2>&1; then
+    outcome=equivalent
+  else
+    outcome=eqy-failed
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$outcome" "$test_name" >"$copy/outcome"
+  echo $((SECONDS - start)) >"$copy/seconds"
 }
 
 # SELECTED ROWS
@@ -227,7 +256,14 @@ passed_before() {
     grep -qx "PASS $1" "$results"
 }
 
-mapfile -t tests < <(printf '%s\n' "${row_test[@]}" | tr ',' '\n' | sort -u)
+# The tests of a proved row are not run, so they need no baseline.
+proved() {
+  grep -q "^$1	" "$equivalents" 2>/dev/null
+}
+
+mapfile -t tests < <(for id in "${ids[@]}"; do
+  proved "$id" || echo "${row_test[$id]}"
+done | tr ',' '\n' | sort -u)
 base_units=()
 base_top=()
 reused=()
@@ -282,6 +318,11 @@ for pass in unit top; do
       printf '%s\twaived\t%s\n' "$id" "${row_test[$id]}" >"$build/$id.waived"
       continue
     fi
+    if proved "$id"; then
+      prove_mutant "$id" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}" "${row_test[$id]}" &
+      throttle
+      continue
+    fi
     run_mutant "$id" "${row_file[$id]}" "${row_old[$id]}" "${row_new[$id]}" "${row_test[$id]}" &
     throttle
   done
@@ -331,6 +372,8 @@ while IFS=$'\t' read -r id outcome test_name; do
       ;;
     survived) echo "$id SURVIVED $test_name ($seconds s)" ;;
     waived) echo "$id waived" ;;
+    equivalent) echo "$id equivalent, proved by eqy ($seconds s)" ;;
+    eqy-failed) echo "$id not decided (eqy proof failed), see $build/$id/eqy.log" ;;
     *) echo "$id not decided ($outcome, not a kill), see $build/$id/run.log" ;;
   esac
 done <"$results"
@@ -338,8 +381,9 @@ done <"$results"
 killed=$(grep -c '	killed	' "$results")
 survived=$(grep -c '	survived	' "$results")
 waived=$(grep -c '	waived	' "$results")
-other=$((${#ids[@]} - killed - survived - waived))
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided"
+equivalent=$(grep -c '	equivalent	' "$results")
+other=$((${#ids[@]} - killed - survived - waived - equivalent))
+echo "mutants: $killed killed, $survived survived, $waived waived, $equivalent equivalent, $other not decided"
 
 # CPU TIME
 # The copies' builds and test runs as their runners report them, and the
