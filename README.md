@@ -216,7 +216,7 @@ The make test figures are from the test stage of one .ci/run on commit edfcf83 (
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst. Both models take in the candidate stages of the tracker, with the give-back and the DMA stage's load order (doc/protocol_check.rst). They do not cover the atomic credits or the port-budget cuts in the tracker.
 
-The planted-fault table (dv/mutants/table.tsv) holds 90 deliberate test bugs, 44 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M25 survives its tests and is waived in dv/mutants/waivers.tsv.
+The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 45 of them in control logic, and doc/verification.rst (Planted faults in the tests) tells how the rows came in. M25 survives its tests and is waived in dv/mutants/waivers.tsv. M97 no longer changes the design, because the term it drops is implied by the walker's idle count, and make mutants proves it equivalent with eqy in every run (dv/mutants/equivalent.tsv).
 
 ## Known issues
 
@@ -242,7 +242,7 @@ Verification gaps:
 - The single-sharer preference of policy 0 is checked where the victim and a single-sharer line of the set were settled 400 cycles before the read and the set was not filled by reads in the last 4,000 cycles. That holds in the victim_policy tests and in random_quiet_mesi and random_quiet_moesi_dct (9 and 14 victims checked), and never in the other random tests. Policy 1's pseudo-random choice is checked only in that it does not always take the single sharer. Four home-model cover points stay at zero (Upgrade from Unique, WriteBack stale while still present, Evict of the Owned owner, WriteData cancelled), because they cannot be reached while the agents keep the agent rules (doc/verification.rst). After a merge of dirty data the reference model names the served partial write by the data written and checks WUSER against that write's strobes, however many partial writes wait on the line. Two waiting writes that would leave the same merged line cannot be told apart, and the model then takes the first. No test builds that case. The testbench agents drop the poison of a fill from their copy, so poisoned dirty data comes only from agents that a test tells to poison their snoop data (dma_merge_poison, dma_stream_stress_*).
 - With 13 atomic credits, atomic_dat_out_starved and atomic_both_out_starved send eight Atomics and do not run the credits out. atomic_credits_out does: with DAT out withheld and the GoWrites reaching the agents 600 cycles late, 13 Atomics hold a GoWrite without their operand for 475 cycles (atomic_credits_out in make test, measured on the coverage build that dv/mutants/run.sh uses as its baseline), a port probe fails when more than 13 do, and six WriteBacks and eight Evicts sent meanwhile get their GoWrite or Comp and complete. The copies of M80 and M81 against it (M95, M96) are still killed first by the assertion a_atomic_offer. Run on with a raised error limit, M96 fails the test's own check that 13 GoWrites go out, and M95 fails in the home model on a stray Comp during the filter sweep, before any Atomic, so its port failure does not come from the credits. A copy with only the mask removed, which is not in the table, is reported by the probe one cycle after the assertion a_atomic_go_with_credit. M79 survives atomic_credits_out and is still killed only by a_msg_turn (fairness_retry). M88 (a CreditGrant that skips the head's agent) is first caught by the RTL assertion a_grant_msg_retried, and the port monitor reports it one cycle later.
 - A grant condition that fires only while fewer than eight trackers are free (M93) survived retry_recovery, retry_headroom, ao3_pair_queued, ao4_resend_order, dr7_grant_in_flight and dma_quota. retry_grant_hold kills it with its own check: an earlier grant on a set, held 400 cycles in the mesh, holds back the next pair of the queue while 16 more trackers free, and after that grant's resend no CreditGrant follows. The other way a grant is held back while trackers free, the DMA turn, has no such test.
-- The hang that random_adm_stress_small_removal_6 showed with the data buffer's DAT-out and memory-write FIFOs at three entries was in the removal of an agent. The agent sent an Evict after it had drained, the Evict got Retry behind a full tracker pool, the agent went out when its walk ended, and ingress dropped the resend that answered the grant without returning the grant's promise and record, which then held every grant and admission (doc/design.rst, Walker). An agent now goes out only while ingress holds nothing of it and the snoop unit owes it no flit, and a resend from an agent that is out returns its grant. removal_late_evict reaches the first change, and M97 in the planted-fault table removes it. The second change acts only on a flit that reaches ingress in the two cycles by which its view lags the walker, which no test builds, so it rests on a reading of the grant records and promises. The FIFOs have three entries again. Out still waits for a late WriteBack or Evict that sits in ingress, which is stricter than the register map's rule (out as soon as no snoop flit is owed); such a request can itself wait behind a full tracker pool on a held snoop answer, and no test builds that case (doc/design.rst, Walker). The per-cut cell figures of the data buffer's area work vary by about 2,000 cells between synthesis runs of the same RTL, so the small cuts are not measured more finely than that.
+- The hang that random_adm_stress_small_removal_6 showed with the data buffer's DAT-out and memory-write FIFOs at three entries was in the removal of an agent. The agent sent an Evict after it had drained, the Evict got Retry behind a full tracker pool, the agent went out when its walk ended, and ingress dropped the resend that answered the grant without returning the grant's promise and record, which then held every grant and admission (doc/design.rst, Walker). An agent now goes out only when neither ingress nor a tracker holds a request of it, the snoop unit owes it no flit and awaits no answer from it, and a resend from an agent that is out returns its grant. removal_late_evict, removal_evict_held and random_removal_prompt_out_\* reach the first change, and M102 in the planted-fault table removes the wait for ingress and the trackers. The second change acts only on a flit that reaches ingress in the two cycles by which its view lags the walker, which no test builds, so it rests on a reading of the grant records and promises. The FIFOs have three entries again. The per-cut cell figures of the data buffer's area work vary by about 2,000 cells between synthesis runs of the same RTL, so the small cuts are not measured more finely than that.
 - The builds with and without coverage points ran one seed as two different tests, because Verilator draws $urandom of every always block from one generator per thread and the coverage points changed the order of the clocked testbench processes within an edge. retry_headroom also failed on that alone: its check that the low-class REQ flit reaches the port first depended on two random mesh delays, so the test now issues the high-class requests once that flit is on the port. The clocked testbench processes now have a generator each (doc/verification.rst, Testbench), and the port monitor prints a digest of every handshake at the ports. On the RTL of the fix, with the FIFOs at three entries, both builds ran 35 top-level tests once (with the C++ compiled mostly at -O0, outside make test): 19 at 4,096 sets, 11 at 16 sets, 2 at 256 sets, 1 at 256 sets with 8 agents and 32 trackers and 2 at 16 sets with 16 agents and 32 trackers, among them random_adm_stress_small_removal_6, retry_headroom and removal_late_evict. Every test passed in both builds with equal digests (doc/verification.rst, Testbench). The full testlist has since run on commit 5843734 in the coverage build of make test only, and random_adm_stress_small_removal_6, retry_headroom and removal_late_evict passed in it.
 - The snoop unit keeps one open data answer per tracker, from an expected idx 0 flit to the same agent's idx 1 flit. A second snooped agent that starts a SnpRespData to the same tracker meanwhile is judged stray, and the tracker then waits for that agent's answer without end. The snoop answers of the interface specification give data from one agent per snoop at most, so legal agents never do this, and no test does it.
 - A bank reader of the data buffer waits at most 40 cycles in a row for its error queue, because a queued flit gives one event a marked word. The databuf_evt proof bounds only the wait of a queue head (20 cycles). The 40-cycle bound is asserted in simulation (a_err_wait_bound), and only unit_databuf drives it with a long stream of events, for DAT out and memory W, where the readers waited at most 15 cycles. The AXI R, atomic and merge readers are not stressed this way.
