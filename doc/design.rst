@@ -108,7 +108,7 @@ Each boundary is a SystemVerilog interface with one modport a side, and lhn_top 
      - DMA candidates and their trackers, write release and read completion, W beats into and R beats out of the buffer.
    * - lhn_csr_if
      - regs, walker, all
-     - Modes, init_done, tracker occupancy, the error-event ports (see `Registers and maintenance`_), the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker, and the agents that the snoop unit still owes flits.
+     - Modes, init_done, tracker occupancy, the error-event ports (see `Registers and maintenance`_), the quarantine flag, and the removal state of every agent with the drain views of ingress and the tracker, and the agents that the snoop unit still owes flits or whose answers it expects.
    * - lhn_maint_if
      - regs, walker
      - Maintenance controls written by software (AGENT_EN, flush, scrub, read window) and the walker's status.
@@ -796,7 +796,7 @@ The walker steps through a set way by way: after a way was taken the next pass s
 
 Evicting ways are skipped because their back-invalidation snoops every holder. A flush therefore leaves the line that such a back-invalidation installs, which is a line allocated during the flush. Quarantined ways cannot be walked, because their line is unknown.
 
-Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is idle in a cycle in which neither ingress nor the tracker holds anything of it, and drained when it has been idle in four cycles in a row, because both views lag the pipeline by up to two cycles and a request between them shows in neither. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of U. It becomes out in the first cycle in which the snoop unit owes it no flit and it has been idle in four cycles in a row, as for the drain. The idle count runs through every step of the removal, so an agent that stayed idle through its round goes out in the first cycle of out wait. A decision taken at P5 in the cycle before out wait is offered to the snoop unit in the first cycle of out wait, where the owed view already counts it, so no decision that names the agent can reach the snoop unit after it is out. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, so an agent that is out is never snooped.
+Removal keeps six bits an agent: removing, drained, walking, flush wait, out wait and out. Removing is set one cycle after AGENT_EN is cleared. The agent is idle in a cycle in which neither ingress nor the tracker holds anything of it, and drained when it has been idle in four cycles in a row, because both views lag the pipeline by up to two cycles and a request between them shows in neither. Ingress reports the credited buffer, the resend slots, the input register, queued retries and grants that wait for a resend. The tracker reports an agent that holds a general tracker, from a registered OR over the tracker table. After the round the removal is done when the filter's quarantine flag is clear, and otherwise it waits for AGENT_FLUSH_DONE. The flag is complete at that point, because the round has read every set. A done agent moves to out wait, which takes it out of U. It becomes out in the first cycle in which the snoop unit neither owes it a flit nor expects an answer from it, and it has been idle in four cycles in a row, as for the drain. The idle count runs through every step of the removal, so an agent that stayed idle through its round goes out in the first cycle of out wait. A decision taken at P5 in the cycle before out wait is offered to the snoop unit in the first cycle of out wait, where the owed view already counts it, so no decision that names the agent can reach the snoop unit after it is out. The snoop unit counts the flits queued for each agent (up to 128, one a tracker) and reports an agent as owed while its count or the job offered in that cycle is non-zero, or while a tracker expects its answer. The expected answers come from a register that takes the OR over the answer table together with the targets of the job offered in the cycle before. The job's targets are needed because its first flit can leave in the offer cycle without raising a count, and the answer table shows the job only from the next cycle. The view therefore has no gap at a job's start and clears one cycle after the last answer, which only delays out. An agent that is out is never snooped, and no agent goes out while a snoop sent to it is unanswered. lhn_snoop_chk asserts the view with that one-cycle lag, and the snoop proof holds it against the expected answers of its reference.
 
 The agent may still send a WriteBack or Evict after it has drained, and the slice serves it while the agent is in removal. Its Comp must reach the agent before the agent is out, and this is why out waits for ingress and the trackers. Such a request can outlast the round in several ways. It can wait in its tracker behind a back-invalidation of the walk or a DMA write on its line, or for another agent's answer to an unknown-presence snoop. It can also wait at its ingress head behind a full tracker pool, get Retry and then wait for a grant. AGENT_FLUSH_DONE therefore leaves the agent in out wait while its Evict waits on a held snoop answer, and the agent goes out a few cycles after that Evict's Comp. Once the agent has drained, ingress refuses its other requests, so every general tracker of an agent in out wait serves a WriteBack or Evict, which the tracker checker asserts (a_out_wait_write_evict). The walker checker keeps its own history of both views and asserts the out rule (a_out_prompt, a_out_quiet).
 
@@ -1842,7 +1842,7 @@ The arrays of the data buffer and the memory port are written and read a row at 
 Three arrays must stay in flops because they are read whole or at several rows a cycle:
 
 * The hazard line CAM (5,376 flops) compares the inserted line with all 128 entries in P2. The next and previous pointers (1,792 flops) are read and written at the rows of a release, an unlink and a link in one cycle.
-* The snoop unit's expected-answer vectors (4,096 flops) are read at two rows a cycle, for the RSP answer and for the DAT answer, and written at up to three, because a job can start on a third tracker in the same cycle. Every answer also reads whether its row becomes empty.
+* The snoop unit's expected-answer vectors (4,096 flops) are read at two rows a cycle, for the RSP answer and for the DAT answer, and written at up to three, because a job can start on a third tracker in the same cycle. Every answer also reads whether its row becomes empty, and every row goes into the OR of the owed view in every cycle.
 * The snoop unit's kept-copy vectors (4,096 flops) are read, ORed and written at the two answer rows and cleared at the row of a new job, and read at the reported row. Kept as two arrays, one per answer channel, each would be 128 x 32 bits, exactly at the macro limit, and stay in flops.
 
 The job table of the snoop unit (128 jobs) is written at P6 and read a job at a time, so it is already a lhn_ram_1r1w macro.

@@ -1,4 +1,4 @@
-// Proof harness for lhn_snoop: each answer counted once, data answers whole, done after the last answer and within its bound, stray answers logged once.
+// Proof harness for lhn_snoop: each answer counted once, data answers whole, done after the last answer and within its bound, stray answers logged once, and an agent owed while its answer is expected.
 module lhn_snoop_fv
   import lhn_pkg::*;
 #(
@@ -253,6 +253,17 @@ module lhn_snoop_fv
         assert (csr.err_snoop_dat.code == ERR_UNEXPECTED && csr.err_snoop_dat.agent == dat_src_q &&
                 csr.err_snoop_dat.trk == TRK_W'(dat_trk_q));
       end
+    end
+  end
+
+  // AGENTS OWED WHILE AN ANSWER IS EXPECTED
+  agents_t ref_expected;
+
+  always_comb begin
+    ref_expected = '0;
+    for (int t = 0; t < int'(N); t++) ref_expected |= ref_wait[t];
+    if (started && rst_n) begin
+      a_expected_owed : assert ((ref_expected & ~csr.agent_snp_owed) == '0);
     end
   end
 

@@ -13,7 +13,7 @@ interface lhn_csr_if;
   logic         [MAX_AGENTS-1:0] agent_ingress_busy;  // buffered, retried or granted requests
   logic         [MAX_AGENTS-1:0] agent_trk_busy;  // holds a general tracker
   logic         [MAX_AGENTS-1:0] agent_unknown;  // snooped on unknown presence
-  logic         [MAX_AGENTS-1:0] agent_snp_owed;  // snoop flits offered or queued, not sent yet
+  logic         [MAX_AGENTS-1:0] agent_snp_owed;  // snoop flits not sent or answers not in yet
 
   // ERROR EVENTS, ONE PORT A SOURCE
   lhn_err_evt_t                  err_ingress;

@@ -212,13 +212,15 @@ module lhn_snoop
     end
   end
 
-  // FLITS OWED TO EACH AGENT
+  // FLITS AND ANSWERS OWED TO EACH AGENT
   // The walker holds an agent back from out while it has flits queued here or
-  // in the job offered this cycle. A job has at most one flit per agent and a
-  // tracker has one job at a time, so a count stays at or below NUM_TRACKERS.
+  // in the job offered this cycle, or while a tracker still expects its
+  // answer. A job has at most one flit per agent and a tracker has one job at
+  // a time, so a count stays at or below NUM_TRACKERS.
   logic [    OWED_W-1:0] owed     [MAX_AGENTS];
   logic [MAX_AGENTS-1:0] owed_add;
   logic [MAX_AGENTS-1:0] owed_sub;
+  logic [MAX_AGENTS-1:0] expected;
 
   assign owed_add = snp.job_valid ? snp.job_targets : '0;
   assign owed_sub = send ? (MAX_AGENTS'(1) << send_tgt) : '0;
@@ -234,7 +236,7 @@ module lhn_snoop
       end
     end
 
-    assign csr.agent_snp_owed[a] = owed[a] != '0 || owed_add[a];
+    assign csr.agent_snp_owed[a] = owed[a] != '0 || owed_add[a] || expected[a];
   end
 
   // ANSWER REGISTERS
@@ -456,6 +458,27 @@ module lhn_snoop
           if (rsp.fwd_dirty) fwd_dirty[t] <= 1'b1;
         end
       end
+    end
+  end
+
+  // ANSWERS EXPECTED PER AGENT
+  // The OR over the trackers is registered for timing. The offered job's
+  // targets are registered with it, because its first flit is sent in the
+  // offer cycle and leaves no count for that agent while the answer table is
+  // loading. The view clears one cycle after the last answer, which only
+  // delays out.
+  logic [MAX_AGENTS-1:0] expected_any;
+
+  always_comb begin
+    expected_any = '0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) expected_any |= waiting[t];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected <= '0;
+    end else begin
+      expected <= expected_any | owed_add;
     end
   end
 

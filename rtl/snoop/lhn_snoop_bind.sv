@@ -23,6 +23,7 @@ bind lhn_snoop lhn_snoop_chk #(
     .owed_add        (owed_add),
     .owed_sub        (owed_sub),
     .owed            (owed),
+    .snp_owed        (csr.agent_snp_owed),
     .waiting         (waiting),
     .rsp_hit         (rsp_hit),
     .rsp_htrk        (rsp.htrk),

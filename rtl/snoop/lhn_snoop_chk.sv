@@ -25,6 +25,7 @@ module lhn_snoop_chk
     input logic         [            MAX_AGENTS-1:0] owed_add,
     input logic         [            MAX_AGENTS-1:0] owed_sub,
     input logic         [$clog2(NUM_TRACKERS+1)-1:0] owed            [  MAX_AGENTS],
+    input logic         [            MAX_AGENTS-1:0] snp_owed,
     input logic         [            MAX_AGENTS-1:0] waiting         [NUM_TRACKERS],
     input logic                                      rsp_hit,
     input logic         [                 TRK_W-1:0] rsp_htrk,
@@ -99,6 +100,30 @@ module lhn_snoop_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         owed_add[a] && !owed_sub[a] |-> owed[a] < OWED_W'(NUM_TRACKERS));
   end
+
+  // OWED VIEW
+  // An agent shows as owed in every cycle in which it has a flit offered or
+  // queued or an answer expected. It may stay owed for one cycle after its
+  // last expected answer is counted, and for no other reason.
+  logic [MAX_AGENTS-1:0] expect_now;
+  logic [MAX_AGENTS-1:0] expect_prev;
+  logic [MAX_AGENTS-1:0] flit_owed;
+
+  always_comb begin
+    expect_now = '0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) expect_now |= waiting[t];
+    for (int a = 0; a < int'(MAX_AGENTS); a++) flit_owed[a] = owed[a] != '0 || owed_add[a];
+  end
+
+  always_ff @(posedge clk) expect_prev <= rst_n ? expect_now : '0;
+
+  a_owed_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((flit_owed | expect_now) & ~snp_owed) == '0);
+
+  a_owed_lag_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (snp_owed & ~(flit_owed | expect_now | expect_prev)) == '0);
 
   // PREVIOUS CYCLE
   localparam int unsigned TRK_IDX_W = $clog2(NUM_TRACKERS);
