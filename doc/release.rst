@@ -102,7 +102,7 @@ These changes are on the main branch as well and in no release yet.
 * Unit ports are timed against a port clock that carries the unit's own clock insertion delay, with every output's delay moved by the spread between the BC and WC latencies (design notes, Port clock).
 * make place-slice passes its check, with +28.7 ps at WC after the buffering step, where the release missed by 1,863.5 ps (README, Synthesis and layout).
 * The data buffer is split into six partitions under a top module that holds wiring only (design notes, Partitions of the data buffer). Testbenches reach the banks at u_databuf.u_core.u_banks.
-* An agent in removal goes out only once ingress holds nothing of it and no snoop flit is owed to it, and a resend from an agent that is out returns its grant. This removes a hang in which a late Evict's dropped resend kept admission closed. The DAT-out and memory-write FIFOs of the data buffer have three entries again.
+* An agent in removal goes out only once ingress holds nothing of it and no snoop flit is owed to it (the full rule is under Agent removal and stray answers), and a resend from an agent that is out returns its grant. This removes a hang in which a late Evict's dropped resend kept admission closed. The DAT-out and memory-write FIFOs of the data buffer have three entries again.
 * Every clocked testbench process draws from a random generator of its own, so the builds with and without coverage points run one seed as the same test, and the port monitor prints a digest of the port handshakes (``LHN-MON port digest``).
 * New tests and checks: removal_late_evict with planted fault M97 and the assertion a_out_quiet, pr1_pass_rate_evict, pr2_dma_same_id_held, pr2_dma_same_id_held_layout and pr3_last_tracker_resend, and the pool assertions a_reserve_needs_free and a_reserved_count.
 * The formal harness of ingress models the tracker's ingress stage, and make formal passes its nineteen proofs with the stage invariants (verification notes, Formal proofs). The rumur models include the candidate stage and pass within the five-minute limit (protocol models, Results).
@@ -121,6 +121,16 @@ These changes are on the main branch and in no release yet.
 * DAT-in flits with a bad opcode reach the register block on a port of their own, so a stream of them no longer holds back the bank readers' error events, and the five reader queues share their port in a round robin. Every corrected and every uncorrectable data buffer word is one event, where a flit read counted once.
 * New top-level tests: stray_writedata_compdata, stray_snpdata_compdata, stray_writedata_writeback, stray_writedata_atomic, stray_snpdata_dma_merge, stray_writedata_own and error_count_rsp_dat_burst. Planted faults M98 to M101 sit on the new verdict logic, and M23 and M32 left the table with their lines.
 * Further tests: stray_writedata_lone_idx0, stray_writedata_atomic_pair, stray_snpdata_lone_idx0, stray_writedata_reuse, stray_writedata_reuse_atomic, stray_writedata_burst, stray_writedata_split, error_malformed_stream, buffer_errors_no_stream and error_count_saturation.
+
+Agent removal and stray answers
+===============================
+
+These changes are on the main branch and in no release yet.
+
+* An agent in removal goes out only when no message is left between it and the slice. Besides ingress and the owed snoop flits, the walker now waits until no general tracker serves a request of the agent, with the same count of idle cycles as the drain, and until the snoop unit expects no answer from it. Before, a late WriteBack or Evict held in a tracker got its Comp after AGENT_OUT showed the agent, and an agent could go out with an unanswered snoop while it still held the line dirty (interface specification, Agent removal and maintenance).
+* A stray SnpRespData is logged at its idx 0 flit, and a record per tracker number keeps its sender, as for WriteData, so a lone idx 0 flit is logged once and a whole stray message once. The interface specification (Errors) now allows one or two events for a stray message whose flits interleave with another message to the same tracker.
+* New tests: removal_evict_held, random_removal_prompt_out_* (six seeds and sizes), stray_snpdata_no_idx1 and stray_snpdata_split. walker_removal_busy_flush_wait expects the agent in removal until its WriteBack's Comp. The home model counts a WriteBack or Evict as open at AGENT_OUT until its response, and the port monitor fails any message to an agent that a test has seen out.
+* Planted fault M102 removes the walker's wait for the idle count. M97 no longer changes the design and is proved equivalent with eqy in every make mutants run (dv/mutants/equivalent.tsv).
 
 Still missed
 ============
