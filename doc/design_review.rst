@@ -246,8 +246,8 @@ The code review of the landed design at closure gave the rows below, each with i
      - An agent in removal sent an Evict after it drained, the Evict got Retry, and the agent went out with its pair queued. The resend that answered the grant was dropped without returning it, so its promise closed admission for good and its record held the next grant on its set (random_adm_stress_small_removal_6, no request completed for 20,000 cycles). Cutting the DAT-out and memory-write FIFOs to three entries had shown it, and putting them back to four had hidden it. The FIFOs changed only the timing.
      - hang
      - An agent goes out only once ingress holds nothing of it and no snoop flit is owed to it (CR10 adds its trackers), and a resend from an agent that is out returns its grant (design description, Walker and Admission order). The FIFOs have three entries again.
-     - a_out_quiet, a_out_prompt (walker checker), a_out_wait_write_evict (tracker checker), removal_late_evict, walker_removal_busy_flush_wait, planted fault M97, random_adm_stress_small_removal_6 in both builds
-     - removal_late_evict passed in both builds, and on the RTL before the fix the cycle watchdog stopped it in both. M97 killed by a_out_quiet. unit_databuf, unit_databuf_dma, unit_mempath, unit_walker, unit_ingress and unit_ingress_8 passed. No test reaches the grant return
+     - a_out_quiet, a_out_prompt (walker checker), a_out_wait_write_evict (tracker checker), removal_late_evict, walker_removal_busy_flush_wait, planted faults M97 and M102, random_adm_stress_small_removal_6 in both builds
+     - removal_late_evict passed in both builds, and on the RTL before the fix the cycle watchdog stopped it in both. M97 was killed by a_out_quiet, and since CR10 it is proved equivalent and M102 takes its place. unit_databuf, unit_databuf_dma, unit_mempath, unit_walker, unit_ingress and unit_ingress_8 passed. No test reaches the grant return
    * - CR5
      - make place-slice missed by 1,501.7 ps after global placement, from ingress's candidate register through the tracker's P1 into a filter bank macro, and by 684.7 ps after buffering, where the data buffer's merge queue head, bank arbiter and pop on the grant fell in one cycle (65 cells).
      - clock
@@ -272,6 +272,18 @@ The code review of the landed design at closure gave the rows below, each with i
      - Unit ports are timed against a virtual port clock whose source latency is the unit's own mean clock arrival at its register and macro clock pins (early at BC, late at WC), measured by the flow on the wires of each step that times the ports (after the tree, before the global routing repair and on the routed design). The row write input (flt.wr_a_valid, -166.4 ps before the clock tree), driven from the tracker's P6 action register, gets the share of a port driven from a register: 15% in the tracker, 75% in the filter (design description, Port clock, Port budgets of the unit layouts).
      - make pnr LAYOUT_UNIT=filter, with syn/pnr_check.sh checking that the routed design carries the latency
      - the filter not yet run under the rule and the share. Under the rule, with every output's delay moved by the spread between the BC and WC latencies (design description, Port clock), the register block, walker, hazard and tracker_pipe runs passed syn/pnr_check.sh with no hold buffer (README, Synthesis and layout)
+   * - CR10
+     - An agent in removal went out while a general tracker still served its late Evict, which waited behind the walk's back-invalidation and a DMA write on the same line, and the Comp reached the agent after AGENT_OUT showed it. An agent could also go out between a snoop to it and its answer, while it still held the line dirty, when a DMA write's decision had already taken it out of the entry before its walk.
+     - protocol
+     - Out waits for the agent's trackers, with the drain's count of idle cycles over ingress and the trackers, and for every answer the snoop unit expects from the agent (design description, Walker and Snoop unit).
+     - removal_evict_held, random_removal_prompt_out_\*, walker_removal_busy_flush_wait, unit_walker, a_out_quiet and a_out_prompt (walker checker), the owed view assertion of the snoop checker and proof, planted fault M102
+     - see the verification notes (Testbench) for the runs
+   * - CR11
+     - A stray SnpRespData whose idx 1 flit never came was dropped without an event, because the snoop unit logged stray messages at their idx 1 flit.
+     - error log
+     - The snoop unit logs a stray SnpRespData at its idx 0 flit and keeps a record per tracker number, as the tracker does for WriteData (design description, Snoop unit).
+     - stray_snpdata_lone_idx0, stray_snpdata_no_idx1, stray_snpdata_split, unit_snoop, the snoop proof
+     - see the verification notes (Testbench) for the runs
 
 Candidate stage review
 ======================
