@@ -52,9 +52,7 @@ On the RTL before the removal fix, removal_late_evict was stopped by the cycle w
 
 The port monitor's return of the grant of a dropped resend and the assertion a_out_quiet came after these runs. With both, removal_late_evict, random_removal_1, random_removal_ue_1, removal_several and dr5_removal_retry passed again in the coverage build at 16 sets, with the digests of the table's runs, and unit_walker passed.
 
-The first form of the fix also waited for the agent's trackers, and walker_removal_busy_flush_wait failed on it: the agent was not out 2,000 cycles after AGENT_FLUSH_DONE, because its Evict's tracker waited for the held answer of another agent. Out now waits for the snoop unit and ingress only (design description, Walker). On that RTL we ran the quick build (LHN_TB_OPT=-O0, no coverage) of every walker and removal row, dr10_snoop_latency, pr1_pass_rate_evict, pr3_last_tracker_resend, the four cex rows and random_adm_stress_small_removal_6, and all 29 passed. unit_walker, with the new case of a late request at AGENT_FLUSH_DONE, passed, and it failed on the walker from before this change. The tracker proof of make formal passed. M97, whose line changed with the rule, was killed again under ``dv/mutants/run.sh``, by a_out_quiet at time 14,925 in removal_late_evict. Digests were not compared with earlier runs.
-
-The interface specification has since changed that rule: an agent goes out only when the slice has no message left to send it, so a WriteBack or Evict that a tracker serves keeps it in removal. The home model and the port monitor now check this at every AGENT_OUT that a test sees (see `Removal and filter errors`_), walker_removal_busy_flush_wait expects the agent to stay in removal until its WriteBack's Comp, and removal_evict_held was added. Both failed on the RTL whose out waited for the snoop unit and ingress only. On the RTL that also waits for the agent's trackers we ran 40 rows with ``dv/run_tests.sh`` at -O1 without coverage: every removal_*, walker_* and flush_* row, dr5_removal_retry, dr6_ue_removal, sr5_removal_quarantine, comp_err_removal, cex3_removal_grant, random_removal_1, random_removal_2, random_removal_ue_1, random_removal_ue_3, random_adm_stress_small_removal_6, victim_flag_view_removal and adm_age_reset. 39 passed. removal_evict_held failed on its own check, because the agent went out between its reads of AGENT_OUT and AGENT_REMOVING. The test now accepts that for one round, and it then passed. unit_model passed.
+The interface specification now makes an agent out only when no message is left between it and the slice (Agent removal and maintenance). The walker waits for ingress and the agent's trackers over the drain's count of idle cycles, and the snoop unit's owed view includes every answer that it expects (design description, Walker). The home model and the port monitor check the rule at every AGENT_OUT that a test sees (see `Removal and filter errors`_). walker_removal_busy_flush_wait expects the agent to stay in removal until its WriteBack's Comp, although that WriteBack waits on another agent's held snoop answer, and removal_evict_held and the random_removal_prompt_out rows test the rule directly. On the RTL whose out waited only for the snoop unit's queued flits and ingress, removal_evict_held, walker_removal_busy_flush_wait and four of the first five random_removal_prompt_out rows failed with a Comp to an agent after AGENT_OUT showed it. With the wait for the trackers, a sweep of 30 further seeds of random_removal_prompt_out failed once (seed 871, now random_removal_prompt_out_small_6): agent 4 was shown out while a DMA write's SnpInvalidate to it was unanswered and it still held the line in M. With the expected answers in the owed view, all six rows, removal_evict_held, removal_late_evict, walker_removal_busy_flush_wait and every walker and flush row passed at -O1 without coverage, and unit_walker and unit_snoop passed.
 
 The testbench takes the filter size, the agent count and the tracker count from the defines LHN_FILTER_SETS, LHN_NUM_AGENTS and LHN_NUM_TRACKERS (4,096, 32 and 128 by default) and passes them to the slice, the agents, the mesh, the port monitor, the inclusion checker and the reference model. ``dv/run_tests.sh`` builds one testbench for each distinct ``+sets``, ``+agents`` and ``+trackers`` of the test list, and a test fails at once on a testbench built for other counts.
 
