@@ -165,14 +165,14 @@ make synth-layout LAYOUT_UNIT=<unit> synthesizes one unit of the layout configur
 | tracker partition tracker_pipe | 5843734 | 26,987 | 4,196 | +93.1 ps | 0 |
 | tracker partition tracker_state | 02b065b | 37,515 | 5,281 | +108.7 ps | 0 |
 | filter | f808610 | 44,780 (24 macros) | 5,806 | +341.3 ps | 0 |
-| snoop | c22ff5d | 40,888 | 6,348 | +251.0 ps | 0 |
+| snoop | 7e27f0e | 42,151 | 6,636 | +187.1 ps | 0 |
 | ingress | 5843734 | 36,699 | 5,365 | +32.7 ps | 0 |
 | memory port | f808610 | 20,954 | 3,901 | +205.5 ps | 0 |
 | hazard | f808610 | 13,456 | 1,866 | +434.3 ps | 0 |
 | regs | 06184f4 | 4,996 | 341 | +195.7 ps | 0 |
-| walker | 40d77e6 | 2,661 | 463 | +155.8 ps | 0 |
+| walker | 7e27f0e | 2,740 | 459 | +155.8 ps | 0 |
 
-The filter and hazard figures are from commit f808610, and their own RTL is the same on the current commit. The memory port row is from that commit too, and its RTL has since changed (read and write errors on two event ports). The snoop row comes from a run on a merge whose snoop RTL equals that of commit c22ff5d, with the DAT-in verdicts. The tracker_state row is from commit 02b065b, with the stray WriteData records (36,535 cells, 5,025 flops and +108.4 ps before them, on the c22ff5d merge). Its worst path runs from the allocation flags (u_table/alloc) to the gen_free_any output (5 cells). The regs row is from commit 06184f4, with the eleventh port of the register block for the data buffer's DAT-in errors. On c22ff5d databuf_core had 41,152 cells, 3,554 flops and +47.7 ps, and the register block (commit f7a45f6) 4,971 cells and +185.5 ps. On the snoop row the verdict path from the answer table to datin.sdata_expected has +412.4 ps. tracker_pipe, ingress and the whole data buffer were run on commit 5843734, with the candidate stages in the tracker. Before those stages ingress missed by 176.0 ps at 88 port path ends (commit 40d77e6) and the whole tracker by 929.3 ps, on paths through the tracker's P1 handshake. Ingress's worst path is now from the free count of the P1 interface to its candidate valid (17 cells), and it meets with the smallest margin of any unit. The rows of databuf_core, databuf_merge, databuf_atomic, databuf_out and databuf_dma are from commit df21b59, on which the bank readers pass per-word error masks and log one event a marked word. Before it they had +65.8 ps (databuf_core, commit 06184f4), +52.6 ps (databuf_merge), +169.9 ps (databuf_atomic, c22ff5d), +78.8 ps (databuf_out) and +183.3 ps (databuf_dma, all three on 36c5ce5). The worst path of databuf_merge is now its error valid, from the bank flags to err (6 cells), and the same path limits databuf_atomic (5 cells) and databuf_dma (6 cells). The databuf_out worst path runs from old_valid to old_pop (7 cells), and the databuf_core worst path still runs from the memory event FIFO count to dma_evt_ready (6 cells, 4 on 06184f4), which the change does not touch. The atomic (ALU) row is from commit 36c5ce5. The data buffer row has the merge read's request stage, the DAT-out and memory-write FIFOs back at four entries and the split into partitions (149,672 cells and +171.2 ps before the split, on commit df723a4). It follows eight area cuts (177,130 cells and 23,618 flops before them on the release RTL, and 146,560 cells and 20,812 flops after the last one, on commit 03a0035), of which the FIFOs at three entries were reverted (known issue). The I/O port row follows the order units' smaller tail search (68,216 cells and 9,902 flops on the release RTL). doc/design.rst (Storage outside the RAM macros) gives every cut with its figures and the cells and flops per submodule. The data buffer rows below its own are its six partitions, each synthesized and timed alone against the shares between partitions that syn/constraints.sdc gives, and each below the 45,000 cells that one layout run can take. The whole tracker is above that size, and its two partitions are below it.
+The filter and hazard figures are from commit f808610, and their own RTL is the same on the current commit. The memory port row is from that commit too, and its RTL has since changed (read and write errors on two event ports). The snoop row is from commit 7e27f0e, with the stray SnpRespData records and the expected answers in the owed view (40,888 cells, 6,348 flops and +251.0 ps on c22ff5d before them). Its worst path runs from the snp.job_valid input to the csr.agent_snp_owed output (5 cells). The walker row is from the same commit, with the wait for trackers and the idle count. The tracker_state row is from commit 02b065b, with the stray WriteData records (36,535 cells, 5,025 flops and +108.4 ps before them, on the c22ff5d merge). Its worst path runs from the allocation flags (u_table/alloc) to the gen_free_any output (5 cells). The regs row is from commit 06184f4, with the eleventh port of the register block for the data buffer's DAT-in errors. On c22ff5d databuf_core had 41,152 cells, 3,554 flops and +47.7 ps, and the register block (commit f7a45f6) 4,971 cells and +185.5 ps. On the snoop row the verdict path from the answer table to datin.sdata_expected has +571.0 ps. tracker_pipe, ingress and the whole data buffer were run on commit 5843734, with the candidate stages in the tracker. Before those stages ingress missed by 176.0 ps at 88 port path ends (commit 40d77e6) and the whole tracker by 929.3 ps, on paths through the tracker's P1 handshake. Ingress's worst path is now from the free count of the P1 interface to its candidate valid (17 cells), and it meets with the smallest margin of any unit. The rows of databuf_core, databuf_merge, databuf_atomic, databuf_out and databuf_dma are from commit df21b59, on which the bank readers pass per-word error masks and log one event a marked word. Before it they had +65.8 ps (databuf_core, commit 06184f4), +52.6 ps (databuf_merge), +169.9 ps (databuf_atomic, c22ff5d), +78.8 ps (databuf_out) and +183.3 ps (databuf_dma, all three on 36c5ce5). The worst path of databuf_merge is now its error valid, from the bank flags to err (6 cells), and the same path limits databuf_atomic (5 cells) and databuf_dma (6 cells). The databuf_out worst path runs from old_valid to old_pop (7 cells), and the databuf_core worst path still runs from the memory event FIFO count to dma_evt_ready (6 cells, 4 on 06184f4), which the change does not touch. The atomic (ALU) row is from commit 36c5ce5. The data buffer row has the merge read's request stage, the DAT-out and memory-write FIFOs back at four entries and the split into partitions (149,672 cells and +171.2 ps before the split, on commit df723a4). It follows eight area cuts (177,130 cells and 23,618 flops before them on the release RTL, and 146,560 cells and 20,812 flops after the last one, on commit 03a0035), of which the FIFOs at three entries were reverted (known issue). The I/O port row follows the order units' smaller tail search (68,216 cells and 9,902 flops on the release RTL). doc/design.rst (Storage outside the RAM macros) gives every cut with its figures and the cells and flops per submodule. The data buffer rows below its own are its six partitions, each synthesized and timed alone against the shares between partitions that syn/constraints.sdc gives, and each below the 45,000 cells that one layout run can take. The whole tracker is above that size, and its two partitions are below it.
 
 make place-slice (syn/place.sh) runs the stock flow for the whole layout configuration through floorplan, macro placement, global placement and the buffering and sizing step that follows (3_4_place_resized, repair_design), with timing-driven and routability-driven placement off to keep the run short. After global placement and again after buffering it estimates the wire parasitics from the placement, times the slice at WC and writes syn/place_report.tcl's short report (cells, macros, die, utilization, worst setup slack, the worst path with its units, cells and wire share), with the run time and peak memory of the step. syn/place_check.sh checks the report after buffering, and fails on a missing or unparsed report, unplaced cells or negative setup slack. The flow's timing repair comes later, in the clock tree step, and is not run.
 
