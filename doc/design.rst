@@ -1264,10 +1264,10 @@ Runs made before the global routing measurement can be timed again on their rout
      - 60.0 / 118.7 ps
      - make pnr on commit 08146d0, passed
    * - walker
-     - 83.8 / 168.4 ps
-     - not measured
-     - 70.1 / 154.8 ps
-     - make pnr on commit 03796ce, passed, and syn/pnr_retime.sh passed
+     - 83.4 / 164.4 ps
+     - 81.3 / 165.5 ps
+     - 69.5 / 150.9 ps
+     - make pnr on commit 7996d3d, passed
    * - hazard
      - 121.0 / 208.7 ps
      - not measured

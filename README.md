@@ -118,7 +118,7 @@ The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and
 | run | commit | cells (synthesis / finish) | result | router DRC | WC setup / hold slack | BC setup / hold slack | wall time | cores | peak memory | RTL and SDC on the current commit |
 |---|---|---|---|---|---|---|---|---|---|---|
 | regs | 08146d0 | 4,996 / 5,867 | passed | 0 | +96.4 / +19.8 ps | +253.3 / +29.6 ps | 12 min 49 s | 2 | 2.4 GB | the same |
-| walker | 03796ce | 2,641 / 3,444 | passed | 0 | +17.0 / +32.2 ps | +171.9 / +42.1 ps | 7 min 37 s | 2 | 1.8 GB | the same |
+| walker | 7996d3d | 2,740 / 3,568 | passed | 0 | +21.9 / +20.0 ps | +176.1 / +40.2 ps | 11 min 11 s | 2 | 1.8 GB | the same |
 | hazard | a274ca0 | 13,456 / 13,282 | passed | 0 | +8.4 / +50.4 ps | +623.7 / +29.6 ps | 1 h 00 min | 2 | 8.6 GB | the same |
 | memport | 03796ce | 20,981 / 22,752 | passed | 0 | +154.2 / +59.9 ps | +230.8 / +12.8 ps | 31 min 03 s | 3 | 7.8 GB | the same |
 | snoop | 08146d0 | 40,888 / 39,650 | passed | 0 | +45.3 / +1.1 ps | +293.8 / +42.3 ps | 47 min 40 s | 5 | 13.4 GB | the same |
@@ -138,7 +138,6 @@ The regs, snoop and I/O port rows come from the current flow, which measures the
 
 | run | routed tree latency (early / late) | WC setup / hold slack | BC setup / hold slack |
 |---|---|---|---|
-| walker | 70.1 / 154.8 ps | +30.7 / +18.4 ps | +185.6 / +41.2 ps |
 | hazard | 91.2 / 176.2 ps | +40.9 / +20.7 ps | +656.2 / +40.5 ps |
 | memport | 106.9 / 194.2 ps | +140.8 / +20.5 ps | +230.8 / +29.0 ps |
 | tracker_pipe | 121.7 / 218.1 ps | +32.9 / +18.6 ps | +96.9 / +38.1 ps |
@@ -205,7 +204,7 @@ The make test figures are from the test stage of one .ci/run on commit edfcf83 (
 | Filter flush under traffic | the other agents keep running | 4,096 sets in 46,552 cycles while the other agents went from 539.5 to 528.7 requests per 1,000 cycles | make test (flush_moesi_dct) |
 | Clock | 333 MHz on ASAP7 | worst setup slack +508.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on commit 5843734. Path: from the rsp_in_flit input, at its 55% input delay, into the tracker's CompAck table (24 cells). 1,402 s and 2.4 GB for the run | make synth |
 | Size | none given (40,000-cell layout guide) | 683,826 cells, 84,403 flops, 111 RAM macros and 365,461.7 um2 at 4,096 sets (commit 5843734). Largest units: data buffer 161,678, tracker 113,101, filter 96,110, ingress 89,585, snoop 89,067, hazard 61,306 | make synth |
-| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 415,595 cells, 61,761 flops, 32 RAM macros and 104,776.4 um2 for the whole slice (commit 5843734), worst setup slack +587.2 ps at the slow corner on the netlist (paddr into the register block's error counters, 20 cells), 304 s and 1.3 GB for the synthesis step. Largest units: data buffer 145,491, tracker 63,035 (tracker_pipe 27,279 and tracker_state 35,756), I/O port 44,997, filter 44,651 | make synth-layout |
+| Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 419,560 cells, 61,717 flops, 32 RAM macros and 105,268.4 um2 for the whole slice (commit 16304e5), worst setup slack +555.9 ps at the slow corner on the netlist (paddr through the register block into the walker's window entry, 19 cells), 466 s and 1.3 GB for the synthesis step. Largest units: data buffer 141,671, tracker 64,735 (tracker_pipe 27,334 and tracker_state 37,401), filter 45,488, I/O port 45,300 | make synth-layout |
 | Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not met: the register block, walker, hazard, memory port, snoop, I/O port and tracker_pipe runs passed under the current SDC (commits 08146d0, 4998cb7, a274ca0 and 03796ce, the earlier ones timed again with the routed tree's latency), 155,217 of the 415,595 cells of make synth-layout on commit 5843734 (37.3%), counting the synthesis cells of each run. tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC (known issue) | make pnr LAYOUT_UNIT=regs, walker, hazard, memport, tracker_pipe, snoop, ioport, and syn/pnr_retime.sh |
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | met: after the flow's buffering and sizing step, 433,138 cells and 32 macros placed on a 595.1 by 595.1 um die at 31.0% utilization, worst setup slack +28.7 ps at WC, from the s_axi_rready input through the I/O port into the tracker (18 cells, 204.0 ps in wires). Right after global placement -314.3 ps, from the I/O port's read channel register to the s_axi_rresp output (10 cells, 529.1 ps in wires), which the buffering step closes. 37 min 57 s and 3.3 GB to global placement, 12 min 25 s and 3.5 GB for the buffering step, on commit 5843734 | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout of commit 5843734 | make netlist-xprop |
