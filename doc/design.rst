@@ -1243,7 +1243,7 @@ Every unit and every partition of the data buffer follows the same rule, and no 
 * Hold budgets meet at the early latency. An output's BC hold check asks only that the output changes no earlier than the port clock's early latency, so that is all a receiver may assume, and every input has a minimum input delay of 0. The sender's clock-to-Q and the wire between the units are margin that neither side counts.
 * A set_max_delay limit of a path through a unit counts the port clock's late latency at its input and no clock at its end. The lowered output delay gives back the spread, so the SDC adds the early latency to the limit, and the share holds exactly at both corners.
 
-The three measurements are needed because the mean arrival falls from step to step. The placement estimate of the clock wires is longer than the global routes, and these are longer than the routed wires. In the snoop run of make pnr on commit 08146d0 the mean was 209.4 ps early and 327.7 ps late after the tree, 169.9 and 279.8 ps on the global-route wires, and 138.2 and 243.5 ps routed. Every register of a unit moves with its tree, so the checks between registers keep their margins, while a port timed against a stale figure does not. Signed off with the first figure alone, the routed snoop and I/O port designs of commits c22ff5d and 58ef027 failed BC hold by 8.8 and 24.0 ps at a register-driven output that the routed tree clocks 74 and 97 ps before it, and with the routed mean (syn/pnr_retime.sh) they meet every check. The routed figure is also the better stand-in for the neighbours, whose registers sit on routed wires of the same tree.
+The three measurements are needed because the mean arrival falls from step to step. The placement estimate of the clock wires is longer than the global routes, and these are longer than the routed wires. In the snoop run of make pnr on commit 9d242d5 the mean was 224.4 ps early and 348.1 ps late after the tree, 178.6 and 292.1 ps on the global-route wires, and 140.5 and 247.6 ps routed. Every register of a unit moves with its tree, so the checks between registers keep their margins, while a port timed against a stale figure does not. Signed off with the first figure alone, the routed snoop and I/O port designs of commits c22ff5d and 58ef027 failed BC hold by 8.8 and 24.0 ps at a register-driven output that the routed tree clocks 74 and 97 ps before it, and with the routed mean (syn/pnr_retime.sh) they meet every check. The routed figure is also the better stand-in for the neighbours, whose registers sit on routed wires of the same tree.
 
 The flow keeps a source latency when it propagates the clocks after the tree, while it drops the network latency of a virtual clock, which is why the SDC uses source latency. The figures of a run come from its own tree in its own make pnr run, and are never taken over from another unit or an earlier run. They are written to 4_port_latency.rpt, 5_port_latency.rpt and 6_port_latency.rpt in the run's reports, and syn/pnr_check.sh fails the run if any of them is missing or unparsed, if the routed design carries another figure than the global routing step's, or if the slack was not timed with the routed figure.
 
@@ -1284,10 +1284,10 @@ Runs made before the global routing measurement can be timed again on their rout
      - 121.7 / 218.1 ps
      - make pnr on commit a274ca0, passed, and syn/pnr_retime.sh passed
    * - snoop
-     - 209.4 / 327.7 ps
-     - 169.9 / 279.8 ps
-     - 138.2 / 243.5 ps
-     - make pnr on commit 08146d0, passed
+     - 224.4 / 348.1 ps
+     - 178.6 / 292.1 ps
+     - 140.5 / 247.6 ps
+     - make pnr on commit 9d242d5, passed
    * - ioport
      - 252.3 / 394.3 ps
      - 204.8 / 336.9 ps

@@ -121,7 +121,7 @@ The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and
 | walker | 7996d3d | 2,740 / 3,568 | passed | 0 | +21.9 / +20.0 ps | +176.1 / +40.2 ps | 11 min 11 s | 2 | 1.8 GB | the same |
 | hazard | a274ca0 | 13,456 / 13,282 | passed | 0 | +8.4 / +50.4 ps | +623.7 / +29.6 ps | 1 h 00 min | 2 | 8.6 GB | the same |
 | memport | 03796ce | 20,981 / 22,752 | passed | 0 | +154.2 / +59.9 ps | +230.8 / +12.8 ps | 31 min 03 s | 3 | 7.8 GB | the same |
-| snoop | 08146d0 | 40,888 / 39,650 | passed | 0 | +45.3 / +1.1 ps | +293.8 / +42.3 ps | 47 min 40 s | 5 | 13.4 GB | the same |
+| snoop | 9d242d5 | 42,151 / 40,962 | passed | 0 | +55.3 / +12.9 ps | +248.4 / +46.3 ps | 51 min 50 s | 6 | 15.0 GB | the same |
 | ingress | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | filter | 80bfd53 | 44,780 / not reached | stopped in the clock tree step's hold repair, ports on the ideal clock | not reached | -547.0 ps setup at the csr.init_done output after clock tree synthesis and setup repair, 6,133 hold violations (worst -806.3 ps) when stopped | not reached | stopped at 1 h 01 min | 4 | not recorded | RTL the same, SDC changed (port clock, row write share, inputs with no minimum delay) |
 | ioport | 4998cb7 | 45,268 / 48,292 | passed | 0 | +63.7 / +20.2 ps | +182.9 / +40.2 ps | 45 min 41 s | 6 | 15.8 GB | the same |
@@ -134,7 +134,7 @@ The runs of make pnr, one row per run, at 333 MHz with the WC and BC corners and
 | databuf_out | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 | databuf_dma | not run | not run | not run | not run | not run | not run | not run | not run | not run | not run |
 
-The regs, snoop and I/O port rows come from the current flow, which measures the port clock latency after the tree, before the global routing repair and on the routed design, and signs off with the routed figure (doc/design.rst, Port clock). The I/O port run of commit 4998cb7 passed syn/pnr_check.sh of that commit, which did not yet read the timed figure back from a written SDC, and syn/pnr_retime.sh of commit 0fbcebf gives the same slacks with that check. In the snoop and I/O port runs the global routing step's repair found no hold violation, and the clock tree step's inserted 402 and 3,944 hold buffers. The worst WC hold path of the snoop run (+1.1 ps) goes from the snp.job_targets input through the unit to the csr.agent_snp_owed output. The walker, hazard, memory port and tracker_pipe rows were signed off with the clock tree step's figure. Their routed designs, timed again with the routed figure by syn/pnr_retime.sh of commit 0fbcebf, met every check:
+The regs, walker, snoop and I/O port rows come from the current flow, which measures the port clock latency after the tree, before the global routing repair and on the routed design, and signs off with the routed figure (doc/design.rst, Port clock). The I/O port run of commit 4998cb7 passed syn/pnr_check.sh of that commit, which did not yet read the timed figure back from a written SDC, and syn/pnr_retime.sh of commit 0fbcebf gives the same slacks with that check. In the snoop and I/O port runs the global routing step's repair found no hold violation, and the clock tree step's inserted 393 and 3,944 hold buffers. The worst WC hold path of the snoop run (+12.9 ps) goes from the snp.job_targets input to the register of expected answers, and its worst WC setup path (+55.3 ps) from the same input into the job RAM. The hazard, memory port and tracker_pipe rows were signed off with the clock tree step's figure. Their routed designs, timed again with the routed figure by syn/pnr_retime.sh of commit 0fbcebf, met every check:
 
 | run | routed tree latency (early / late) | WC setup / hold slack | BC setup / hold slack |
 |---|---|---|---|
@@ -142,7 +142,7 @@ The regs, snoop and I/O port rows come from the current flow, which measures the
 | memport | 106.9 / 194.2 ps | +140.8 / +20.5 ps | +230.8 / +29.0 ps |
 | tracker_pipe | 121.7 / 218.1 ps | +32.9 / +18.6 ps | +96.9 / +38.1 ps |
 
-Cells of all runs against the make synth-layout total of the same RTL: not summed, because tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC. The runs that passed under it hold 155,217 synthesis cells (regs, walker, hazard, memport, snoop, ioport and tracker_pipe).
+Cells of all runs against the make synth-layout total of the same RTL: not summed, because tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC. The runs that passed under it hold 156,579 synthesis cells (regs, walker, hazard, memport, snoop, ioport and tracker_pipe).
 
 The runs shared the 8-core host with other builds (load average 12 to 21). Earlier runs, under the 30% budget that let a path between two units take 140% of a period, are listed in doc/design.rst (Port budgets of the unit layouts). Under it the snoop and ingress runs were stopped in detailed routing. Snoop has since passed under the 55% budgets. Ingress has not been run under them. syn/config.mk gives it 20% utilization and a placement density of 0.40 instead of 30% and 0.55, against the 1,827 router violations of its earlier run, and since the candidate stages make synth-layout LAYOUT_UNIT=ingress meets its port budgets (below). syn/config.mk also gives databuf_atomic, databuf_out and databuf_dma 20% utilization, because their 256-bit ports would crowd the die edge at 30%, and gives the reason for each run that keeps the shared settings. doc/design.rst (Port clock) has the port clock latencies of the runs made under it.
 
@@ -205,7 +205,7 @@ The make test figures are from the test stage of one .ci/run on commit edfcf83 (
 | Clock | 333 MHz on ASAP7 | worst setup slack +508.8 ps at 3.0 ns on the synthesized netlist at 4,096 sets, at the slow corner with an ideal clock and no wires, on commit 5843734. Path: from the rsp_in_flit input, at its 55% input delay, into the tracker's CompAck table (24 cells). 1,402 s and 2.4 GB for the run | make synth |
 | Size | none given (40,000-cell layout guide) | 683,826 cells, 84,403 flops, 111 RAM macros and 365,461.7 um2 at 4,096 sets (commit 5843734). Largest units: data buffer 161,678, tracker 113,101, filter 96,110, ingress 89,585, snoop 89,067, hazard 61,306 | make synth |
 | Size of the layout configuration (256 sets, 8 agents, 32 trackers) | none given (40,000-cell layout guide) | 419,560 cells, 61,717 flops, 32 RAM macros and 105,268.4 um2 for the whole slice (commit 16304e5), worst setup slack +555.9 ps at the slow corner on the netlist (paddr through the register block into the walker's window entry, 19 cells), 466 s and 1.3 GB for the synthesis step. Largest units: data buffer 141,671, tracker 64,735 (tracker_pipe 27,334 and tracker_state 37,401), filter 45,488, I/O port 45,300 | make synth-layout |
-| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not met: the register block, walker, hazard, memory port, snoop, I/O port and tracker_pipe runs passed under the current SDC (commits 08146d0, 4998cb7, a274ca0 and 03796ce, the earlier ones timed again with the routed tree's latency), 155,217 of the 415,595 cells of make synth-layout on commit 5843734 (37.3%), counting the synthesis cells of each run. tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC (known issue) | make pnr LAYOUT_UNIT=regs, walker, hazard, memport, tracker_pipe, snoop, ioport, and syn/pnr_retime.sh |
+| Routed units of the layout configuration | every standard cell placed and routed, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 333 MHz | not met: the register block, walker, hazard, memory port, snoop, I/O port and tracker_pipe runs passed under the current SDC (commits 08146d0, 7996d3d, a274ca0, 03796ce, 9d242d5 and 4998cb7, the hazard, memory port and tracker_pipe runs timed again with the routed tree's latency), 156,579 of the 419,560 cells of make synth-layout on commit 16304e5 (37.3%), counting the synthesis cells of each run. tracker_state, ingress, the filter and the data buffer's partitions have not passed under the current SDC (known issue) | make pnr LAYOUT_UNIT=regs, walker, hazard, memport, tracker_pipe, snoop, ioport, and syn/pnr_retime.sh |
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | met: after the flow's buffering and sizing step, 433,138 cells and 32 macros placed on a 595.1 by 595.1 um die at 31.0% utilization, worst setup slack +28.7 ps at WC, from the s_axi_rready input through the I/O port into the tracker (18 cells, 204.0 ps in wires). Right after global placement -314.3 ps, from the I/O port's read channel register to the s_axi_rresp output (10 cells, 529.1 ps in wires), which the buffering step closes. 37 min 57 s and 3.3 GB to global placement, 12 min 25 s and 3.5 GB for the buffering step, on commit 5843734 | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout of commit 5843734 | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 623 requests by cycle 4,092, 280 Retry, 158 DMA writes and 109 DMA reads, 128 reads of DMA data checked for same-ID order, 39 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the netlist of make synth-layout of commit 5843734 (785 s wall time with the cell mapping and the build). The wrapper's view of the atomic credits had to follow the tracker split (commit 7b7524c) before the test would build | make netlist-test |
@@ -221,15 +221,15 @@ The planted-fault table (dv/mutants/table.tsv) holds 91 deliberate test bugs, 45
 
 Targets and layout:
 
-- make pnr has met its checks under the current SDC on 155,217 of the 415,595 cells of make synth-layout (37.3%), so the requirement that every standard cell of the layout configuration is placed and routed is not met. The register block, walker, hazard, memory port, snoop, I/O port and tracker_pipe runs passed with inputs at no minimum delay (doc/design.rst, Port clock). What remains:
+- make pnr has met its checks under the current SDC on 156,579 of the 419,560 cells of make synth-layout (37.3%), so the requirement that every standard cell of the layout configuration is placed and routed is not met. The register block, walker, hazard, memory port, snoop, I/O port and tracker_pipe runs passed with inputs at no minimum delay (doc/design.rst, Port clock). What remains:
   - tracker_state (about 36,500 cells) has not been run. A run of that size takes over an hour on three cores and did not fit beside the other work of the host.
   - The filter (44,780 cells) stopped in the clock tree step of its run on commit 80bfd53, when its ports were timed against the ideal clock: csr.init_done missed by 547.0 ps after the clock tree's setup repair and 6,133 inputs had hold violations. The port clock and the row write's 75% share address both, but the filter has not been run again.
   - Ingress (36,699 cells) meets its budgets in make synth-layout since the candidate stages (+32.7 ps on commit 5843734), and has not been run under them. Its 20% utilization and 0.40 density in syn/config.mk, set against the 1,827 router violations of its earlier run, have not been tried.
   - None of the data buffer's six partitions (at most 44,206 cells each) has been through make pnr.
   - The output rule of the port clock (doc/design.rst, Port clock) lowers every maximum output delay by the spread between the BC and WC latencies, so an output's setup check is exact at WC and looser by the spread at BC, and its hold check the other way round. That the loose checks are covered by the exact ones is reasoned, not shown by a run.
-  - The port clock stands for neighbours whose registers see this unit's own mean arrival. The sign-off carries no clock uncertainty for skew between units, no check of a unit's spread of arrivals around its mean, and no target insertion delay per corner for the slice's tree, and the assembled slice has not been timed with every unit's routed netlist and parasitics. The snoop run meets WC hold by +1.1 ps, on a path from an input through the unit to an output.
+  - The port clock stands for neighbours whose registers see this unit's own mean arrival. The sign-off carries no clock uncertainty for skew between units, no check of a unit's spread of arrivals around its mean, and no target insertion delay per corner for the slice's tree, and the assembled slice has not been timed with every unit's routed netlist and parasitics. The snoop run meets WC hold by +12.9 ps, on a path from an input to a register.
   - 6_final.sdc and the flow's own finish metrics keep the global routing step's port clock figure. The sign-off figures are those of 6_corners.rpt and 6_signoff.sdc.
-  - The walker, hazard, memory port and tracker_pipe runs were made before the global routing measurement. Their routed designs meet every check when timed again with the routed figure (syn/pnr_retime.sh), but they were not run again.
+  - The hazard, memory port and tracker_pipe runs were made before the global routing measurement. Their routed designs meet every check when timed again with the routed figure (syn/pnr_retime.sh), but they were not run again.
   Layout runs have now been made in four rounds, so the miss is listed here with the best figures in the table under Synthesis and layout.
 - sr3_retry_bandwidth fails its two checks. It asks for a fill within 2% of the bound that the specification gives for its stimulus (all low class, every fill bringing an Evict, CompAck 100 cycles late) and for the low class at its share of trackers in 99% of the STATUS reads while a request waits. In make test on commit 5843734 it reaches 87.6% (0.438 lines a cycle) against a bound of 94.7%, with the share held in 92.5% of the reads and no Retry in the measured window. The release reached 87.8% against 94.8% with the share held in 96.7%, so the fill is 0.2 points lower and the share 4.2 points lower. The fall was traced with counters in a scratch copy of the testbench, not in the product: in 197 of the 201 reads that fall short, admission had been open for the six cycles before, so the missing trackers were free and not reserved while P1 ran behind bursts of releases. Over the 8,001-cycle window P1 spent 305 cycles on Evict re-passes (225 on the RTL just before the candidate stages, commit b296f47) and idled in 199 cycles in which every entry of the ingress stage sat on the bank that P6 wrote, while another waiting head had its bank and set free. Ingress picks a candidate's bank a cycle ahead, and that choice goes stale while the entry waits in the stage. Having ingress also avoid the bank of the pass in P3, or letting P1 fall back to another head, might close the gap and was not tried. Why the re-passes rose was not traced. The test's share check is also looser than the interface specification (Same tracker pool): it counts a released tracker both as busy until STATUS shows it freed and in the reuse window, and counted exactly as the specification counts, from the state in the read's own cycle, the share held in 60.1% of the reads (71.2% on b296f47). The same scratch counters found 1,243 of 7,003 releases in the window after which the tracker was allocated later than the one-a-cycle reuse time of the specification allows, by up to 9 cycles. They compared per tracker, so this may only show the release turn freeing trackers in another order, and it was not resolved which. The remaining 16 cycles or so per line sit in times that the specification does not give (P1 to AR, an Evict's pass to its Comp, the release turn), so they were not added to the bound, and they were not traced further. dr8_bandwidth, without the late CompAck, reaches 100%. This target has had more than two attempts, so the miss is listed here.
 - Atomic throughput: atomic_throughput completes 0.445 Atomics a cycle with the 13 atomic credits (0.443 on the release), against 0.5 that the ports allow for its mix (doc/verification.rst, Atomic throughput), and 20 credits or deeper ALU output queues did not raise it. What holds it there has not been traced. The interface specification gives no Atomic target.
