@@ -515,7 +515,7 @@ A test that needs millions of cycles goes into ``dv/tests/cases/testlist_long``,
    * - random_walk_mix_*
      - random traffic of every agent and three DMA masters on three crowded sets and spread lines, with rounds that remove one or two agents, start a flush before or after the AGENT_EN write half of the time, hold another agent's answers for up to 600 cycles, and switch scrub on or off at intervals of 1 to 40. The agents must go out with agent_out set and removal_busy clear, each flush must end within 16 x FILTER_SETS + 10,000 cycles with flush_done, and the models check every transaction. random_walk_mix_layout_3 runs it in the layout configuration
    * - random_removal_prompt_out_*
-     - random traffic of every agent and three DMA masters on three crowded sets and spread lines, with memory latency drawn each round and AWREADY or WREADY held for 200 to 1,500 cycles in half the rounds. Each round removes one to three agents. Half of them go on evicting at random for 50 to 600 cycles after the AGENT_EN write, and the others keep their lines and evict all of them at once when MAINT_STATUS first shows their walk (or 200 to 1,500 cycles after the write if the walk has not started). A quarter hold their own snoop answers for 100 to 800 cycles, another agent holds its answers in half the rounds, and the first round and a third of the others start a flush (the first round only at 4,096 sets). AGENT_OUT is read back to back, and the first read that shows an agent hands it to the port monitor and the home model. From the access cycle of that read to the AGENT_EN write that sets the bit again, the test itself watches the ports, and any snoop, RSP-out or DAT-out flit or request credit to the agent fails the test, naming the request that the flit answers. The agent's request state is then reset and it comes back with two credits. Each run needs a flush and a burst of late evictions, and the ``_retry`` runs (short tracker pool, CompAcks 20 to 150 cycles late) need an Evict resend. ``_small`` runs at 16 sets with 16 agents and 32 trackers, ``_retry`` at 16 sets and ``_big`` at 4,096 sets. On the RTL whose out rule did not wait for the agent's served requests, the four 16-set runs failed with a Comp to an Evict or an Evict resend after the read that showed its agent out (in random_removal_prompt_out_retry_4 the Comp of an Evict sent at cycle 14,179 left at cycle 14,789, 124 cycles after AGENT_OUT showed agent 19), and the 4,096-set run passed. With the rule in place the five runs pass, and so do seeds 860 to 879 at 16 agents and 880 to 889 with the short pool, except seed 871 at 16 agents (``+moesi=1 +dct=1 +policy=3``). There the home model reports agent 4 shown out while it holds line 0xb07 in M. A DMA write's SnpInvalidate reached the agent about 20 cycles before that read, and its answer came about 5 cycles after it. The interface specification does not say whether an answer that the agent still owes keeps it in removal, so this case is open
+     - random traffic of every agent and three DMA masters on three crowded sets and spread lines, with memory latency drawn each round and AWREADY or WREADY held for 200 to 1,500 cycles in half the rounds. Each round removes one to three agents. Half of them go on evicting at random for 50 to 600 cycles after the AGENT_EN write, and the others keep their lines and evict all of them at once when MAINT_STATUS first shows their walk (or 200 to 1,500 cycles after the write if the walk has not started). A quarter hold their own snoop answers for 100 to 800 cycles, another agent holds its answers in half the rounds, and the first round and a third of the others start a flush (the first round only at 4,096 sets). AGENT_OUT is read back to back, and the first read that shows an agent hands it to the port monitor and the home model. From the access cycle of that read to the AGENT_EN write that sets the bit again, the test itself watches the ports, and any snoop, RSP-out or DAT-out flit or request credit to the agent fails the test, naming the request that the flit answers. The agent's request state is then reset and it comes back with two credits. Each run needs a flush and a burst of late evictions, and the ``_retry`` runs (short tracker pool, CompAcks 20 to 150 cycles late) need an Evict resend. ``_small`` runs at 16 sets with 16 agents and 32 trackers, ``_retry`` at 16 sets and ``_big`` at 4,096 sets. On the RTL whose out rule did not wait for the agent's served requests, the four 16-set runs failed with a Comp to an Evict or an Evict resend after the read that showed its agent out (in random_removal_prompt_out_retry_4 the Comp of an Evict sent at cycle 14,179 left at cycle 14,789, 124 cycles after AGENT_OUT showed agent 19), and the 4,096-set run passed. With the wait for the served requests, the five runs passed, and so did seeds 860 to 879 at 16 agents and 880 to 889 with the short pool, except seed 871 at 16 agents (``+moesi=1 +dct=1 +policy=3``, now random_removal_prompt_out_small_6). There the home model reported agent 4 shown out while it held line 0xb07 in M, because a DMA write's SnpInvalidate to it was still unanswered. Out now also waits for every answer that the snoop unit expects, and all six runs pass.
    * - random_mode_change_*
      - random traffic on a 16-set filter with MODE written every 200 to 800 cycles (MESI or MOESI, direct transfer, victim policy). Link credits return at once, because the home model accepts the modes before a write only for transactions that start within 64 cycles of it
    * - buffer_correctable
