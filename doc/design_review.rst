@@ -277,13 +277,13 @@ The code review of the landed design at closure gave the rows below, each with i
      - protocol
      - Out waits for the agent's trackers, with the drain's count of idle cycles over ingress and the trackers, and for every answer the snoop unit expects from the agent (design description, Walker and Snoop unit).
      - removal_evict_held, random_removal_prompt_out_\*, walker_removal_busy_flush_wait, unit_walker, a_out_quiet and a_out_prompt (walker checker), the owed view assertion of the snoop checker and proof, planted fault M102
-     - see the verification notes (Testbench) for the runs
+     - removal_evict_held, walker_removal_busy_flush_wait and four random_removal_prompt_out rows failed on the RTL before the fix, and random_removal_prompt_out_small_6 on the RTL that waited for trackers only. All passed in .ci/run on commit 694ae8d, and M102 was killed there. make pnr of the snoop unit and the walker passed
    * - CR11
      - A stray SnpRespData whose idx 1 flit never came was dropped without an event, because the snoop unit logged stray messages at their idx 1 flit.
      - error log
      - The snoop unit logs a stray SnpRespData at its idx 0 flit and keeps a record per tracker number, as the tracker does for WriteData (design description, Snoop unit).
      - stray_snpdata_lone_idx0, stray_snpdata_no_idx1, stray_snpdata_split, unit_snoop, the snoop proof
-     - see the verification notes (Testbench) for the runs
+     - the three tests failed on the RTL before the fix and passed in .ci/run on commit 694ae8d
 
 Candidate stage review
 ======================

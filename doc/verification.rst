@@ -1309,3 +1309,5 @@ We ran .ci/run on commit aeb3810 from a clean clone with an empty HOME, first on
 
 b296f47 printed only the total CPU time. In the 8-core run of aeb3810 the five testbench builds took 1,710 CPU seconds and the 306 test runs 1,361, the unit benches 567 and 74, and the planted-fault copies 2,383 in builds and 209 in test runs. The total did not fall. The 16 new tests and the RTL added since b296f47 (the candidate stages, the tracker split) came in with the changes, and how much each part added or saved was not measured apart. The planted-fault copies, each a Verilator run of the whole top, are now the largest part after the testbench builds. The two-core figure within 100 minutes is therefore shown on this host only (README, Known issues).
 
+On commit 694ae8d (332 top-level tests, 91 planted-fault rows) the 8-core run from a clean clone with an empty HOME took 1,537 s and 142.2 CPU minutes: lint 49 s and 0.6, make test coverage 642 s and 63.6, elab 77 s and 1.1, formal 159 s and 6.1, make mutants 895 s and 70.7 CPU minutes. The planted-fault copies took 3,814 CPU seconds in builds and 245 in test runs over 89 copies. Three copies (M88, M90 and M91, all on top-level tests) took 634 to 659 s each, against at most 56 s for every other copy. We did not trace why.
+

@@ -209,9 +209,9 @@ The make test figures are from the test stage of one .ci/run on commit edfcf83 (
 | The whole layout configuration placed and timed with wires | no negative setup slack at WC | met: after the flow's buffering and sizing step, 433,138 cells and 32 macros placed on a 595.1 by 595.1 um die at 31.0% utilization, worst setup slack +28.7 ps at WC, from the s_axi_rready input through the I/O port into the tracker (18 cells, 204.0 ps in wires). Right after global placement -314.3 ps, from the I/O port's read channel register to the s_axi_rresp output (10 cells, 529.1 ps in wires), which the buffering step closes. 37 min 57 s and 3.3 GB to global placement, 12 min 25 s and 3.5 GB for the buffering step, on commit 5843734 | make place-slice |
 | Reset from unknown state, layout netlist | every valid, ready, credit and interrupt output known after reset | known in all 152 cycles checked (8 in reset and 144 after, 2,736 checks), and low in reset, on the netlist of make synth-layout of commit 5843734 | make netlist-xprop |
 | Layout netlist in the top-level testbench | one mixed test with snoops, a writeback and a DMA write passes | netlist_mixed passed: 623 requests by cycle 4,092, 280 Retry, 158 DMA writes and 109 DMA reads, 128 reads of DMA data checked for same-ID order, 39 filter entries checked for inclusion before the closing flush, and no error from the reference model, the port monitor or the DMA checks, on the netlist of make synth-layout of commit 5843734 (785 s wall time with the cell mapping and the build). The wrapper's view of the atomic credits had to follow the tracker split (commit 7b7524c) before the test would build | make netlist-test |
-| CI time | half an hour on 8 cores, and within 100 minutes on 2 | on this host, from a clean clone with an empty HOME and a cold compiler cache: 17.8 minutes (1,065 s) and 97.1 CPU minutes on 8 cores with nothing else running, on commit f6500b5 (323 top-level tests, 90 planted faults): lint 37 s 0.5, make test coverage 503 s 50.4, elab 58 s 0.8, formal 148 s 5.0, then make mutants 562 s 40.4 (wall, CPU minutes). Earlier, 21.3 minutes (1,275 s) and 112.4 CPU minutes on 8 cores with nothing else running, and 48.5 minutes (2,911 s) and 95.9 CPU minutes under taskset on two cores with the other six idle, both on commit aeb3810 (306 top-level tests, 88 planted faults). Per stage (wall, CPU minutes), 8 cores: lint 50 s 0.7, make test coverage 630 s 62.3, elab 82 s 1.1, formal 119 s 4.2, then make mutants 645 s 44.1; 2 cores: lint 59 s 0.5, make test coverage 1,700 s 52.0, elab 103 s 0.8, formal 168 s 2.9, then make mutants 1,211 s 39.7. Before the CPU changes, on commit b296f47 (290 top-level tests, 91 planted faults) on the same host: 1,117 s and 99.6 CPU minutes on 8 cores (lint 31 s, test 460 s, elab 53 s, formal 57 s, mutants 654 s) and 2,852 s and 94.1 CPU minutes on two cores (lint 47 s, test 1,634 s, elab 122 s, formal 147 s, mutants 1,218 s); that commit printed no CPU time per stage. A host of the slower kind took 2,421 s and 213.2 CPU minutes for b296f47 on 8 cores (known issue) | .ci/run |
-| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.5% (638/641) of line points and 99.2% (970/978) of branch points over 17 unit benches and 323 top-level tests, in the 8-core .ci/run on commit f6500b5 (per unit, on the release, in doc/verification.rst) | make coverage (CI stage) |
-| Planted faults | every fault killed, at most two waived | 89 of 90 rows killed, M25 waived (commit f6500b5, in the 8-core .ci/run) | make mutants |
+| CI time | half an hour on 8 cores, and within 100 minutes on 2 | on this host, from a clean clone with an empty HOME and a cold compiler cache: 25.6 minutes (1,537 s) and 142.2 CPU minutes on 8 cores with nothing else running, on commit 694ae8d (332 top-level tests, 91 planted faults): lint 49 s 0.6, make test coverage 642 s 63.6, elab 77 s 1.1, formal 159 s 6.1, then make mutants 895 s 70.7 (wall, CPU minutes). Three planted-fault copies (M88, M90 and M91) took 634 to 659 s each there, against at most 56 s for every other copy, and the copies' builds took 3,814 CPU seconds. The cause was not traced. On commit f6500b5 (323 top-level tests, 90 planted faults) it took 17.8 minutes (1,065 s) and 97.1 CPU minutes. Earlier, 21.3 minutes (1,275 s) and 112.4 CPU minutes on 8 cores with nothing else running, and 48.5 minutes (2,911 s) and 95.9 CPU minutes under taskset on two cores with the other six idle, both on commit aeb3810 (306 top-level tests, 88 planted faults). Per stage (wall, CPU minutes), 8 cores: lint 50 s 0.7, make test coverage 630 s 62.3, elab 82 s 1.1, formal 119 s 4.2, then make mutants 645 s 44.1; 2 cores: lint 59 s 0.5, make test coverage 1,700 s 52.0, elab 103 s 0.8, formal 168 s 2.9, then make mutants 1,211 s 39.7. Before the CPU changes, on commit b296f47 (290 top-level tests, 91 planted faults) on the same host: 1,117 s and 99.6 CPU minutes on 8 cores (lint 31 s, test 460 s, elab 53 s, formal 57 s, mutants 654 s) and 2,852 s and 94.1 CPU minutes on two cores (lint 47 s, test 1,634 s, elab 122 s, formal 147 s, mutants 1,218 s); that commit printed no CPU time per stage. A host of the slower kind took 2,421 s and 213.2 CPU minutes for b296f47 on 8 cores (known issue) | .ci/run |
+| Coverage of the RTL over the unit and top-level tests | 90% of lines and 90% of branches | slice 99.5% (643/646) of line points and 99.2% (976/984) of branch points over 17 unit benches and 332 top-level tests, in the 8-core .ci/run on commit 694ae8d (per unit, on the release, in doc/verification.rst) | make coverage (CI stage) |
+| Planted faults | every fault killed, at most two waived | 89 of 91 rows killed, M25 waived, M97 proved equivalent by eqy (commit 694ae8d, in the 8-core .ci/run) | make mutants |
 
 Both rumur models pass under make model, each run within the five-minute limit: the message model in four mode configurations at one line, with the ingress head wait, the low-class headroom, the admission order and the checks of the fairness bound and of the head bound, and the pipeline model with the hazard result carried from P4. The state counts and times are in doc/protocol_check.rst. Both models take in the candidate stages of the tracker, with the give-back and the DMA stage's load order (doc/protocol_check.rst). They do not cover the atomic credits or the port-budget cuts in the tracker.
 
