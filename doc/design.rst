@@ -401,9 +401,9 @@ A SnpRespData flit that neither opens nor closes an answer is stray. We count st
 * A stray idx 1 flit from the sender in the record is dropped without an event and clears the record. A stray idx 1 flit from any other agent is logged.
 * Any other SnpRespData flit of the recorded sender to that tracker number, an expected one included, clears the record.
 
-An idx 0 flit beside a SnpResp of the same agent for the same tracker, and an idx 0 flit to a tracker whose answer is open, are stray, so they are logged at once. A new job leaves the records alone. The records take 768 flops at full size and 256 at the layout size, where each record also keeps the two tracker-number bits above the index. They are read by the registered tracker number and feed only ``err_snoop_dat`` and themselves, so the verdict to the buffer does not wait for them. As for WriteData, a message counts twice only when its flits interleave with another message to the same tracker number, which the interface specification allows (Errors). A stray message that interleaves with its sender's own data answer to the same tracker is such a case, because the idx 1 flit of the answer clears the record. The slice cannot tell the two messages apart, because their flits carry the same agent and tracker.
+An idx 0 flit beside a SnpResp of the same agent for the same tracker, and an idx 0 flit to a tracker whose answer is open, are stray, so they are logged at once. A new job leaves the records alone. The records take 768 flops at full size and 256 at the layout size, where each record also keeps the two tracker-number bits above the index. They are read by the registered tracker number and feed only ``err_snoop_dat`` and themselves, so the verdict to the buffer does not wait for them. As for WriteData, a message counts twice only when its flits interleave with another message to a tracker number with the same low bits, which the interface specification allows (Errors). A stray message that interleaves with its sender's own data answer to the same tracker is such a case, because the idx 1 flit of the answer clears the record. The slice cannot tell the two messages apart, because their flits carry the same agent and tracker.
 
-lhn_snoop_chk keeps its own copy of the rule by full tracker number and asserts every event on ``err_snoop_dat`` against it. The snoop proof of make formal holds both error ports of the unit against its reference at 4 trackers and 4 agents, for answers to tracker numbers below 4. unit_snoop sends lone idx 0 and idx 1 flits, interleaved stray messages, and idx 0 flits to open answers and beside a SnpResp, and stray_snpdata_lone_idx0 sends a lone idx 0 flit at the top.
+lhn_snoop_chk keeps its own copy of the rule, a note per record slot holding the full tracker number and the sender, and asserts every event on ``err_snoop_dat`` against it. The snoop proof of make formal holds both error ports of the unit against its reference at 4 trackers and 4 agents, for answers to tracker numbers below 4. unit_snoop sends lone idx 0 and idx 1 flits, interleaved stray messages, and idx 0 flits to open answers and beside a SnpResp, and stray_snpdata_lone_idx0 sends a lone idx 0 flit at the top.
 
 Data buffer
 ===========
@@ -487,13 +487,13 @@ A flit does not say how many flits its message has, so the tracker logs a stray 
 
 A release leaves the records alone, so a message whose tracker is released and reused between its two flits counts once. The record is read by the registered tracker number beside the requester field, and its result feeds only the error register and the record itself, so the verdict to the buffer is no deeper than before.
 
-The count is one event a message for any number of stray messages of one agent open at once to different trackers, for lone idx 0 and lone idx 1 flits, and for messages at an Atomic's tracker. A lone idx 0 flit followed by a lone idx 1 flit of the same agent to the same tracker number is one message, because its flits need not come in consecutive cycles. When stray messages to one tracker number interleave, a message can count twice, which the interface specification allows (Errors):
+The count is one event a message for any number of stray messages of one agent open at once to different trackers, for lone idx 0 and lone idx 1 flits, and for messages at an Atomic's tracker. A lone idx 0 flit followed by a lone idx 1 flit of the same agent to the same tracker number is one message, because its flits need not come in consecutive cycles. When stray messages to tracker numbers with the same low log2(NUM_TRACKERS) bits interleave, a message can count twice, which the interface specification allows (Errors):
 
 * The record holds one sender. When another agent's stray idx 0 flit reaches the same tracker number between the two flits of a stray message, that message counts twice.
 * Two stray messages of one agent to one tracker number whose flits interleave count three times.
 * In a reduced slice, a tracker number past the last tracker shares the record of the tracker with the same low bits, and the record keeps the high bits beside the agent (8 bits a record at 32 trackers). Messages open at once to two such numbers count as in the first case.
 
-lhn_tracker_chk keeps its own copy of the rule by full tracker number and asserts every event on ``err_tracker_data`` against it. stray_writedata_split sends interleaved messages and lone flits of both kinds to idle trackers, and a message whose tracker, an Atomic's, is released between its flits.
+lhn_tracker_chk keeps its own copy of the rule, a note per record slot holding the full tracker number and the sender, and asserts every event on ``err_tracker_data`` against it. stray_writedata_split sends interleaved messages and lone flits of both kinds to idle trackers, and a message whose tracker, an Atomic's, is released between its flits.
 
 The table lists every condition that can hold the head of the DAT-in FIFO.
 

@@ -1125,7 +1125,7 @@ A REQ flit from an agent that is out is ERR_AGENT_OFF whatever its opcode. Other
      - Dropped. A malformed request returns its credit and gets no response. Each malformed DAT-in flit is one event.
    * - Answer, CompAck or WriteData that no tracker waits for from that agent
      - ERR_UNEXPECTED
-     - Ignored, data not stored. An unexpected SnpRespData or WriteData is one event, logged even when its idx 1 flit never comes. When the flits of a stray message interleave with those of another message to the same tracker, each stray message is one or two events. An Atomic's operand flit whose idx is not addr[5] is a WriteData that no tracker waits for.
+     - Ignored, data not stored. An unexpected SnpRespData or WriteData is one event, logged even when its idx 1 flit never comes. When the flits of a stray message interleave with those of another message to a tracker number with the same low log2(NUM_TRACKERS) bits, each stray message is one or two events. An Atomic's operand flit whose idx is not addr[5] is a WriteData that no tracker waits for.
    * - Filter word with a correctable error
      - ERR_FLT_CE
      - Corrected in the pass, and the row is written back.

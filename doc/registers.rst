@@ -508,7 +508,7 @@ Likewise, an event that sets overflow in the cycle of a write clearing overflow 
    * - 10
      - UNEXPECTED
      - 0x0A4
-     - Answer, CompAck or WriteData that no tracker waits for from that agent. A two-flit SnpRespData or WriteData counts once
+     - Answer, CompAck or WriteData that no tracker waits for from that agent. A two-flit SnpRespData or WriteData counts once, or up to twice when its flits interleave with another message (interface specification, Errors)
    * - 11
      - AGENT_OFF
      - 0x0A8

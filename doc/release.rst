@@ -128,7 +128,7 @@ Agent removal and stray answers
 These changes are on the main branch and in no release yet.
 
 * An agent in removal goes out only when no message is left between it and the slice. Besides ingress and the owed snoop flits, the walker now waits until no general tracker serves a request of the agent, with the same count of idle cycles as the drain, and until the snoop unit expects no answer from it. Before, a late WriteBack or Evict held in a tracker got its Comp after AGENT_OUT showed the agent, and an agent could go out with an unanswered snoop while it still held the line dirty (interface specification, Agent removal and maintenance).
-* A stray SnpRespData is logged at its idx 0 flit, and a record per tracker number keeps its sender, as for WriteData, so a lone idx 0 flit is logged once and a whole stray message once. The interface specification (Errors) now allows one or two events for a stray message whose flits interleave with another message to the same tracker.
+* A stray SnpRespData is logged at its idx 0 flit, and a record per tracker number keeps its sender, as for WriteData, so a lone idx 0 flit is logged once and a whole stray message once. The interface specification (Errors) now allows one or two events for a stray message whose flits interleave with another message to a tracker number with the same low log2(NUM_TRACKERS) bits.
 * New tests: removal_evict_held, random_removal_prompt_out_* (six seeds and sizes), stray_snpdata_no_idx1 and stray_snpdata_split. walker_removal_busy_flush_wait expects the agent in removal until its WriteBack's Comp. The home model counts a WriteBack or Evict as open at AGENT_OUT until its response, and the port monitor fails any message to an agent that a test has seen out.
 * The snoop unit and the walker were laid out again with make pnr on the new RTL and passed (README, Synthesis and layout).
 * Planted fault M102 removes the walker's wait for the idle count. M97 no longer changes the design and is proved equivalent with eqy in every make mutants run (dv/mutants/equivalent.tsv).
